@@ -255,6 +255,8 @@ localparam AXI_RESP_DECERR = 2'b11;
 
 // CONFIGURATION
 localparam QOS_WEIGHT_W = 4;
+localparam [QOS_WEIGHT_W-1:0] QOS_LOW_WEIGHT_RESET = 4'd4;
+localparam HIGH_RESERVE_RESET = 2;
 localparam AERR_W = 2;
 localparam [AERR_W-1:0] AERR_ADDR = 2'd0;
 localparam [AERR_W-1:0] AERR_OPCODE = 2'd1;
