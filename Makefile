@@ -1,0 +1,51 @@
+# Manukau-HN build and check targets. Tool commands live in tools/flow.mk.
+
+BUILD ?= build
+SEED ?= 1
+include tools/flow.mk
+
+CFG_default :=
+CFG_min := NUM_CA=8 NUM_IO=1 NUM_PTRS=1 NUM_TRK=16 NUM_SETS=64 NUM_WAYS=4 MAX_RD=14
+CFG_max := NUM_CA=256 NUM_IO=16 NUM_PTRS=8 NUM_TRK=128 NUM_SETS=4096 NUM_WAYS=16 MAX_RD=126
+CFG_pnr := NUM_TRK=32 NUM_SETS=512 MAX_RD=30
+CONFIGS := default min max
+export CFG_default CFG_min CFG_max CFG_pnr
+
+RTL_F := rtl/mkh_home.f
+MACROS := $(wildcard dv/macros/*.v)
+
+# step name, command: prints PASS or FAIL with the log's tail
+define step
+	@mkdir -p $(BUILD)/logs
+	@if $(2) >$(BUILD)/logs/$(1).log 2>&1; then echo "PASS $(1)"; \
+	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
+endef
+
+.PHONY: all ci lint test elab model synth pnr mutants clean
+
+all: ci
+
+ci: lint test elab mutants
+
+# LINT
+lint: $(addprefix lint-,$(CONFIGS))
+
+lint-%:
+	$(call step,lint-verilator-$*,verilator --lint-only -Wall --top-module mkh_home \
+	  -f $(RTL_F) $(MACROS) $(addprefix -G,$(CFG_$*)))
+	$(call step,lint-slang-$*,slang -q --top mkh_home -f $(RTL_F) $(MACROS) \
+	  $(addprefix -G ,$(CFG_$*)))
+
+# TEST
+test:
+	@SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
+	  BUILD=$(BUILD) dv/regress.sh dv/regress.list
+
+# ELAB
+elab: $(addprefix elab-,$(CONFIGS))
+
+elab-%:
+	$(call step,elab-$*,$(ELAB) $(ELAB_OPTS) -f $(RTL_F) $(addprefix -G,$(CFG_$*)))
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table.
+
+Candidate lines are the RTL lines on which one of the fixed operators applies.
+Lines are split into control and data pools and drawn with shuf from a fixed
+random source, half from each pool. Rows already in the table are kept; a new
+draw only adds rows.
+"""
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("not-dropped", r"!(?=[a-z_(])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    ("ge-to-gt", r">=", ">"),
+    ("lt-to-le", r"(?<=[\w)\]]) < (?=[\w(])", " <= "),
+]
+CONTROL = re.compile(r"\bif \(|valid|ready|state|busy|lock|credit|grant|done|pending|bounce|free|_next")
+SKIP = re.compile(r"^\s*(//|input|output|localparam|parameter|wire|reg|`|assert|\.)")
+
+
+def candidates(files):
+    pool = {"control": [], "data": []}
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                line = text.rstrip("\n")
+                if SKIP.search(line):
+                    continue
+                body = line.split("//", 1)[0]
+                if not any(re.search(pattern, body) for _, pattern, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(body) else "data"
+                pool[kind].append(f"{path}:{number}")
+    return pool
+
+
+def mutate(line, key):
+    body, _, comment = line.partition("//")
+    applicable = [op for op in OPERATORS if re.search(op[1], body)]
+    digest = int(hashlib.sha256(key.encode()).hexdigest(), 16)
+    name, pattern, replacement = applicable[digest % len(applicable)]
+    new_body = re.sub(pattern, replacement, body, count=1)
+    return name, new_body + ("//" + comment if comment else "")
+
+
+def draw(pool, count, seed_file):
+    if not pool or count <= 0:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={seed_file}"],
+        input="\n".join(pool) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def main():
+    table, seed_file, total, test_map = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
+    files = sys.argv[5:]
+    rows = []
+    if os.path.exists(table):
+        with open(table) as handle:
+            rows = [r.rstrip("\n").split("\t") for r in handle if r.strip() and not r.startswith("#")]
+    taken = {r[1] for r in rows}
+    tests = dict(line.split(None, 1) for line in open(test_map).read().split("\n")
+                 if line.strip() and not line.startswith("#"))
+    pool = candidates(files)
+    half = total // 2
+    drawn = draw([p for p in pool["control"] if p not in taken], half, seed_file)
+    drawn += draw([p for p in pool["data"] if p not in taken], total - half, seed_file)
+    next_id = len(rows) + 1
+    with open(table, "a") as out:
+        if not rows:
+            out.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the RTL.\n")
+            out.write("# id\tfile:line\tclass\toperator\told text\tnew text\tsuite test config seed\n")
+        for place in drawn:
+            path, number = place.rsplit(":", 1)
+            old = open(path).read().split("\n")[int(number) - 1]
+            name, new = mutate(old, place)
+            kind = "control" if place in pool["control"] else "data"
+            unit = os.path.basename(path).split(".")[0]
+            test = tests.get(unit, tests["*"])
+            out.write(f"M{next_id:02d}\t{place}\t{kind}\t{name}\t{old.strip()}\t{new.strip()}\t{test.strip()}\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the RTL and runs its test.
+# A mutant is killed when its test fails (the cycle watchdog included); a build
+# error or a wall-clock time-out is no kill.
+set -u
+table=$1
+units=$2
+build=${BUILD:-build}/mutants
+mkdir -p "$build"
+killed=0
+survived=0
+skipped=0
+
+while IFS=$'\t' read -r id place kind op old new test; do
+  case $id in ''|'#'*) continue ;; esac
+  file=${place%%:*}
+  line=${place##*:}
+  unit=$(basename "$file" .v)
+  grep -qx "$unit" "$units" || continue
+  work="$build/$id"
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r rtl dv "$work/"
+  current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "FAIL mutant $id: line $place no longer holds its text"
+    skipped=$((skipped + 1))
+    continue
+  fi
+  indent=$(sed -n "${line}p" "$work/$file" | sed 's/[^[:space:]].*//')
+  NEWLINE="$indent$new" LINE=$line python3 -c '
+import os, sys
+p = sys.argv[1]
+lines = open(p).read().split("\n")
+lines[int(os.environ["LINE"]) - 1] = os.environ["NEWLINE"]
+open(p, "w").write("\n".join(lines))' "$work/$file"
+  set -- $test
+  echo "$1 $2 $3 $4" >"$work/list"
+  if (cd "$work" && BUILD=out timeout 1800 ./dv/regress.sh list >run.log 2>&1); then
+    echo "FAIL mutant $id survived ($op at $place, test $2 $3)"
+    survived=$((survived + 1))
+  elif grep -q "^TEST $2 " "$work"/out/regress/*.log 2>/dev/null; then
+    echo "PASS mutant $id killed by $2 $3"
+    killed=$((killed + 1))
+  else
+    echo "FAIL mutant $id: no test result (build error or time-out, not a kill)"
+    skipped=$((skipped + 1))
+  fi
+done <"$table"
+
+echo "mutants: $killed killed, $survived survived, $skipped without a result"
+[ $survived -eq 0 ] && [ $skipped -eq 0 ]
