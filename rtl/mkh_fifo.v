@@ -14,4 +14,68 @@ module mkh_fifo #(
     output wire [$clog2(DEPTH+1)-1:0] count
 );
 
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [31:0] LAST_WORD = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_WORD[PTR_W-1:0];
+  localparam [COUNT_W-1:0] FULL = DEPTH_WORD[COUNT_W-1:0];
+
+  reg [WIDTH-1:0] store_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_next;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_next;
+  reg [COUNT_W-1:0] count_reg;
+  reg [COUNT_W-1:0] count_next;
+
+  wire push;
+  wire pop;
+
+  // HANDSHAKE
+  assign s_ready = !rst && (count_reg != FULL);
+  assign m_valid = !rst && (count_reg != {COUNT_W{1'b0}});
+  assign m_data  = store_reg[rd_ptr_reg];
+  assign count   = count_reg;
+
+  assign push    = s_valid && s_ready;
+  assign pop     = m_valid && m_ready;
+
+  // POINTERS AND COUNT
+  always @(*) begin
+    wr_ptr_next = wr_ptr_reg;
+    rd_ptr_next = rd_ptr_reg;
+    count_next  = count_reg;
+    if (push) begin
+      wr_ptr_next = (wr_ptr_reg == LAST) ? {PTR_W{1'b0}} : wr_ptr_reg + 1'b1;
+    end
+    if (pop) begin
+      rd_ptr_next = (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+    end
+    if (push && !pop) begin
+      count_next = count_reg + 1'b1;
+    end else if (pop && !push) begin
+      count_next = count_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= {COUNT_W{1'b0}};
+    end else begin
+      wr_ptr_reg <= wr_ptr_next;
+      rd_ptr_reg <= rd_ptr_next;
+      count_reg  <= count_next;
+    end
+  end
+
+  // STORAGE
+  always @(posedge clk) begin
+    if (push) begin
+      store_reg[wr_ptr_reg] <= s_data;
+    end
+  end
+
 endmodule

@@ -6,8 +6,72 @@ module mkh_rr_arb #(
     input  wire                 rst,
     input  wire [        N-1:0] req,
     input  wire                 advance,
-    output wire [        N-1:0] grant,
+    output reg  [        N-1:0] grant,
+    // A single requester gives the fixed index port a [-1:0] range.
+    // verilator lint_off ASCRANGE
     output wire [$clog2(N)-1:0] grant_idx
+    // verilator lint_on ASCRANGE
 );
+
+  localparam IDX_W = (N > 1) ? $clog2(N) : 1;
+
+  reg [N-1:0] mask_reg;  // requesters at or above the pointer
+  reg [N-1:0] mask_next;
+  wire [N-1:0] masked_req;
+  wire [N-1:0] masked_first;
+  wire [N-1:0] plain_first;
+
+  integer i;
+
+  // PICK
+  // The lowest set bit of x is x & -x. Requests at or above the pointer win
+  // first, and the plain request vector covers the wrap-around.
+  assign masked_req   = req & mask_reg;
+  assign masked_first = masked_req & (~masked_req + 1'b1);
+  assign plain_first  = req & (~req + 1'b1);
+
+  always @(*) begin
+    grant = (|masked_req) ? masked_first : plain_first;
+  end
+
+  // INDEX
+  reg [IDX_W-1:0] index;
+
+  always @(*) begin
+    index = {IDX_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (grant[i]) begin
+        index = index | i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // A single requester still gets the two-bit [-1:0] index port, tied to zero.
+  generate
+    if (N > 1) begin : g_index
+      assign grant_idx = index;
+    end else begin : g_single
+      assign grant_idx = 2'b00;
+    end
+  endgenerate
+
+  // POINTER
+  always @(*) begin
+    mask_next = mask_reg;
+    if (advance && (|req)) begin
+      mask_next[0] = 1'b0;
+      for (i = 1; i < N; i = i + 1) begin
+        mask_next[i] = mask_next[i-1] | grant[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mask_reg <= {N{1'b1}};
+    end else begin
+      mask_reg <= mask_next;
+    end
+  end
 
 endmodule
