@@ -1,0 +1,479 @@
+=========================
+Manukau-HN architecture
+=========================
+
+The slice is a chain of units around one directory pipeline. Requests enter
+through the mesh port, admission gives each one a tracker, the tracker looks
+its line up in the directory, and the directory's decision launches snoops and
+memory reads in the same cycle. Trackers then collect snoop answers, data and
+acknowledgements, send the replies, and write to memory. The whole slice runs
+on ``clk`` at 400 MHz (2.5 ns) with one synchronous reset.
+
+What is seen at the ports is specified in "Manukau-HN interface". These notes
+say how the inside meets it.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 38 42
+
+   * - Unit
+     - Files
+     - Job
+   * - Top level
+     - ``mkh_home.v``, ``mkh_defs.vh``
+     - Instances and wiring, shared widths and encodings
+   * - Mesh port
+     - ``mkh_mesh_port.v``
+     - Input buffers with credit return, output credit counters and
+       registers, flit pack and unpack, response output arbitration, Evict
+       completion queue
+   * - Admission
+     - ``mkh_admit.v``, ``mkh_admit_pick.v``, ``mkh_admit_pick_tree.v``
+     - Request checks, CAM probe, tracker allocation, retry and grants, QoS,
+       Evict completion reservation
+   * - Trackers
+     - ``mkh_trk.v``, ``mkh_trk_entry.v``, ``mkh_trk_oarb.v``
+     - Line CAM, wait chains, line locks, busy-way mask, per-tracker flows,
+       round-robin output stages
+   * - Victim engine
+     - ``mkh_victim_eng.v`` (inside the tracker unit)
+     - The two victim trackers
+   * - Directory pipeline
+     - ``mkh_dir.v``, ``mkh_dir_match.v``, ``mkh_dir_resolve.v``,
+       ``mkh_dir_commit.v``
+     - D0 to D4, forwarding, bounces, victim creation, init sweep
+   * - Sharer encoder
+     - ``mkh_sharer_enc.v``
+     - Pointer and counted sharer updates, in D3
+   * - ECC and replacement
+     - ``mkh_secded_enc.v``, ``mkh_secded_syn.v``, ``mkh_secded_cor.v``,
+       ``mkh_plru.v``
+     - SECDED check bits, syndrome and correction per way, tree PLRU
+   * - Snoop engine
+     - ``mkh_snoop_eng.v``
+     - Snoop jobs, list and broadcast fan-out, ack counting
+   * - Line data buffer
+     - ``mkh_dbuf.v``
+     - One line per tracker, requester-byte merge, CompData and W reads
+   * - Memory port
+     - ``mkh_mem_port.v``
+     - AXI4 master, per-line ordering, error reporting
+   * - Common
+     - ``mkh_ram_1r1w.v``, ``mkh_fifo.v``, ``mkh_rr_arb.v``
+     - RAM wrapper, FIFO, round-robin arbiter
+   * - Far-atomic engine
+     - ``mkh_amo_*`` (not built yet)
+     - Home buffer, resident-line CAM, ALU pipeline
+   * - RAS and configuration
+     - ``mkh_ras`` (not built yet)
+     - APB registers, logs, interrupt, injection, scrub and flush
+
+Timing budget
+=============
+
+Cycle numbers count from the cycle in which a request flit is valid at
+``s_req``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - The flit is written into the request input buffer.
+   * - 1
+     - Admission sees the buffer head, probes the tracker CAM, allocates a
+       tracker and registers its directory op.
+   * - 2
+     - D0. The directory picks its op, and the winner's set drives the RAM
+       read address.
+   * - 3
+     - D1. RAM data out and SECDED syndromes of every way. The busy-way query
+       for the set goes to the trackers, and its answer is registered into D2.
+   * - 4
+     - D2. Correction, patching of newer writes, tag compare, membership,
+       free slots, busy-way mask, snoop targets.
+   * - 5
+     - D3. Way select, sharer encoder, victim choice, bounce, action decode.
+       The snoop job and the memory read leave combinationally in this cycle.
+   * - 6
+     - D4. ECC encode, RAM write, results to the trackers, victim creation,
+       Evict completion. The snoop engine passes a single-target job through
+       an idle engine to the snoop output register, so ``m_snp_valid`` is high
+       in cycle 6. The memory port registers the AR, so ``ARVALID`` is high in
+       cycle 6 or 7, and by cycle 8 at the latest.
+
+The D3 to snoop-register path is the tightest. To keep it short, D2 computes
+the snoop targets and D3 only selects among them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Figure
+     - Target
+     - How it is met
+   * - Read miss to ARVALID
+     - ≤ 8
+     - Input register 0, admission 1, D0 to D3 in 2 to 5, AR register 6
+   * - Dirty read to forward snoop
+     - ≤ 6
+     - Input register 0, admission 1, D0 to D3 in 2 to 5, snoop register 6
+   * - Directory acceptance
+     - ≥ 0.9 per cycle
+     - One op per cycle with no structural stall. In the test mix of equal
+       Evicts and Upgrades, each Upgrade on a pointer line with one other
+       sharer, the snoop channel carries 0.45 flits per cycle.
+   * - AXI R busy
+     - ≥ 90 %
+     - 0.45 lines per cycle needs about 19 reads in flight at 40 cycles
+       latency, against ``MAX_RD`` = 48. Trackers live about 65 cycles, so
+       about 30 of 62 are busy. The data buffer takes one write and one read
+       per cycle.
+   * - Atomic throughput
+     - 1 per 2 cycles
+     - Resident-line atomics skip the directory and queue in the engine. Each
+       needs one request, one DBIDResp, one operand beat and one result beat,
+       each channel carries one per cycle, the ALU takes one per cycle, and
+       the data buffer sees 0.5 writes and 0.5 reads per cycle.
+
+Directory pipeline
+==================
+
+The directory RAM has one row per set, read at the end of D0 and written in
+D4, so the read and write ports never compete and one op issues per cycle.
+Every op writes at most one way plus the replacement bits, and rewrites any
+way in which it found an ECC error. Forwarding therefore patches single ways
+rather than whole rows.
+
+D0 takes its op in this order of priority:
+
+1. Init sweep, one row per cycle after reset.
+2. Fix-up, removal and clear passes of active trackers.
+3. Woken chain heads and replays.
+4. Admission (new lookups and Evicts).
+5. Scrub, which also gets a forced slot every scrub interval.
+
+Tracker ops (2 and 3) reach D0 through a registered round-robin stage, so
+every tracker gets its turn. The order drains work in flight before it takes
+new work.
+
+Bypasses
+--------
+
+We use exactly these:
+
+- The row read at the end of D0 misses the writes of the ops that were in D1
+  to D4 at the time. D2 patches in the ways written by the op in D4 and by
+  the two ops that wrote in the two cycles before. D3 patches in the way
+  written by the op one stage ahead. The youngest write wins. This covers two
+  trackers finishing on one set in consecutive cycles, and an allocation
+  racing a removal on one line.
+- Busy-way claims come from the same window as the rows, so a claim made by
+  any op that passed D4 after the tracker registers were read is merged into
+  the busy-way mask.
+- Replacement bits follow the same rule. D3 takes the bits written by the op
+  one stage ahead when it is on the same set.
+- ECC errors found and rewritten by an op in the window are not reported
+  again by a later op on the same set.
+
+Stalls
+------
+
+We use exactly these:
+
+- An op waits in its source until D0 picks it.
+- A tracker op is bounced, with no write, no snoop and no read, when it must
+  replace a valid entry and no usable victim tracker is free (``BNC_NO_VICTIM``),
+  when it must allocate and every way of its set is busy (``BNC_SET_BUSY``),
+  or when its line equals a live victim's line or the victim being created by
+  the op in D4 (``BNC_VICTIM_MATCH``). The tracker replays the op when the
+  cause clears.
+- An Evict is never bounced and never dropped. On a victim match or a miss it
+  gets Comp and changes nothing, which is right because the victim already
+  holds the removed sharers. An Evict that has to wait for an ECC correction
+  goes back to the head of admission and is issued again after the correction
+  pass.
+- Nothing else stalls the pipeline. D4 results go to sinks that always accept.
+
+A victim tracker *v* is usable by tracker *t* when it is free and either
+unreserved or reserved for *t*, and it is not the one claimed by the op now in
+D4. A freed victim tracker is reserved for the tracker that has waited longest
+after a ``BNC_NO_VICTIM`` bounce, until that tracker's replay claims it. There
+is no such reservation for ``BNC_SET_BUSY``.
+
+Lookup results
+--------------
+
+A tracker writes the final directory entry at its lookup, in D4, and holds the
+line lock until it completes. A broadcast invalidation therefore writes the
+new owner at once, and no request sees the line until every ack is in. Only
+Evicts and victim choice look at a locked line. Evicts act on the final state,
+and victim choice skips busy ways. The only second passes are the
+was-evicting fix-up, the removal after a memory read error, and the clear when
+a line leaves the home buffer.
+
+D3 decides the action with the table of "Manukau-HN interface", section
+Directory outcomes, and D4 hands the tracker its reply kind (``RPL_*``), the
+granted state, and whether a snoop, a memory read or a memory write follows.
+
+Victim choice takes the lowest-numbered invalid way, or else the tree PLRU way
+among the ways that are not busy. A lookup that claims a way touches the
+replacement bits. A miss that displaces a valid entry creates a victim in D4
+(old line, state and sharers, one-hot victim tracker select). Admission's CAM
+probe sees the new victim in the same cycle. If a tracker on the victim's line
+has not yet looked up (waiting in a source, or a woken chain head), the victim
+is placed at the head of that line's chain, and the tracker replays after the
+victim finishes.
+
+Sharer encoder
+--------------
+
+The encoder sits in D3. Its ops are add, remove, set owner, set home and
+clear.
+
+- Pointer mode is exact. An add with every slot full switches to counted
+  mode with count ``NUM_PTRS+1``.
+- A remove in counted mode decrements, and the entry frees at zero.
+- Adding an agent already listed and removing one not listed change nothing.
+- Set owner, the result of any invalidation, always gives an owned entry.
+- An owned entry is read as a list holding its owner in slot 0.
+
+The encoder also reports membership, the snoop targets (a slot list, or all
+caching agents but one), and whether the entry frees.
+
+ECC
+---
+
+D1 computes the syndrome of every way. D2 corrects single errors and replaces
+uncorrectable ways with an invalid entry before the tag compare, and marks
+every erroneous way for rewriting in D4. One event per op is passed on, the
+lowest-numbered uncorrectable way first. The replacement bits carry no code,
+because a flipped bit only changes a replacement choice.
+
+Trackers
+========
+
+``NUM_TRK`` trackers, of which the top two (``NUM_TRK-2`` and ``NUM_TRK-1``)
+serve victims. Tracker *t* owns line *t* of the data buffer and AXI ID *t*, so
+write-back space is claimed with the tracker. Each tracker holds the line
+address, requester and txn, opcode, QoS, set and way, chain link and flow
+state.
+
+A tracker goes through these steps:
+
+1. Allocation by admission. On a CAM hit it becomes the tail of its line's
+   chain and waits, otherwise it is the head. A WritePartial sends its
+   DBIDResp now.
+2. Lookup, when it is the chain head. Bounced lookups replay when their cause
+   clears.
+3. After the lookup, in parallel as needed: the snoop job runs to its
+   summary, the memory read returns, write data arrives.
+4. Fallbacks on the summary. A forward answered "not forwarded" issues a
+   memory read and replies itself. SnpFwdShared answered was-evicting
+   issues one removal pass for the old owner. Dirty data received from
+   SnpFwdShared or SnpInvData is written to memory. A read error sends
+   CompData with ``STS_DATA_ERR`` and, for ReadShared, ReadUnique and Upgrade,
+   one removal pass for the requester.
+5. Reply. Data or Comp that follows an invalidation leaves only after every
+   ack.
+6. Lock release, on CompAck for ReadShared, ReadUnique and Upgrade, when the
+   memory port has taken the write for a write, and at the reply otherwise.
+   The successor in the chain is then woken.
+7. Free, after the last AXI response (B or the last R beat) and once the data
+   buffer line has no pending read, so an AXI ID is never reused early.
+
+The busy-way mask of a set, queried from D1, has a bit for every way locked by
+an active tracker or claimed by a lookup in the forwarding window.
+
+Admission
+=========
+
+Admission takes one request per cycle, in order, from the request buffer.
+
+- It checks the source and opcode against the source kind, the slice bits,
+  and the atomic operation, size and alignment, in that order. A failure gets Comp
+  with ``STS_REQ_ERR`` and is logged.
+- An Evict goes straight to the directory as ``DOP_EVICT``, after reserving a
+  place in the Evict completion queue (``ECOMP_DEPTH`` = 8 places, freed by
+  ``ecomp_release`` when the Comp leaves).
+- Any other request probes the tracker CAM, which includes live victims, and
+  takes a free request tracker. A chain head's lookup goes to D0, a
+  chain member waits.
+- A request without a tracker for its class gets RetryAck. Per agent and
+  class, a pending-retry count is kept. A freed tracker is reserved for a
+  grant while retries pend, and CreditGrant goes to the next agent in round
+  robin within the class chosen by the low-class weight.
+- Until the atomic engine exists, atomics get Comp with ``STS_REQ_ERR``.
+
+The round-robin pickers are rotating find-first trees, one mux level per index
+bit, so the pick stays within the cycle at 128 trackers and 272 agents.
+
+Snoop engine
+============
+
+Jobs come from D3 (always accepted, so a forward snoop leaves one cycle after
+the decision) and from the victim trackers. Each tracker has at most one job.
+
+- A single-target job that finds the engine idle passes straight to the snoop
+  output register.
+- Other jobs wait in the list queue (single and pointer-list jobs) or the
+  broadcast group. When both wait, they take the channel in turn. Broadcast
+  jobs share their turns round robin, and each steps through caching agents
+  ``0 .. NUM_CA-1``, skipping the excluded one.
+- The channel carries one snoop per cycle under credit.
+- The expected ack count is set when the job starts (valid slots less the
+  excluded agent, or ``NUM_CA`` less one if the excluded agent is a caching
+  agent), so early answers cannot underflow it. SnpResp counts on arrival,
+  SnpRespData once, on beat 1.
+- When the count reaches zero the tracker gets a one-cycle done pulse and a
+  summary that holds until the tracker's next job: data received, not
+  forwarded, was-evicting, and a copy kept (some answer with a final state
+  other than I).
+
+Line data buffer
+================
+
+Line *t* is rows 2 *t* and 2 *t* + 1 of a 1R1W RAM of 256-bit rows with byte
+write enables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Port
+     - Users
+     - Rule
+   * - Write
+     - data in, AXI R, atomic engine
+     - Data in is never refused, so it wins, and AXI R waits with ``RREADY``
+       low.
+   * - Read
+     - CompData out, AXI W, atomic engine
+     - Round robin. ``dbuf_busy[t]`` is high while a CompData or W read of
+       line *t* is pending.
+
+A requester-byte mask per line is cleared at allocation. WriteData sets the
+mask for its enabled bytes. SnpRespData and memory read data write only the
+bytes outside the mask, so a partial write merges the same way whichever data
+arrives first.
+
+For atomics each tracker also has a 256-bit operand row in a separate array.
+The operand beat goes there and leaves the line's mask empty, so fill data
+writes the whole line and the old value is never overwritten by the operand.
+
+Memory port
+===========
+
+The memory port takes reads from D3 (always accepted, queued behind the
+``MAX_RD`` limit) and reads and writes from trackers (accepted once held in
+order). A CAM over outstanding transactions keeps per-line order:
+
+- A read waits for an older write's B to the same line.
+- A write waits for an older read's last beat or an older write's B to the
+  same line.
+
+A line is one INCR burst of two 32-byte beats at ``{line, 6'b0}``. Read data
+goes to the data buffer, and the read completion is reported once the last
+beat is in the buffer, with an error flag if any beat had SLVERR or DECERR.
+Write completions are reported on B. Every error response is also logged.
+
+Victim engine
+=============
+
+A miss that replaces a valid entry moves the old entry into a free victim
+tracker in D4, and the new line takes the way at once. The victim tracker
+invalidates the sharers (the list, or a broadcast with no exclusion), recalls
+an owner with SnpInvData, writes dirty data from its own buffer line to
+memory, and frees. With the atomic engine, it also asks the engine to write
+back a home-owned line, and the engine's own replacement of a resident line
+runs as a victim with a clear pass. Victims need only snoop answers and memory
+writes, which always drain, so they always finish.
+
+Far-atomic engine
+=================
+
+The engine is specified but not built. It holds ``AMO_LINES`` = 32 lines in
+M in a 1R1W buffer with byte write enables and a resident-line CAM. Admission
+probes that CAM beside the tracker CAM. An atomic that hits a resident line,
+with no other kind of request holding or waiting on it, gets its tracker and
+DBIDResp and joins the engine's in-order queue for the line, and issues once
+its operand is in. Any other request on the line takes the lock and waits for
+the engine to drain the line.
+
+The ALU pipeline reads the line and registers the operand's lane, executes,
+and writes only that lane. Consecutive ops on the same word forward the
+result to the ALU input. The old value goes from the ALU straight to the
+data-out queue and never through the data buffer. A 64-bit add stage takes
+about 1.1 ns at the slow corner, which leaves room for the select and the lane
+write in 2.5 ns.
+
+RAS and configuration
+=====================
+
+This unit is specified but not built. It holds the registers of "Manukau-HN
+registers", counts and logs the ECC events from D4, the AXI errors from the
+memory port and the refusals from admission, and drives ``irq``. Its scrub
+sequencer issues ``DOP_SCRUB`` ops at the lowest D0 priority. Its flush
+sequencer stops admission, waits for the trackers to drain, and walks every
+set and way, creating a victim for every valid entry.
+
+Reset and init
+==============
+
+Reset clears every control register. After reset, D0 issues ``DOP_INIT`` for
+one row per cycle, and D4 writes the row as all zeros, which is every way
+invalid with a clean code. ``init_done`` rises after the last row, and only
+then does the mesh port return request credits. Response and data credits are
+returned right after reset.
+
+Storage
+=======
+
+An entry is 3 state bits, a tag of ``48 - 6 - 4 - clog2(NUM_SETS)`` bits and
+``NUM_PTRS * (clog2(NUM_CA) + 1)`` sharer bits, plus the SECDED check bits
+for that width. At the default sizes that is 57 data bits and 7 check bits,
+and one more data bit would need 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 22 30
+
+   * - Array
+     - Size (default)
+     - Bits
+     - Macros (default, layout)
+   * - Directory
+     - 4096 x 1039
+     - 4.26 Mbit
+     - 544 of 128x64, 72 of 128x64
+   * - Line data buffer
+     - 128 x 256
+     - 32 Kbit
+     - 4 of 128x64, 4 of 64x64
+   * - Operand rows
+     - 64 x 256
+     - 16 Kbit
+     - 4 of 64x64 (not built)
+   * - Home buffer
+     - 64 x 256
+     - 16 Kbit
+     - 4 of 64x64 (not built)
+
+Flops come to roughly 15,000, mostly tracker state.
+
+``mkh_ram_1r1w`` is the only module that knows about macros. An array of up
+to 4,096 bits stays in flops. A larger one is tiled from the PDK's 1R1W
+register-file macros with a bit write mask: 128 words of 64 bits, or 64x64 for
+64 rows or fewer and 32x46 for 32 rows or fewer. Columns are the width divided
+by the macro width, rounded up, and banks the depth divided by the macro
+depth. Reads return the old contents when the same address is written in the
+same cycle, which is what the directory's forwarding assumes.
+
+At 512 sets the tag is 29 bits and an entry 60 data and 8 check bits, so a row
+is 1,103 bits and the directory takes 18 columns by 4 banks, 72 macros (about
+19,800 square microns). The layout floorplan plans for that count.

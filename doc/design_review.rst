@@ -1,0 +1,171 @@
+=========================
+Manukau-HN design review
+=========================
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases through
+it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
+A second review of the revised plan found SR-1 to SR-5. Every fix below is
+now part of "Manukau-HN interface" and "Manukau-HN architecture". Tests marked
+planned do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR-1
+     - 64 agents send AMOADD to a line already in the home buffer. Each one
+       waits for its predecessor's lock and then a full directory pass, so an
+       AMO completes about every 6 cycles instead of every 2.
+     - high
+     - Admission probes the resident-line CAM. An atomic on a resident line
+       with no other kind of request on it gets its tracker and DBIDResp at
+       once and joins the engine's queue without a directory pass. Other
+       requests take the lock and wait for the engine to drain the line.
+     - ``top_amo_rate``, ``top_amo_readshared_mid_stream`` (both planned,
+       with the atomic engine)
+   * - DR-2
+     - A miss replaces line X (pointer S {A}) while A's Evict of X is in D3.
+       The Evict matches the new victim and is bounced, but has no tracker to
+       replay it. A holds its snoop answer until the Comp, so the victim never
+       finishes, and with both victim trackers caught every replacing miss
+       bounces for ever.
+     - high
+     - An Evict is never bounced or dropped. On a victim match or a miss it
+       gets Comp and changes nothing. An Evict that must wait for an ECC
+       correction goes back to the head of admission.
+     - ``top_evict_behind_replacing_miss`` (planned), and the assertion
+       ``a_evict_comp`` of the directory checker (every Evict issued at D0
+       gives exactly one Comp)
+   * - DR-3
+     - B's ReadShared of X has a tracker but waits for D0. A miss on Y in the
+       same set sees no claim on X and victimizes it while C holds X dirty.
+       B's lookup then misses, reads stale memory before the victim's
+       write-back, and grants E while C still holds M.
+     - high
+     - D3 compares every tracker op's line with the live victims and the one
+       being created, and bounces a match. A victim created on a line whose
+       tracker has not looked up goes to the head of that line's chain.
+     - ``dir_dr3_victim_pending``, the pipeline model of ``make model``
+       (planned)
+   * - DR-4
+     - With 4 ways and ways 1 and 3 locked, op A hits way 0, op B hits way 2,
+       and miss C on the same set follows one cycle behind B. C's busy mask
+       lacks A's claim, so C victimizes the line in way 0 while A's tracker
+       holds it, and that entry disappears.
+     - high
+     - Busy-way claims are forwarded from the same window as the rows.
+     - ``dir_dr4_busy_way``, and the assertion ``a_victim_not_busy`` of the
+       directory checker (a victim's way is never held by an active
+       tracker)
+   * - DR-5
+     - A's ReadUnique finds no entry and is granted E without an entry. B's
+       ReadShared then also finds none and is granted E, so two agents can
+       write.
+     - high
+     - Such a miss allocates with the requester as owner, with the same way
+       choice, victim and error handling as a ReadShared miss.
+     - ``top_ru_then_rs_new_line`` (planned)
+   * - DR-6
+     - I/O agent D writes bytes 0 to 7 of X, which A holds in E. A answers
+       "I, not forwarded", the tracker fetches the line, and the memory data
+       overwrites D's bytes in the buffer, so the write is lost.
+     - high
+     - Every write into a tracker's line other than the requester's own data
+       is masked by the requester-byte mask. A WritePartial with a clean owner
+       fetches nothing and writes with strobes.
+     - ``top_partial_write_owner`` (planned): clean owner, dirty owner, and
+       an owner whose Evict crosses the snoop, in both data orders
+   * - DR-7
+     - At 256 caching agents a victim needs 255 SnpInv while pointer-list jobs
+       offer about 4 snoops per cycle to a channel of one. With list jobs
+       always first the broadcast never advances and its line stays locked.
+     - high
+     - The list queue and the broadcast group alternate when both wait, and
+       the interface states the bound on a broadcast's duration.
+     - ``top_broadcast_starvation`` (planned), at the max corner against the
+       stated bound
+   * - DR-8
+     - Tracker 7 finishes a WriteBack once its data has drained, is given to
+       another write and reuses AWID 7. A SLVERR B for the first write is
+       then charged to the second line.
+     - medium
+     - A tracker, and so its AXI ID, is freed only after its last AXI
+       response. The line lock may still be released once the memory port
+       holds the write in order.
+     - ``top_axi_b_delay_errors`` (planned)
+   * - DR-9
+     - D3 held the forward mux, 16 tag compares, hit select, sharer encoding,
+       action decode and the new row, about 28 gate levels or 3.1 to 3.9 ns,
+       and the forward snoop already left exactly at cycle 6.
+     - high
+     - D0's arbiter drives the RAM read address directly, which frees a
+       stage. D1 is data out and syndromes, D2 correction, single-way
+       patching, tag compare and membership, D3 way select, encoder, decode
+       and new row, D4 encode and write.
+     - ``make synth`` (planned), ``top_latency`` (planned),
+       ``dir_same_set_back_to_back``, ``dir_alloc_free_race``
+   * - DR-10
+     - A whole-row forward, lane extract, 64-bit add, select and merge in one
+       cycle take about 2.75 ns, and sending the old value through the data
+       buffer uses a full write and read port per cycle at the target rate.
+     - medium
+     - Register the operand lane after the buffer read, write only that lane,
+       forward only between consecutive ops on the same word, and send the
+       old value straight to the data-out queue.
+     - ``top_amo_rate``, ``make synth`` (both planned, with the atomic
+       engine)
+   * - DR-11
+     - At 512 sets the tag is 29 bits, so an entry is 60 data and 8 check
+       bits, a row 1,103 bits, and the directory needs 72 macros, not 68.
+     - medium
+     - The entry width formula is in the interface, the RAM wrapper derives
+       its columns from it, and the floorplan plans for 72 macros.
+     - ``dir_ecc`` at the computed widths, ``make pnr`` (planned)
+   * - SR-1
+     - An agent sends an atomic to a line it still holds: in counted mode it
+       is excluded from the broadcast and keeps a stale S copy, or it owns the
+       line in M and its copy goes stale after the home executes.
+     - high
+     - Settled by an agent obligation. A caching agent completes the Evict or
+       WriteBack of its own copy before it sends an atomic to that line.
+     - Rule check in the top-level agent models (planned, with the atomic
+       engine)
+   * - SR-2
+     - The atomic operand sat in the requester bytes of the fill line, so the
+       fill kept the operand and lost the old memory value.
+     - high
+     - Each tracker has a separate operand row, and its requester-byte mask
+       stays empty, so the fill writes the whole line. The atomic engine is
+       not built yet.
+     - Random top-level atomics against the reference model (planned, with
+       the atomic engine)
+   * - SR-3
+     - Evict completions had no reserved space. Under long response
+       backpressure the directory produced an Evict's Comp with nowhere to
+       put it, and the Comp was lost.
+     - high
+     - Admission issues an Evict only after reserving a place in the Evict
+       completion queue, released when the Comp leaves.
+     - ``top_evict_comp_backpressure`` (planned)
+   * - SR-4
+     - A memory error on an Upgrade served as a ReadUnique (counted mode)
+       removed the requester from the entry, but the requester kept its old
+       S copy untracked.
+     - high
+     - Settled by the rule that a requester receiving CompData with an error
+       status drops any copy it held and still sends CompAck.
+     - ``top_upgrade_read_error`` (planned)
+   * - SR-5
+     - A request bounced for lack of a victim tracker could lose each freed
+       victim tracker to a newer miss, every time.
+     - medium
+     - Each freed victim tracker is reserved for the oldest tracker bounced
+       on it. The same race on a fully busy set is still open and is listed
+       as a known issue.
+     - ``top_victim_reservation`` (planned)

@@ -1,0 +1,2162 @@
+=======================
+Manukau-HN interface
+=======================
+
+Manukau-HN is one home node slice of a 64-cluster coherent fabric. Sixteen
+slices are interleaved on line address bits. A slice owns the lines whose
+slice bits equal its ``slice_id`` strap, keeps a sparse directory of every
+cached copy of them, serializes all requests to a line, and reaches memory
+through one AXI4 master. Caching agents (the cluster L2 caches) and I/O agents
+talk to it over four credited mesh channels. Configuration and error logs sit
+behind an APB slave.
+
+The protocol is our own MESI with forwarding from the owner. This document
+gives everything seen at the ports: signals, flits, encodings, message flows,
+the rules that agents must follow, the outcome wherever requests meet, errors,
+reset and the bounds we guarantee. The register map is in the document
+"Manukau-HN registers".
+
+Everything runs on one clock ``clk`` (400 MHz) with one synchronous,
+active-high reset ``rst``. There are no clock crossings.
+
+Build status
+============
+
+The far-atomic engine, the victim engine and the RAS and configuration unit
+are specified here, but their RTL is not part of the current build. In the
+current build:
+
+- Every AtomicAlu and AtomicCas that passes the opcode and address checks
+  receives Comp with ``STS_REQ_ERR`` from admission and is reported with code
+  2 (atomic not supported). No DBIDResp is sent, and no state changes.
+- Replaced directory entries are handled by the two victim trackers inside
+  the tracker unit, which invalidate sharers, recall an owner and write dirty
+  data back. No line is ever home owned, so the home-buffer part of the victim
+  flow does not occur.
+- Every APB access completes with ``PSLVERR`` high and read data zero,
+  ``irq`` stays low, scrub, flush and error injection are absent, and
+  admission runs with the reset values of the QoS settings.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 60
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``NUM_CA``
+     - 64
+     - 8 to 256
+     - Caching agents, IDs ``0 .. NUM_CA-1``
+   * - ``NUM_IO``
+     - 16
+     - 1 to 16
+     - I/O agents, IDs ``NUM_CA .. NUM_CA+NUM_IO-1``
+   * - ``NUM_PTRS``
+     - 4
+     - 1 to 8
+     - Pointer slots per directory entry
+   * - ``NUM_TRK``
+     - 64
+     - 16 to 128
+     - Trackers, of which the top two are victim trackers
+   * - ``NUM_SETS``
+     - 4096
+     - 64 to 4096, power of two
+     - Directory sets
+   * - ``NUM_WAYS``
+     - 16
+     - 4 to 16, power of two
+     - Directory ways
+   * - ``MAX_RD``
+     - 48
+     - 1 to ``NUM_TRK-2``
+     - AXI reads outstanding
+   * - ``AMO_LINES``
+     - 32
+     - fixed
+     - Lines of the home buffer
+
+We build and test four parameter sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``NUM_CA``
+     - ``NUM_IO``
+     - ``NUM_PTRS``
+     - ``NUM_TRK``
+     - ``NUM_SETS``
+     - ``NUM_WAYS``
+     - ``MAX_RD``
+   * - default
+     - 64
+     - 16
+     - 4
+     - 64
+     - 4096
+     - 16
+     - 48
+   * - min
+     - 8
+     - 1
+     - 1
+     - 16
+     - 64
+     - 4
+     - 14
+   * - max
+     - 256
+     - 16
+     - 8
+     - 128
+     - 4096
+     - 16
+     - 126
+   * - layout
+     - 64
+     - 16
+     - 4
+     - 32
+     - 512
+     - 16
+     - 30
+
+Derived widths follow. ``clog2`` is the ceiling of the base-2 logarithm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 10 10 10
+
+   * - Name
+     - Formula
+     - default
+     - min
+     - max
+   * - ``AGENT_W``
+     - ``clog2(NUM_CA+NUM_IO)``
+     - 7
+     - 4
+     - 9
+   * - ``PTR_W``
+     - ``clog2(NUM_CA)``
+     - 6
+     - 3
+     - 8
+   * - ``CNT_W``
+     - ``clog2(NUM_CA+1)``
+     - 7
+     - 4
+     - 9
+   * - ``TRK_W``
+     - ``clog2(NUM_TRK)``
+     - 6
+     - 4
+     - 7
+   * - ``TXN_W``
+     - 8
+     - 8
+     - 8
+     - 8
+   * - ``LINE_W``
+     - 48 - 6 = 42
+     - 42
+     - 42
+     - 42
+   * - ``SET_W``
+     - ``clog2(NUM_SETS)``
+     - 12
+     - 6
+     - 12
+   * - ``TAG_W``
+     - ``42 - 4 - SET_W``
+     - 26
+     - 32
+     - 26
+   * - ``WAY_W``
+     - ``clog2(NUM_WAYS)``
+     - 4
+     - 2
+     - 4
+
+Ports
+=====
+
+Clock, reset and strap
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz. Every port is sampled on its rising edge.
+   * - ``rst``
+     - in
+     - 1
+     - Synchronous reset, active high
+   * - ``slice_id``
+     - in
+     - 4
+     - Slice number, static while out of reset. The slice owns byte
+       addresses whose bits [9:6] equal it.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high level, low in reset
+
+Mesh channels
+-------------
+
+Each channel carries one flit per cycle. A flit is valid in a cycle in which
+its ``_valid`` is high, and it is never stalled: flow control is by credits
+alone. The credit signal of a channel runs against the flit and pulses high
+for one cycle per credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 16 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_req_valid``
+     - in
+     - 1
+     - Request flit valid
+   * - ``s_req_flit``
+     - in
+     - ``REQ_FLIT_W``
+     - Request flit, agent to home
+   * - ``s_req_credit``
+     - out
+     - 1
+     - Request credit returned by the home
+   * - ``m_snp_valid``
+     - out
+     - 1
+     - Snoop flit valid
+   * - ``m_snp_flit``
+     - out
+     - ``SNP_FLIT_W``
+     - Snoop flit, home to caching agent
+   * - ``m_snp_credit``
+     - in
+     - 1
+     - Snoop credit returned by the mesh
+   * - ``s_rsp_valid``
+     - in
+     - 1
+     - Response flit valid
+   * - ``s_rsp_flit``
+     - in
+     - ``RSPI_FLIT_W``
+     - Response flit, agent to home
+   * - ``s_rsp_credit``
+     - out
+     - 1
+     - Response credit returned by the home
+   * - ``m_rsp_valid``
+     - out
+     - 1
+     - Response flit valid
+   * - ``m_rsp_flit``
+     - out
+     - ``RSPO_FLIT_W``
+     - Response flit, home to agent
+   * - ``m_rsp_credit``
+     - in
+     - 1
+     - Response credit returned by the mesh
+   * - ``s_dat_valid``
+     - in
+     - 1
+     - Data flit valid
+   * - ``s_dat_flit``
+     - in
+     - ``DATI_FLIT_W``
+     - Data flit, agent to home
+   * - ``s_dat_credit``
+     - out
+     - 1
+     - Data credit returned by the home
+   * - ``m_dat_valid``
+     - out
+     - 1
+     - Data flit valid
+   * - ``m_dat_flit``
+     - out
+     - ``DATO_FLIT_W``
+     - Data flit, home to agent
+   * - ``m_dat_credit``
+     - in
+     - 1
+     - Data credit returned by the mesh
+
+Credit protocol
+^^^^^^^^^^^^^^^
+
+The three input channels (request, response and data in) end in input
+buffers of 8 flits each (``REQ_DEPTH``, ``RSP_DEPTH``, ``DAT_DEPTH``). The
+sender keeps one credit counter per channel, which is zero after reset, adds
+one for each credit pulse, and subtracts one for each flit sent. It may send a
+flit only while the counter is above zero, and a credit received in cycle
+*k* can be used from cycle *k+1*. The home returns a credit each time it
+removes a flit from the buffer, at most one pulse per cycle and channel. The
+first credits of each input channel are described under Reset.
+
+The three output channels (snoop, response and data out) work the other way
+round. The home counter is ``CRD_W`` = 5 bits wide, is zero after reset, and
+counts the mesh's credit pulses. The home sends a flit only while it holds a
+credit, so the mesh must return its initial credits after reset and may hold
+at most 31 credits toward the home at any time.
+
+The home never refuses a response or data flit, because those buffers drain
+unconditionally. Only requests can be held back, by withholding request
+credits or by a protocol retry. Agents must likewise always sink snoops,
+responses and data.
+
+The mesh keeps the order of flits sent on one channel from one source to one
+destination. Nothing is assumed about order across channels or across sources.
+
+AXI4 master
+-----------
+
+The memory port is an AXI4 master with 256-bit data and 48-bit addresses.
+Signals that the slice does not drive (``AxLOCK``, ``AxCACHE``, ``AxPROT``,
+``AxQOS``, ``AxREGION``, user signals) are tied at the integration level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 12 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Value or use
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - ``TRK_W``
+     - Tracker index
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 48
+     - Line aligned, ``{line, 6'b0}``
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - 1 (two beats)
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - 5 (32 bytes)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - 1 (INCR)
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - Beat 0 carries bytes 0 to 31 of the line
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - All ones for a full-line write, the requester's byte mask for a
+       partial write (a beat may have no strobe set)
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - High on beat 1
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_bid``
+     - in
+     - ``TRK_W``
+     - Write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - OKAY, EXOKAY, SLVERR or DECERR
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``m_axi_rid``
+     - in
+     - ``TRK_W``
+     - Read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - OKAY, EXOKAY, SLVERR or DECERR
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - High on beat 1
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake
+
+Rules at the AXI port:
+
+- At most one transaction is outstanding per ID, because a tracker index is
+  reused only after its last response (B, or the last R beat).
+- At most ``MAX_RD`` reads are outstanding.
+- W beats may be sent before, with or after their AW.
+- The memory may return R beats of different IDs interleaved and in any order
+  across IDs.
+- The home may hold ``RREADY`` and ``BREADY`` low for a while (see Stalls).
+- SLVERR and DECERR are errors. OKAY and EXOKAY are success.
+
+APB slave
+---------
+
+The APB slave has a 12-bit address and 32-bit data. A transfer completes
+after at most one wait state. ``PREADY`` is low in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 8 66
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - Select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - Access phase
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - Write when high
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - Byte address, bits [1:0] ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data, zero for a write or an unmapped address
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - Ready
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - High in the access phase of an access to an unmapped address. The
+       write is ignored.
+
+Encodings
+=========
+
+Request opcodes (``REQ_OP_W`` = 4)
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 18 50
+
+   * - Code
+     - Name
+     - Sent by
+     - Meaning
+   * - 0
+     - ReadShared
+     - caching
+     - Read a copy that may be shared
+   * - 1
+     - ReadUnique
+     - caching
+     - Read a writable copy, others invalidated
+   * - 2
+     - Upgrade
+     - caching
+     - Make the requester's S copy writable
+   * - 3
+     - WriteBack
+     - caching
+     - Write a dirty line back and drop it
+   * - 4
+     - Evict
+     - caching
+     - Notice that a clean copy (S or E) was dropped
+   * - 5
+     - ReadOnce
+     - I/O
+     - Read a snapshot that is not kept
+   * - 6
+     - WritePartial
+     - I/O
+     - Write bytes of a line under byte enables
+   * - 7
+     - AtomicAlu
+     - both
+     - Far atomic ALU operation
+   * - 8
+     - AtomicCas
+     - both
+     - Far compare-and-swap
+
+Codes 9 to 15 are not defined.
+
+Snoop types (``SNP_OP_W`` = 3)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - SnpInv
+     - Invalidate, no data to the home
+   * - 1
+     - SnpInvData
+     - Invalidate and send dirty data to the home
+   * - 2
+     - SnpFwdShared
+     - Forward a copy to the requester, keep S
+   * - 3
+     - SnpFwdUnique
+     - Forward the line with ownership to the requester, go to I
+   * - 4
+     - SnpFwdOnce
+     - Forward a snapshot to the requester, keep the current state
+
+Response opcodes
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 22 54
+
+   * - Channel
+     - Code
+     - Name
+     - Meaning
+   * - agent to home (``RSPI_OP_W`` = 1)
+     - 0
+     - SnpResp
+     - Snoop response without data
+   * - agent to home
+     - 1
+     - CompAck
+     - Requester has its data or Comp
+   * - home to agent (``RSPO_OP_W`` = 3)
+     - 0
+     - Comp
+     - Request complete
+   * - home to agent
+     - 1
+     - DBIDResp
+     - Send write data or operand to ``htxn``
+   * - home to agent
+     - 2
+     - CompDBIDResp
+     - WriteBack accepted, send its data to ``htxn``
+   * - home to agent
+     - 3
+     - RetryAck
+     - Request refused, wait for a CreditGrant
+   * - home to agent
+     - 4
+     - CreditGrant
+     - Resend one retried request of class ``qos``
+
+Data opcodes, agent to home (``DATI_OP_W`` = 1)
+-----------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - WriteData
+     - WriteBack or WritePartial data, or an atomic operand
+   * - 1
+     - SnpRespData
+     - Snoop response with dirty data
+
+The home-to-agent data channel carries only CompData, so its flit has no
+opcode field.
+
+Line states, status, QoS and atomics
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Code
+     - Meaning
+   * - state (``LST_W`` = 2)
+     - 0, 1, 2, 3
+     - I, S, E, M
+   * - status (``STS_W`` = 2)
+     - 0
+     - ``STS_OK``
+   * - status
+     - 1
+     - ``STS_DATA_ERR``, memory returned an error, the data is not valid
+   * - status
+     - 2
+     - ``STS_REQ_ERR``, request refused as malformed, nothing was done
+   * - status
+     - 3
+     - not used
+   * - qos (1 bit)
+     - 0, 1
+     - low class, high class
+   * - granted (1 bit)
+     - 1
+     - The request uses a CreditGrant
+   * - fwd (1 bit)
+     - 1
+     - The snooped agent sent CompData to the requester
+   * - evicting (1 bit)
+     - 1
+     - The snooped agent had a WriteBack of the line outstanding
+   * - beat (1 bit)
+     - 0, 1
+     - Bytes 0 to 31, bytes 32 to 63 of the line
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Code
+     - Meaning
+   * - amo_op (``AMO_OP_W`` = 4)
+     - 0
+     - SWAP
+   * - amo_op
+     - 1
+     - ADD
+   * - amo_op
+     - 2
+     - AND
+   * - amo_op
+     - 3
+     - OR
+   * - amo_op
+     - 4
+     - XOR
+   * - amo_op
+     - 5
+     - MIN (signed)
+   * - amo_op
+     - 6
+     - MAX (signed)
+   * - amo_op
+     - 7
+     - MINU
+   * - amo_op
+     - 8
+     - MAXU
+   * - amo_size (``AMO_SIZE_W`` = 2)
+     - 0, 1, 2
+     - 32, 64, 128 bits. Code 3 is not defined.
+
+Flit layouts
+============
+
+Bit offsets are given as formulas, with ``A`` = ``AGENT_W`` and ``T`` =
+``TRK_W``, and as bit ranges at the default sizes (``A`` = 7, ``T`` = 6).
+Fields are packed from bit 0 upward in the order listed.
+
+Request flit, agent to home
+---------------------------
+
+``REQ_FLIT_W`` = 68 + A (75 at the default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 14 46
+
+   * - Field
+     - LSB
+     - Width
+     - default
+     - Use
+   * - opcode
+     - 0
+     - 4
+     - [3:0]
+     - Request opcode
+   * - src
+     - 4
+     - A
+     - [10:4]
+     - Requesting agent
+   * - txn
+     - 4 + A
+     - 8
+     - [18:11]
+     - Requester's transaction ID, echoed in every reply
+   * - addr
+     - 12 + A
+     - 48
+     - [66:19]
+     - Byte address. Line requests use bits [47:6] and ignore [5:0].
+   * - qos
+     - 60 + A
+     - 1
+     - [67]
+     - QoS class
+   * - granted
+     - 61 + A
+     - 1
+     - [68]
+     - Resent under a CreditGrant
+   * - amo_op
+     - 62 + A
+     - 4
+     - [72:69]
+     - AtomicAlu operation, ignored otherwise
+   * - amo_size
+     - 66 + A
+     - 2
+     - [74:73]
+     - Atomic operand size, ignored otherwise
+
+Snoop flit, home to caching agent
+---------------------------------
+
+``SNP_FLIT_W`` = 53 + 2A + T (73 at the default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 10 14 42
+
+   * - Field
+     - LSB
+     - Width
+     - default
+     - Use
+   * - opcode
+     - 0
+     - 3
+     - [2:0]
+     - Snoop type
+   * - tgt
+     - 3
+     - A
+     - [9:3]
+     - Snooped caching agent
+   * - htxn
+     - 3 + A
+     - T
+     - [15:10]
+     - Tracker, returned in the snoop response
+   * - line
+     - 3 + A + T
+     - 42
+     - [57:16]
+     - Line address (byte address [47:6])
+   * - fwd_id
+     - 45 + A + T
+     - A
+     - [64:58]
+     - Requester to forward to (forward snoops, else zero)
+   * - fwd_txn
+     - 45 + 2A + T
+     - 8
+     - [72:65]
+     - Requester's txn (forward snoops, else zero)
+
+Response flit, agent to home
+----------------------------
+
+``RSPI_FLIT_W`` = 5 + A + T (18 at the default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 14 46
+
+   * - Field
+     - LSB
+     - Width
+     - default
+     - Use
+   * - opcode
+     - 0
+     - 1
+     - [0]
+     - SnpResp or CompAck
+   * - src
+     - 1
+     - A
+     - [7:1]
+     - Sending agent
+   * - htxn
+     - 1 + A
+     - T
+     - [13:8]
+     - Tracker from the snoop, or from the CompData or Comp acknowledged
+   * - state
+     - 1 + A + T
+     - 2
+     - [15:14]
+     - SnpResp: the agent's final state. CompAck: zero.
+   * - fwd
+     - 3 + A + T
+     - 1
+     - [16]
+     - SnpResp: CompData was sent to the requester
+   * - evicting
+     - 4 + A + T
+     - 1
+     - [17]
+     - SnpResp: a WriteBack of the line was outstanding
+
+Response flit, home to agent
+----------------------------
+
+``RSPO_FLIT_W`` = 16 + A + T (29 at the default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 14 46
+
+   * - Field
+     - LSB
+     - Width
+     - default
+     - Use
+   * - opcode
+     - 0
+     - 3
+     - [2:0]
+     - Response opcode
+   * - tgt
+     - 3
+     - A
+     - [9:3]
+     - Destination agent
+   * - txn
+     - 3 + A
+     - 8
+     - [17:10]
+     - Requester's txn (no meaning in CreditGrant)
+   * - htxn
+     - 11 + A
+     - T
+     - [23:18]
+     - Tracker. Meaningful in DBIDResp, CompDBIDResp and in the Comp of
+       an Upgrade. No meaning in responses sent by admission (RetryAck,
+       CreditGrant, request errors) or in the Comp of an Evict.
+   * - state
+     - 11 + A + T
+     - 2
+     - [25:24]
+     - Granted state: E in the Comp of an Upgrade, I otherwise
+   * - status
+     - 13 + A + T
+     - 2
+     - [27:26]
+     - Status
+   * - qos
+     - 15 + A + T
+     - 1
+     - [28]
+     - Class of the request, or of the grant in CreditGrant
+
+Data flit, agent to home
+------------------------
+
+``DATI_FLIT_W`` = 294 + A + T (307 at the default).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 14 46
+
+   * - Field
+     - LSB
+     - Width
+     - default
+     - Use
+   * - opcode
+     - 0
+     - 1
+     - [0]
+     - WriteData or SnpRespData
+   * - src
+     - 1
+     - A
+     - [7:1]
+     - Sending agent
+   * - htxn
+     - 1 + A
+     - T
+     - [13:8]
+     - Tracker from the DBIDResp, CompDBIDResp or snoop
+   * - beat
+     - 1 + A + T
+     - 1
+     - [14]
+     - Half of the line
+   * - state
+     - 2 + A + T
+     - 2
+     - [16:15]
+     - SnpRespData: final state. WriteData: zero.
+   * - fwd
+     - 4 + A + T
+     - 1
+     - [17]
+     - SnpRespData: CompData was sent to the requester
+   * - evicting
+     - 5 + A + T
+     - 1
+     - [18]
+     - SnpRespData: a WriteBack of the line was outstanding
+   * - be
+     - 6 + A + T
+     - 32
+     - [50:19]
+     - Byte enables, bit *i* for byte *i* of the beat
+   * - data
+     - 38 + A + T
+     - 256
+     - [306:51]
+     - Data, byte *i* in bits [8i+7:8i]
+
+Data flit, home to agent (CompData)
+-----------------------------------
+
+``DATO_FLIT_W`` = 301 + A + T (314 at the default). An owner that forwards
+data to a requester sends the same flit over the mesh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 14 46
+
+   * - Field
+     - LSB
+     - Width
+     - default
+     - Use
+   * - tgt
+     - 0
+     - A
+     - [6:0]
+     - Requester
+   * - txn
+     - A
+     - 8
+     - [14:7]
+     - Requester's txn
+   * - htxn
+     - 8 + A
+     - T
+     - [20:15]
+     - Tracker, to be returned in the CompAck
+   * - beat
+     - 8 + A + T
+     - 1
+     - [21]
+     - Half of the line
+   * - state
+     - 9 + A + T
+     - 2
+     - [23:22]
+     - Granted state
+   * - status
+     - 11 + A + T
+     - 2
+     - [25:24]
+     - Status
+   * - be
+     - 13 + A + T
+     - 32
+     - [57:26]
+     - All ones for line data, the result bytes for an atomic
+   * - data
+     - 45 + A + T
+     - 256
+     - [313:58]
+     - Data
+
+Messages
+========
+
+Every message that answers a request carries the requester's ``txn``. The
+home transaction ID (``htxn``) is the index of the tracker that serves the
+request. It travels in snoops, DBIDResp, CompDBIDResp and CompData, and
+comes back in snoop responses, write data and CompAck.
+
+A line is sent as two data flits, beat 0 and then beat 1. The two beats of one
+message need not be in consecutive cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Message
+     - Channel
+     - Content
+   * - ReadShared, ReadUnique, Upgrade, WriteBack, Evict, ReadOnce
+     - request
+     - opcode, src, txn, addr, qos, granted
+   * - WritePartial
+     - request
+     - as above. The bytes written are given by the data's byte enables.
+   * - AtomicAlu, AtomicCas
+     - request
+     - as above with amo_op (AtomicAlu) and amo_size
+   * - SnpInv, SnpInvData
+     - snoop
+     - tgt, htxn, line
+   * - SnpFwdShared, SnpFwdUnique, SnpFwdOnce
+     - snoop
+     - tgt, htxn, line, fwd_id, fwd_txn
+   * - SnpResp
+     - response in
+     - src, htxn, state, fwd, evicting
+   * - CompAck
+     - response in
+     - src, htxn
+   * - Comp
+     - response out
+     - tgt, txn, htxn (Upgrade), state, status, qos
+   * - DBIDResp, CompDBIDResp
+     - response out
+     - tgt, txn, htxn, status ``STS_OK``, qos
+   * - RetryAck
+     - response out
+     - tgt, txn, qos
+   * - CreditGrant
+     - response out
+     - tgt, qos
+   * - WriteData
+     - data in
+     - src, htxn, beat, be, data. Two beats for WriteBack and WritePartial,
+       one for an atomic operand.
+   * - SnpRespData
+     - data in
+     - src, htxn, beat, state, fwd, evicting, be (all ones), data. Two beats.
+   * - CompData
+     - data out, or owner to requester
+     - tgt, txn, htxn, beat, state, status, be, data. Two beats for line
+       data, one for an atomic result.
+
+Flows
+=====
+
+In the flows below R is the requester, O the owner listed in the entry, L the
+pointer list, H the home and t the tracker that serves the request. Memory
+means one AXI read (AR, two R beats) or write (AW, two W beats, B) of the line.
+
+Serialization
+-------------
+
+Admission takes one request per cycle in arrival order. A request that needs
+a tracker gets one (or a RetryAck, see Retry and QoS) and is looked up in the
+directory once it is the oldest tracker on its line. Trackers on one line form
+a chain in arrival order, and each one holds the line until it completes.
+While a line is held no other request looks it up and no snoop is sent for it
+by another tracker, so every snoop and every reply on a line belongs to the
+one transaction in progress.
+
+A tracker writes the final directory entry at its lookup. The Evict, the
+only request without a tracker, acts on the entry as it stands, including on a
+held line. A transaction completes, and its successor may look up, when:
+
+- ReadShared, ReadUnique, Upgrade: the CompAck has arrived, every snoop has
+  been answered and any second directory pass is done.
+- ReadOnce: the CompData has left, or the owner's forwarding SnpResp has
+  arrived.
+- WriteBack, WritePartial, an atomic fill: the memory write has been taken by
+  the memory port in order (the memory port guarantees that a later read of
+  the line sees it), or no write is needed and the reply has left.
+
+Directory outcomes
+------------------
+
+Requests are served as in the tables below. "Memory" reads the line. "+R"
+adds R to the list, overflowing to counted mode with count ``NUM_PTRS+1``
+when every slot is full. A request that a legal agent cannot send from the
+state that the entry shows (a ReadShared or ReadUnique from the listed owner,
+for example) is served from memory with the entry unchanged.
+
+ReadShared (caching agent in I):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 20 20 18
+
+   * - Entry
+     - Snoops
+     - Data to R
+     - New entry
+     - R sends
+   * - none
+     - none
+     - memory, CompData E
+     - owner R (allocates a way)
+     - CompAck
+   * - pointer S, L
+     - none
+     - memory, CompData S
+     - L+R
+     - CompAck
+   * - counted S, c
+     - none
+     - memory, CompData S
+     - counted, c+1
+     - CompAck
+   * - owner O
+     - SnpFwdShared to O
+     - O forwards CompData S
+     - pointer S {O, R}
+     - CompAck
+   * - home owned
+     - none
+     - recall, CompData E
+     - owner R
+     - CompAck
+
+ReadUnique (caching agent in I) and Upgrade (caching agent in S):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 24 14 16
+
+   * - Entry
+     - Snoops
+     - Reply to R
+     - New entry
+     - R sends
+   * - none
+     - none
+     - memory, CompData E
+     - owner R (allocates a way)
+     - CompAck
+   * - pointer S, Upgrade with R in L
+     - SnpInv to L without R
+     - Comp E, no data
+     - owner R
+     - CompAck
+   * - pointer S, ReadUnique, or Upgrade with R not in L
+     - SnpInv to L without R
+     - memory, CompData E
+     - owner R
+     - CompAck
+   * - counted S
+     - SnpInv to every caching agent but R
+     - memory, CompData E
+     - owner R
+     - CompAck
+   * - owner O
+     - SnpFwdUnique to O
+     - O forwards CompData E, or M if dirty
+     - owner R
+     - CompAck
+   * - home owned
+     - none
+     - recall, CompData M
+     - owner R
+     - CompAck
+
+Data or Comp that follows an invalidation is sent only once every SnpInv has
+been answered, and memory data only once both beats are in.
+
+WriteBack (caching agent in M) and Evict (caching agent in S or E):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 32 28
+
+   * - Request
+     - Entry
+     - Reply to R
+     - New entry
+   * - WriteBack
+     - owner R
+     - CompDBIDResp, R sends two WriteData beats, memory write of the line
+     - none (freed)
+   * - WriteBack
+     - anything else
+     - Comp. No data is taken (the WriteBack is stale).
+     - unchanged
+   * - Evict
+     - pointer S with R in L
+     - Comp
+     - L without R, freed when empty
+   * - Evict
+     - counted S
+     - Comp
+     - c-1, freed at zero
+   * - Evict
+     - owner R
+     - Comp
+     - none (freed)
+   * - Evict
+     - none, other owner, R not listed, home owned, line under replacement
+     - Comp
+     - unchanged
+
+ReadOnce and WritePartial (I/O agent):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 24 24 18
+
+   * - Request
+     - Entry
+     - Snoops
+     - Reply and memory
+     - New entry
+   * - ReadOnce
+     - none, pointer S, counted S
+     - none
+     - memory, CompData I
+     - unchanged
+   * - ReadOnce
+     - owner O
+     - SnpFwdOnce to O
+     - O forwards CompData I
+     - unchanged
+   * - ReadOnce
+     - home owned
+     - none
+     - copy of the home buffer line, CompData I
+     - unchanged
+   * - WritePartial
+     - none
+     - none
+     - partial memory write, Comp
+     - unchanged
+   * - WritePartial
+     - pointer S
+     - SnpInv to L
+     - partial memory write, Comp
+     - none (freed)
+   * - WritePartial
+     - counted S
+     - SnpInv to every caching agent
+     - partial memory write, Comp
+     - none (freed)
+   * - WritePartial
+     - owner O
+     - SnpInvData to O
+     - merged full-line write if O sent data, partial write if not, Comp
+     - none (freed)
+   * - WritePartial
+     - home owned
+     - none
+     - merge into the home buffer line, Comp
+     - unchanged
+
+A partial memory write sends the line with ``WSTRB`` equal to the byte enables
+that R sent. The Comp of a WritePartial is sent once the memory port has taken
+the write in order. A later error on its B is logged (see Errors) and is not
+reported to R. ReadOnce and WritePartial need no CompAck.
+
+Atomics are served as in Far atomics below.
+
+Message sequences
+-----------------
+
+Read served from memory (ReadShared, ReadUnique or Upgrade on a miss)::
+
+    R -> H   ReadShared (txn)
+    H -> mem AR (ID t), two R beats
+    H -> R   CompData beat 0, beat 1 (txn, htxn t, state E)
+    R -> H   CompAck (htxn t)
+
+Forwarding from the owner (ReadShared on a line owned by O)::
+
+    R -> H   ReadShared (txn)
+    H -> O   SnpFwdShared (htxn t, fwd_id R, fwd_txn txn)
+    O -> R   CompData beat 0, beat 1 (txn, htxn t, state S)   over the mesh
+    O -> H   SnpResp (state S, fwd 1)             if O was in E
+             or SnpRespData beat 0, 1 (S, fwd 1)  if O was in M
+    R -> H   CompAck (htxn t)
+    H -> mem write of O's dirty data              if SnpRespData came
+
+The home never sees the forwarded data. The CompAck and the snoop answer can
+arrive in either order. SnpFwdUnique and SnpFwdOnce run the same way. After
+SnpFwdUnique the owner goes to I, forwards state E or M, and never sends data
+to the home. After SnpFwdOnce it keeps its state, forwards state I, and R
+(an I/O agent) sends no CompAck.
+
+Owner did not forward (the "I, not forwarded" fallback). The owner answers
+``SnpResp`` with state I and fwd 0, which it may do only when its copy was
+clean (its Evict had completed, or was outstanding and it chose not to
+forward). Memory is then valid::
+
+    H -> O   SnpFwdShared / SnpFwdUnique / SnpFwdOnce
+    O -> H   SnpResp (state I, fwd 0)
+    H -> mem AR, two R beats
+    H -> R   CompData (state S, E or I as for the request)
+    R -> H   CompAck (not for ReadOnce)
+
+The entry keeps the value written at lookup. For ReadShared it lists O, which
+is harmless because O's Evict removes it (rule 7).
+
+Was-evicting fix-up. The owner had a WriteBack of the line outstanding when
+SnpFwdShared arrived. It forwards from its write-back buffer, goes to I, and
+sends its dirty data with the evicting flag::
+
+    H -> O   SnpFwdShared
+    O -> R   CompData (state S)
+    O -> H   SnpRespData beat 0, 1 (state I, fwd 1, evicting 1)
+    R -> H   CompAck
+    H        memory write of the data, and one directory pass that removes O
+             (pointer S {O, R} becomes {R})
+    ...      O's WriteBack then looks up, finds that O is not the owner,
+             and gets Comp with no data taken
+
+Memory read error. Any R beat with SLVERR or DECERR makes the read fail::
+
+    H -> R   CompData beat 0, 1 (status STS_DATA_ERR, state not defined)
+    R -> H   CompAck (not for ReadOnce)
+    H        for ReadShared, ReadUnique and Upgrade: one directory pass that
+             removes R from the entry
+
+R drops any copy of the line that it held before the request, including the
+S copy of an Upgrade (rule 6), so after the removal pass the entry is still a
+superset of the holders.
+
+Recall from the home buffer. A ReadShared, ReadUnique or Upgrade that finds
+the line home owned takes the line's lock. Atomics already queued on the line
+finish first, later atomics wait behind the recall. Then the line leaves the
+home buffer::
+
+    H        ReadShared: memory write of the line, then CompData E
+             ReadUnique, Upgrade: CompData M, no memory write
+    H        entry becomes owner R, the home buffer line is released
+    R -> H   CompAck
+
+Victim (replacement of a directory entry). A miss that allocates a way may
+displace a valid entry for line X. The displaced entry moves to a victim
+tracker at once, and the new line takes the way. The victim tracker holds X
+as if it were a request::
+
+    pointer S:   SnpInv to every listed agent
+    counted S:   SnpInv to every caching agent
+    owner O:     SnpInvData to O, memory write if O sends data
+    home owned:  the home buffer line is written to memory and released
+
+Requests to X that arrive meanwhile wait until the victim finishes and then
+find no entry.
+
+Far atomics
+===========
+
+Atomics run at the home on a buffer of ``AMO_LINES`` = 32 lines that the
+home holds in M. Both kinds of agent may send them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Request
+     - Sizes
+     - Result written to memory
+   * - AtomicAlu SWAP
+     - 32, 64
+     - operand
+   * - AtomicAlu ADD
+     - 32, 64
+     - old + operand, modulo 2^size
+   * - AtomicAlu AND, OR, XOR
+     - 32, 64
+     - bitwise old op operand
+   * - AtomicAlu MIN, MAX
+     - 32, 64
+     - smaller or larger of old and operand, two's complement
+   * - AtomicAlu MINU, MAXU
+     - 32, 64
+     - smaller or larger of old and operand, unsigned
+   * - AtomicCas
+     - 32, 64, 128
+     - swap value if old equals the compare value, else old (unchanged)
+
+Values are little-endian, as in the RISC-V A extension. The address must be
+naturally aligned (a multiple of 4, 8 or 16 bytes). Every atomic returns the
+old value.
+
+Sequence for an atomic whose line is already in the home buffer::
+
+    R -> H   AtomicAlu or AtomicCas (txn, addr, amo_op, amo_size)
+    H -> R   DBIDResp (htxn t)
+    R -> H   WriteData, one beat (htxn t): the operand
+    H -> R   CompData, one beat (state I, status OK): the old value
+
+R sends no CompAck and keeps no copy. The operand beat has ``beat`` =
+addr[5]. The operand (the ALU operand, or the CAS swap value) is placed at
+byte offset addr[4:0] of the beat. The CAS compare value is placed at byte
+offset addr[4:0] XOR *n*, where *n* is the operand size in bytes, that is in
+the other half of the naturally aligned block of 2 *n* bytes. ``be`` is set on
+exactly these bytes. The home takes the operand by position and does not check
+``be``. The result beat has ``beat`` = addr[5], the old value at byte offset
+addr[4:0], ``be`` set on those *n* bytes, and zero in every other byte.
+
+Each tracker has an operand row of 256 bits apart from its line. The operand
+beat goes into that row, and the tracker's requester-byte mask stays empty,
+so fill data writes the whole line.
+
+An atomic on a line that is not in the home buffer first brings it there,
+then executes as above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 26 22
+
+   * - Entry
+     - Snoops
+     - Fill from
+     - New entry
+   * - none
+     - none
+     - memory
+     - home owned (allocates a way)
+   * - pointer S
+     - SnpInv to L
+     - memory
+     - home owned
+   * - counted S
+     - SnpInv to every caching agent
+     - memory
+     - home owned
+   * - owner O
+     - SnpInvData to O
+     - O's data if sent, else memory
+     - home owned
+   * - home owned
+     - none
+     - (resident)
+     - unchanged
+
+When all 32 home buffer lines are in use, the least recently used line that
+has no atomic queued is written back to memory and its entry cleared before
+the fill. A fill read error gives CompData with ``STS_DATA_ERR``, the atomic is
+not performed, and the home-owned entry is cleared.
+
+Atomics on one resident line execute in arrival order, one per cycle at
+most. A line in the home buffer leaves it only by recall, by replacement in the
+home buffer, by directory victimization (written to memory) or by flush.
+
+Agent obligations
+=================
+
+The home relies on these rules. An agent model must follow every one of them.
+
+1. An agent has at most one request outstanding per line. A request that got
+   RetryAck stays outstanding until its resent copy completes.
+2. An agent's ``txn`` values are unique among its outstanding requests.
+3. Caching agents send only ReadShared (from I), ReadUnique (from I),
+   Upgrade (from S), WriteBack (from M), Evict (from S or E) and atomics. I/O
+   agents send only ReadOnce, WritePartial and atomics, and keep no copy.
+4. A caching agent never drops an S or E line silently (it sends Evict) and
+   never drops an M line without WriteBack. A line in E may become M without
+   telling the home.
+5. After ReadShared, ReadUnique or Upgrade, the requester sends CompAck once
+   it has both CompData beats, or the Comp, quoting their ``htxn``. This
+   holds for CompData forwarded by an owner too.
+6. A requester that receives CompData with ``STS_DATA_ERR`` installs nothing,
+   drops any copy of the line it already held (the S copy of an Upgrade), and
+   still sends CompAck.
+7. An agent with an Evict outstanding keeps its clean copy, may forward it,
+   and sends its snoop answer for that line only after the Evict's Comp has
+   arrived. If the Comp arrived before the snoop, it answers state I, fwd 0.
+8. An agent with a WriteBack outstanding answers every snoop of the line from
+   its write-back buffer with final state I and the evicting flag set (table
+   below). It keeps the buffer until the WriteBack's reply. On CompDBIDResp it
+   sends the data, on Comp it discards the buffer.
+9. An Upgrade may be answered with CompData. The agent installs the data and
+   the granted state. An agent with an Upgrade outstanding answers snoops as
+   an agent in S.
+10. A caching agent completes the Evict or WriteBack of its own copy (has the
+    Comp or has sent the data) before it sends an atomic to that line, and
+    holds no copy while the atomic is outstanding.
+11. Write data and operands are sent only after DBIDResp or CompDBIDResp, to
+    the ``htxn`` given there. WriteBack sends two beats with ``be`` all ones.
+    WritePartial sends two beats, beat 0 first, with any ``be`` (all ones is
+    a full write). An atomic sends one operand beat.
+12. The beats of one message are sent beat 0 first.
+13. An agent answers a snoop as the table below says. It may answer "I, fwd
+    0" to a forward snoop only when its copy is clean. For SnpFwdUnique it
+    never sends data to the home.
+14. An owner that forwards sends CompData to ``fwd_id`` with ``txn`` =
+    ``fwd_txn``, ``htxn`` of the snoop, the state the table gives, status
+    ``STS_OK`` and ``be`` all ones.
+15. After RetryAck the agent resends the request only after a CreditGrant of
+    the same class, with ``granted`` set and the same ``qos``. Each
+    CreditGrant is used by exactly one resent request. An agent with several
+    retried requests of a class resends them in the order they were retried.
+    Evicts are never retried and never carry ``granted``. An agent has at
+    most 31 retried requests of one class waiting for a grant.
+16. Agents and the mesh always sink snoops, responses and data, and return
+    credits for them.
+
+Snoop answers of a caching agent (the requester gets nothing when no CompData
+is listed):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 18 28 14
+
+   * - Snoop
+     - Agent holds
+     - CompData to requester
+     - Answer to home
+     - Final state
+   * - SnpInv
+     - S, E, I
+     - none
+     - SnpResp
+     - I
+   * - SnpInvData
+     - M
+     - none
+     - SnpRespData, dirty line
+     - I
+   * - SnpInvData
+     - S, E, I
+     - none
+     - SnpResp
+     - I
+   * - SnpFwdShared
+     - M
+     - state S
+     - SnpRespData (S, fwd 1), dirty line
+     - S
+   * - SnpFwdShared
+     - E
+     - state S
+     - SnpResp (S, fwd 1)
+     - S
+   * - SnpFwdUnique
+     - M
+     - state M
+     - SnpResp (I, fwd 1)
+     - I
+   * - SnpFwdUnique
+     - E
+     - state E
+     - SnpResp (I, fwd 1)
+     - I
+   * - SnpFwdOnce
+     - M or E
+     - state I
+     - SnpResp (M or E, fwd 1)
+     - unchanged
+   * - any forward
+     - I (Evict completed, or outstanding and not forwarding)
+     - none
+     - SnpResp (I, fwd 0)
+     - I
+   * - any forward
+     - E, Evict outstanding, forwarding
+     - as for E
+     - SnpResp (I, fwd 1)
+     - I
+   * - SnpInv
+     - write-back buffer
+     - none
+     - SnpResp (I, evicting 1)
+     - I
+   * - SnpInvData
+     - write-back buffer
+     - none
+     - SnpRespData (I, evicting 1), dirty line
+     - I
+   * - SnpFwdShared
+     - write-back buffer
+     - state S
+     - SnpRespData (I, fwd 1, evicting 1), dirty line
+     - I
+   * - SnpFwdUnique
+     - write-back buffer
+     - state M
+     - SnpResp (I, fwd 1, evicting 1)
+     - I
+   * - SnpFwdOnce
+     - write-back buffer
+     - state I
+     - SnpResp (I, fwd 1, evicting 1)
+     - I
+
+SnpRespData always carries both beats with ``be`` all ones. The home counts
+a SnpRespData as answered when its beat 1 arrives.
+
+Where requests meet
+===================
+
+The outcomes below follow from serialization and the rules above. Where the
+order is free, any order is correct and tests must accept each of them.
+
+Two agents on one line
+  Requests are served in the order they leave the request input buffer. A
+  request looks up the entry that the previous transaction on the line left.
+  For example, A's ReadUnique on a line with no entry allocates owner A, and
+  B's ReadShared that follows finds owner A and is forwarded by A.
+
+Same set, different lines
+  Two transactions that update lines of one set in consecutive cycles, and an
+  allocation racing a removal on one line, both take effect. No sharer is
+  lost, duplicated or counted twice.
+
+Evict crossing a snoop
+  The evicting agent answers the snoop only after its Evict's Comp. The Evict
+  acts on the entry that the snooping tracker wrote at lookup, so an Evict
+  never removes or decrements anything that a later lookup wrote. A
+  ReadShared whose owner evicts ends with pointer S {R}. A ReadUnique whose
+  owner or sharer evicts ends with owner R, and the Evict changes nothing.
+  Whether the owner forwards or answers "I, fwd 0" is its choice.
+
+WriteBack crossing a snoop
+  The snooped owner answers from its write-back buffer (rule 8). After
+  SnpFwdShared the home writes the data to memory, removes the old owner in a
+  fix-up pass, and answers the WriteBack with Comp. After SnpFwdUnique the
+  data went to R in M and the WriteBack gets Comp. After SnpFwdOnce the entry
+  still names the old owner, so the WriteBack gets CompDBIDResp and its data
+  is written to memory. After SnpInvData (victim, WritePartial, atomic) the
+  data came with the snoop answer and the WriteBack gets Comp. SnpInv is
+  answered with I and evicting, and the WriteBack gets Comp.
+
+Upgrade that lost its copy
+  An Upgrade from an agent that was invalidated while its Upgrade waited is
+  served as a ReadUnique: memory data, or forwarding by the new owner. The
+  agent gets CompData, E or M.
+
+WritePartial against an owner
+  With a clean owner (E, or Evict crossing) the answer carries no data and
+  the write goes to memory with the requester's strobes only. With a dirty
+  owner the home merges: bytes enabled by the requester come from the
+  requester, all others from the owner, and the full line is written. The
+  WriteData beats and the SnpRespData beats may arrive in any order and
+  interleaved, and the result is the same.
+
+Atomic against a recall
+  Atomics queued on a resident line before a ReadShared, ReadUnique or
+  Upgrade execute first, in order. The recall then moves the line to R.
+  Atomics that arrive after the recall wait behind it and find owner R, so
+  they recall the line with SnpInvData and fill the home buffer again.
+
+Atomic against a victim
+  A victim created on a line whose atomic has a tracker but has not yet
+  looked up (for example a broadcast entry) is placed ahead of that atomic.
+  The atomic then misses and fills from memory after the victim's write-back.
+
+Reads and writes of one line at the memory port
+  An AR for a line is not issued while an AW for it waits for its B. An AW is
+  not issued while an AR for the line waits for its last beat or another AW
+  waits for its B. Two reads of one line may be outstanding together. The
+  memory model therefore never sees a write outstanding together with another
+  access to its line.
+
+Retries and grants
+  A tracker that frees while retries pend is reserved for a CreditGrant. A
+  new request can never take it, and the resent request is always accepted.
+
+QoS classes
+  See Retry and QoS. Between classes the high class wins, limited by
+  ``QOS_LOW_WEIGHT``. Within a class, agents are granted round robin.
+
+Snoop channel
+  Pointer-list jobs and broadcast jobs alternate when both wait. Broadcast
+  jobs take turns round robin.
+
+Free orders
+  The order of the CompAck and the snoop answers of one transaction, the
+  order of answers from different agents, the order between an Evict's Comp
+  and a snoop at the evicting agent, the order of replies to different agents
+  and transactions, and the interleaving of beats of different messages on
+  any data channel.
+
+The five corner cases of the requirements come out as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - A fifth sharer arrives while a broadcast invalidation is in flight
+     - The invalidating ReadUnique or Upgrade already wrote owner R and
+       holds the line. The fifth ReadShared waits, then finds owner R and is
+       forwarded. Evicts of the old sharers that cross the broadcast find
+       owner R and change nothing.
+   * - A clean evict crosses a snoop to the same line
+     - See Evict crossing a snoop.
+   * - A broadcast entry is victimized while an AMO waits on it
+     - The victim sends SnpInv to every caching agent ahead of the atomic,
+       then the atomic misses, allocates and fills from memory.
+   * - An AMO to a line held dirty by another agent
+     - SnpInvData to the owner, which sends its dirty line. The home fills
+       with it, takes the line in M, executes, and returns the old value
+       from the owner's data.
+   * - A partial I/O write merged with a dirty owner's data
+     - See WritePartial against an owner.
+
+Retry and QoS
+=============
+
+``NUM_TRK-2`` trackers serve requests, and the top two serve victims. Each
+request carries a class in ``qos`` (1 high, 0 low). Evicts take no tracker
+and are never retried.
+
+- A new request (``granted`` 0) is accepted only while no retry of either
+  class is pending. A high-class one then needs at least one request tracker
+  that is free and not reserved for a grant, and a low-class one more than
+  ``HIGH_RESERVE`` of them. Otherwise it gets RetryAck with its ``txn`` and
+  ``qos``, and the home counts one pending retry for the agent and class.
+- While retries are pending, the home reserves a free request tracker and
+  sends one CreditGrant for it. It grants the high class, unless no high
+  retry is pending or at least ``QOS_LOW_WEIGHT`` high grants have been given
+  since the last low grant, in which case it grants the low class. A low
+  grant, like a new low request, needs more than ``HIGH_RESERVE`` free
+  trackers. With ``QOS_LOW_WEIGHT`` = 0 a pending low retry always wins, and
+  ``HIGH_RESERVE`` must be below ``NUM_TRK-2`` or the low class stops.
+- Within a class, the agent granted is the next agent after the last one
+  granted in that class, in ID order, that has a pending retry.
+- A request with ``granted`` 1 is always accepted and uses the reserved
+  tracker.
+
+``QOS_LOW_WEIGHT`` and ``HIGH_RESERVE`` are fields of the QOS register in
+the document "Manukau-HN registers".
+
+Errors
+======
+
+Admission checks every request in this order and reports the first failure.
+A failing request gets Comp with ``STS_REQ_ERR`` and its ``txn``, and nothing
+else happens: no tracker, no directory change, no data taken. A granted
+request that fails releases its reserved tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Check
+     - Code
+     - Failing request
+   * - Opcode not allowed
+     - 1
+     - Opcode 9 to 15, an opcode that the sender's kind may not send
+       (rule 3), or a source at or above ``NUM_CA+NUM_IO``
+   * - Address outside the slice
+     - 0
+     - addr[9:6] differs from ``slice_id``
+   * - Atomic not supported
+     - 2
+     - AtomicAlu with amo_op above 8 or amo_size other than 32 or 64 bits,
+       AtomicCas with amo_size 3, or an address that is not a multiple of
+       the operand size
+
+The agent treats such a Comp as the end of the request and sends no CompAck
+or data. Each failure is logged (code, source, address) and counted.
+
+Other errors:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - Effect
+   * - SLVERR or DECERR on a read for ReadShared, ReadUnique, Upgrade or
+       ReadOnce (first read or fallback)
+     - CompData with ``STS_DATA_ERR``. For the first three, one pass removes
+       R from the entry. Logged as a read error.
+   * - SLVERR or DECERR on an atomic fill
+     - CompData with ``STS_DATA_ERR``, the atomic is not performed, the
+       home-owned entry is cleared. Logged as a read error.
+   * - SLVERR or DECERR on any write (WriteBack, WritePartial, dirty data
+       after a snoop, victim, home buffer write-back)
+     - Logged as a write error against the line. No agent is told. The
+       memory contents of the line are then not defined.
+   * - Correctable directory ECC error
+     - The entry is corrected for the op, counted and logged. The flows are
+       unaffected.
+   * - Uncorrectable directory ECC error
+     - The entry is treated as invalid, counted and logged as fatal. The
+       coherence of that line is lost: agents may still hold copies (M
+       included) that the directory no longer knows about, a later request
+       can be granted E beside them, and dirty data can be lost.
+
+Each op reads a whole directory row. For every op that finds errors the home
+reports one event: the lowest-numbered way with an uncorrectable error if
+there is one, else the lowest-numbered way with a correctable error. The same
+op rewrites every way that it found in error, corrected or, if uncorrectable,
+as an invalid entry, so one error is reported once. Ops on the same set that
+follow within the forwarding window do not report it again. The registers,
+counts, syndromes and interrupt bits are given in the document "Manukau-HN
+registers".
+
+Reset
+=====
+
+The slice has one clock domain and one reset. A reset clears every control
+register: trackers, chains, queues, credit counters, pending retries, the
+snoop engine, the memory port and the APB registers, which take their reset
+values. RAM contents are not reset. A reset in mid-traffic drops every
+transaction without a message, so the whole fabric (agents, mesh, memory) is
+reset together with the slice.
+
+While ``rst`` is high the slice accepts no transfer on any port. Every valid
+and credit output, ``RREADY``, ``BREADY``, ``PREADY``, ``PSLVERR`` and ``irq``
+are low, and every input is ignored. An APB transfer that reset interrupts is
+lost.
+
+Cycle 0 is the first cycle with ``rst`` low.
+
+- The init sweep issues one directory row per cycle, rows 0 to
+  ``NUM_SETS-1`` in cycles 0 to ``NUM_SETS-1``. Each row is written with every
+  way invalid under a valid check code and the replacement bits zero.
+- The response and data input channels return their 8 credits in cycles 1
+  to 8, one per cycle, so their first flits can arrive in cycle 2.
+- The request channel returns its 8 credits only after the sweep, one per
+  cycle, the first in a cycle from ``NUM_SETS`` to ``NUM_SETS+8``. The first
+  request after it is accepted and served normally.
+- The output channels send nothing until the mesh has returned credits.
+- The APB slave accepts a transfer whose setup phase is cycle 0.
+- The AXI master issues nothing before the first request.
+
+Stalls
+======
+
+The home may delay traffic only in these ways:
+
+- It withholds request credits while its request buffer is full. Admission
+  stops taking requests while the sweep runs, while the directory takes
+  tracker ops ahead of new requests, and while an Evict at its head waits for
+  completion space.
+- It answers a request that needs a tracker with RetryAck (see Retry and QoS).
+- It issues an Evict to the directory only after reserving one of the
+  ``ECOMP_DEPTH`` = 8 places of the Evict completion queue. The place is
+  released when the Comp leaves on the response channel, so Evict completions
+  are never lost under response backpressure, and Evicts wait at admission
+  instead.
+- A tracker's lookup is delayed when it needs a victim tracker and none is
+  free, when every way of its set is held by other transactions, or when its
+  line is being victimized. A freed victim tracker is reserved for the
+  tracker that has waited longest for one, until that tracker's retry takes
+  it.
+- It holds ``RREADY`` low in cycles in which data from the mesh writes the
+  data buffer, and may hold ``BREADY`` low.
+- It sends on an output channel only with a credit.
+
+Bounds
+======
+
+We guarantee the bounds below under these assumptions about the agents, the
+mesh and the memory. All figures are in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Symbol
+     - Assumption
+   * - ``Ts``
+     - A snoop is answered (SnpResp, or beat 1 of SnpRespData, at the home's
+       input) within ``Ts`` of leaving the home. For an agent with an Evict
+       outstanding, ``Ts`` counts from the later of the snoop and the Evict's
+       Comp leaving the home.
+   * - ``Ta``
+     - CompAck arrives within ``Ta`` of the last CompData beat or Comp
+       reaching the requester. The last write data or operand beat arrives
+       within ``Ta`` of its DBIDResp or CompDBIDResp leaving the home.
+   * - ``Tm``, ``Tr``, ``Tw``
+     - The memory raises each ready within ``Tm`` of the valid, returns the
+       last R beat within ``Tr`` of the AR handshake, and returns B within
+       ``Tw`` of the last W beat.
+   * - ``Tc``
+     - The mesh returns each output credit within ``Tc`` of its flit.
+   * - ``Ti``
+     - The data input channel is idle at least once in every ``Ti``
+       consecutive cycles.
+
+Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
+``QOS_LOW_WEIGHT``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - Term
+     - Bound
+     - Derivation
+   * - ``P``
+     - 2 ``NUM_TRK`` + 8
+     - One directory pass. D0 takes tracker ops round robin ahead of
+       admission, every other tracker has at most two ops ahead, at most two
+       forced scrub slots fall in the window, and the pass has five stages.
+   * - ``O``
+     - 3 ``NUM_TRK`` ``Tc``
+     - One reply leaving the home. The response output alternates round robin
+       among admission, Evict completions and trackers, and the trackers and
+       CompData beats queue round robin behind it, one flit per credit.
+   * - ``B``
+     - 2 ``NUM_TRK`` ``NUM_CA`` ``Tc``
+     - Last snoop of any snoop job sent. The broadcast group gets at least
+       every second snoop slot, each broadcast job at least every
+       ``NUM_TRK``-th group slot, and a job has at most ``NUM_CA`` snoops.
+       List jobs are bounded the same way with ``NUM_PTRS`` snoops.
+   * - ``S``
+     - ``B`` + ``Ts``
+     - Every snoop of a job answered
+   * - ``M``
+     - ``NUM_TRK`` (3 ``Tm`` + ``Tr`` + ``Tw`` + 2 ``Ti``)
+     - One memory read complete, or one write taken in order. At most one
+       access per tracker is ahead of it, each done within its handshakes,
+       its data and its B. An R beat waits at most ``Ti`` for data in.
+   * - ``X``
+     - 3 ``P`` + ``S`` + 3 ``M`` + 2 ``O`` + ``Ta`` + ``NUM_TRK``
+     - One transaction from the lookup of the head of its line's chain to
+       completion: lookup, snoops and read in parallel, a fallback read, the
+       reply, CompAck, one second pass, the memory write, and for an atomic a
+       home buffer replacement (queued atomics, write-back, clear pass).
+   * - ``V``
+     - ``X``
+     - One victim tracker from creation to free
+   * - ``Y``
+     - ``ceil((NUM_TRK-2)/2)`` (``V`` + ``P``)
+     - Wait after bounces for lack of a victim tracker. Freed victim trackers
+       go to the longest waiter first, two at a time.
+   * - ``C``
+     - ``min(NA, NUM_TRK-2)`` + 1
+     - Transactions that can be ahead on one line: one request per agent,
+       bounded by the request trackers, and the two victims, less the request
+       itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Bound
+     - Formula
+     - Derivation
+   * - Retry to grant, high class
+     - ``Gh`` = 2 *j* ``NA`` (``X`` + ``Y`` + ``O``), for ``W`` ≥ 1
+     - The agent's *j*-th pending high retry (rule 15) is granted within
+       *j* ``NA`` high grants (round robin), at least one of every two grants
+       is high, and a request tracker frees at least once per
+       ``X`` + ``Y`` + ``O`` while all are busy. With ``W`` = 0 the high class
+       has no bound while low retries keep coming.
+   * - Retry to grant, low class
+     - ``Gl`` = (``W`` + 1) *j* ``NA`` (``X`` + ``Y`` + ``O``) + (``NUM_TRK``
+       - 2) ``X``
+     - As above, with at most ``W`` high grants between two low grants,
+       after waiting for ``HIGH_RESERVE`` + 1 trackers to be free
+   * - Request completion
+     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``P``)
+     - ``G`` is ``Gh``, ``Gl`` or 0 if the request was not retried. Every
+       transaction ahead on the line and the request itself take at most
+       ``X`` after their bounces.
+   * - Evict completion
+     - 8 ``P`` + 9 ``O``
+     - Eight requests ahead in the request buffer, a place in the Evict
+       completion queue, one pass, one reply
+   * - Broadcast duration
+     - 2 ``J`` ``Nb`` ``Tc`` + 1 to the last snoop, plus ``Ts`` to the last
+       answer
+     - ``J`` broadcast jobs active (at most ``NUM_TRK``), ``Nb`` snoops in the
+       job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
+       the channel with credits it takes ``Nb`` cycles.
+
+A lookup bounced because every way of its set is held has no reservation, so
+a newer miss can take the way that frees. The completion bound therefore
+excludes repeated bounces on a fully busy set, which is a known issue.
+
+Directory entry
+===============
+
+A directory row holds one set. Way *w* is stored at row bits
+[*w* ``CODE_W`` + ``CODE_W`` - 1 : *w* ``CODE_W``], and the ``NUM_WAYS-1``
+replacement bits sit on top, at [``ROW_W-1`` : ``NUM_WAYS`` ``CODE_W``]. A
+code word is the entry in its low ``ENTRY_W`` bits with the ``ECC_W`` check
+bits above it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 10 10 10 10
+
+   * - Name
+     - Formula
+     - default
+     - min
+     - max
+     - layout
+   * - ``SLOT_W``
+     - ``PTR_W`` + 1
+     - 7
+     - 4
+     - 9
+     - 7
+   * - ``SHR_W``
+     - ``NUM_PTRS`` ``SLOT_W``
+     - 28
+     - 4
+     - 72
+     - 28
+   * - ``ENTRY_W``
+     - 3 + ``TAG_W`` + ``SHR_W``
+     - 57
+     - 39
+     - 101
+     - 60
+   * - ``ECC_W``
+     - *r* + 1, *r* the least with 2^r ≥ ``ENTRY_W`` + *r* + 1
+     - 7
+     - 7
+     - 8
+     - 8
+   * - ``CODE_W``
+     - ``ENTRY_W`` + ``ECC_W``
+     - 64
+     - 46
+     - 109
+     - 68
+   * - ``ROW_W``
+     - ``NUM_WAYS`` ``CODE_W`` + ``NUM_WAYS`` - 1
+     - 1039
+     - 187
+     - 1759
+     - 1103
+
+``TAG_W`` is 48 - 6 - 4 - ``SET_W``. The widest entry allowed by the ranges
+(256 agents, 8 pointers, 64 sets) has 107 data and 8 check bits.
+
+Entry fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 46
+
+   * - Field
+     - Bits
+     - Content
+   * - sharers
+     - [``SHR_W-1`` : 0]
+     - Depends on the state
+   * - tag
+     - [``SHR_W+TAG_W-1`` : ``SHR_W``]
+     - Line address bits [41 : 4 + ``SET_W``]. The set index is line
+       address bits [3 + ``SET_W`` : 4].
+   * - state
+     - [``ENTRY_W-1`` : ``SHR_W+TAG_W``]
+     - 0 invalid, 1 pointer S, 2 counted S, 3 owned, 4 home owned. Codes 5
+       to 7 are read as invalid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Sharer field
+   * - invalid
+     - Zero. A whole invalid entry is zero.
+   * - pointer S
+     - Slot *i* at [*i* ``SLOT_W`` + ``PTR_W`` : *i* ``SLOT_W``], a valid bit
+       (bit ``PTR_W`` of the slot) above a ``PTR_W``-bit agent ID. At least
+       one slot is valid, and no agent appears twice.
+   * - counted S
+     - Count of holders in bits [``CNT_W-1`` : 0], from ``NUM_PTRS+1`` down
+       to 1, the other bits zero
+   * - owned
+     - Slot 0 holds the owner with its valid bit set, the other slots zero
+   * - home owned
+     - Zero
+
+The check code is an extended Hamming code. Hamming positions 1 to
+``ENTRY_W`` + *r* hold check bit *j* at position 2^j and the entry bits, bit 0
+first, at the other positions in ascending order. Check bit *j* (0 to *r*-1)
+is the XOR of the entry bits at positions with bit *j* set, and check bit *r*
+is the XOR of every entry bit and check bits 0 to *r*-1. The syndrome has the
+same width as the check field: bits 0 to *r*-1 are the stored check bits XOR
+the recomputed ones, and bit *r* is the XOR of the whole code word. A zero
+syndrome is clean. Bit *r* set is a single error (at the position given by the
+low bits, or in check bit *r* if they are zero), which is corrected. Bit *r*
+clear with the low bits nonzero is uncorrectable. An all-zero code word is
+valid, which is what the init sweep writes.
+
+The replacement bits form a binary tree in heap order (bit 0 the root, node
+*n* with children 2 *n* + 1 and 2 *n* + 2, the leaves the ways in order). A
+node at 0 points to its lower half. The victim is the lowest-numbered invalid
+way. If there is none, it is found by following the pointers from the root,
+taking the other child wherever the pointed half has no way that is free of a
+transaction. A lookup that hits or allocates way *w* sets every node on the
+path to *w* to point away from it. Other ops leave the bits unchanged.
+
+Performance targets
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Figure
+     - Target
+     - Measured on
+   * - Directory acceptance
+     - ≥ 0.9 per cycle
+     - 20,000 cycles of an equal mix of Evicts and Upgrades that all hit,
+       every Upgrade on a pointer S line with one other sharer, no two
+       requests on one line in flight
+   * - AXI R busy
+     - ≥ 90 % of cycles
+     - A random read-miss stream against memory with a 40-cycle latency
+   * - Read miss to ARVALID
+     - ≤ 8 cycles
+     - Unloaded. Cycle 0 is the cycle ``s_req_valid`` carries the request,
+       and the count ends at the first cycle with ``m_axi_arvalid`` high.
+   * - Dirty read to forward snoop
+     - ≤ 6 cycles
+     - Unloaded, counted from the same cycle 0 to the first cycle with the
+       snoop on ``m_snp_valid``
+   * - Atomic throughput
+     - ≥ 1 per 2 cycles
+     - 64 agents issuing ADD to one line that is resident in the home buffer
+
+Unloaded means that the sweep has finished, no transaction is in flight, and
+every output channel holds credits.

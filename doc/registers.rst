@@ -1,0 +1,499 @@
+=====================
+Manukau-HN registers
+=====================
+
+The slice has one APB register block with a 12-bit byte address and 32-bit
+data. Registers are word aligned. Bits not listed read as zero and ignore
+writes. A write to a read-only register is ignored without an error. An access
+to an offset not listed returns ``PSLVERR``, and such a write changes nothing.
+
+Access types:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only
+   * - RW
+     - Read and write
+   * - W1C
+     - Reads the bit, writing 1 clears it, writing 0 leaves it
+   * - W1S
+     - Writing 1 starts an action, reads as 0
+   * - WC
+     - Any write clears every field of the register
+
+Map
+===
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 14 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D48_0100
+     - Block identification and version
+   * - 0x004
+     - ``PARAM0``
+     - RO
+     - build
+     - Agent and pointer parameters
+   * - 0x008
+     - ``PARAM1``
+     - RO
+     - build
+     - Tracker, directory and memory parameters
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - see fields
+     - Slice number and init sweep
+   * - 0x010
+     - ``QOS``
+     - RW
+     - 0x0002_0004
+     - Low-class weight, high-class reservation
+   * - 0x020
+     - ``SCRUB_CTRL``
+     - RW
+     - 0x0000_0400
+     - Scrub enable and forced-slot interval
+   * - 0x024
+     - ``SCRUB_STATUS``
+     - RO
+     - 0x0000_0000
+     - Scrub position and completed passes
+   * - 0x030
+     - ``FLUSH_CTRL``
+     - W1S
+     - 0x0000_0000
+     - Flush start
+   * - 0x034
+     - ``FLUSH_STATUS``
+     - RO, W1C
+     - 0x0000_0000
+     - Flush busy and done
+   * - 0x040
+     - ``ECC_COUNT``
+     - WC
+     - 0x0000_0000
+     - Corrected and uncorrected error counts
+   * - 0x044
+     - ``ECC_CE_LOG``
+     - WC
+     - 0x0000_0000
+     - Last corrected error
+   * - 0x048
+     - ``ECC_UE_LOG``
+     - WC
+     - 0x0000_0000
+     - Last uncorrected error
+   * - 0x050
+     - ``AXI_ERR_LOG``
+     - WC
+     - 0x0000_0000
+     - Last memory error response
+   * - 0x054
+     - ``AXI_ERR_ADDR_LO``
+     - RO
+     - 0x0000_0000
+     - Address of the last memory error, bits [31:0]
+   * - 0x058
+     - ``AXI_ERR_ADDR_HI``
+     - RO
+     - 0x0000_0000
+     - Address of the last memory error, bits [47:32]
+   * - 0x05C
+     - ``AXI_ERR_COUNT``
+     - WC
+     - 0x0000_0000
+     - Memory read and write error counts
+   * - 0x060
+     - ``REQ_ERR_LOG``
+     - WC
+     - 0x0000_0000
+     - Last refused request
+   * - 0x064
+     - ``REQ_ERR_ADDR_LO``
+     - RO
+     - 0x0000_0000
+     - Address of the last refused request, bits [31:0]
+   * - 0x068
+     - ``REQ_ERR_ADDR_HI``
+     - RO
+     - 0x0000_0000
+     - Address of the last refused request, bits [47:32]
+   * - 0x06C
+     - ``REQ_ERR_COUNT``
+     - WC
+     - 0x0000_0000
+     - Refused request count
+   * - 0x070
+     - ``ERR_INJECT``
+     - RW
+     - 0x0000_0000
+     - Error injection into the next directory write
+   * - 0x080
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0000_0000
+     - Interrupt causes
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0000_000A
+     - Interrupt enables
+
+Fields
+======
+
+Identification and parameters
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 20 50
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``ID``
+     - [31:16]
+     - ``PART``
+     - 0x4D48
+   * - ``ID``
+     - [15:8]
+     - ``MAJOR``
+     - 1
+   * - ``ID``
+     - [7:0]
+     - ``MINOR``
+     - 0
+   * - ``PARAM0``
+     - [8:0]
+     - ``NUM_CA``
+     - Caching agents
+   * - ``PARAM0``
+     - [20:16]
+     - ``NUM_IO``
+     - I/O agents
+   * - ``PARAM0``
+     - [27:24]
+     - ``NUM_PTRS``
+     - Pointers per entry
+   * - ``PARAM1``
+     - [7:0]
+     - ``NUM_TRK``
+     - Trackers
+   * - ``PARAM1``
+     - [11:8]
+     - ``SET_BITS``
+     - log2 of ``NUM_SETS``
+   * - ``PARAM1``
+     - [20:16]
+     - ``NUM_WAYS``
+     - Ways
+   * - ``PARAM1``
+     - [30:24]
+     - ``MAX_RD``
+     - Reads outstanding
+   * - ``STATUS``
+     - [3:0]
+     - ``SLICE_ID``
+     - Value of the ``slice_id`` strap
+   * - ``STATUS``
+     - [31]
+     - ``INIT_DONE``
+     - The init sweep has finished. Reset 0.
+
+QoS
+---
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [3:0]
+     - ``LOW_WEIGHT``
+     - 4
+     - Most high-class grants since the last low-class grant before a
+       pending low-class retry wins. 0 lets a pending low retry always win.
+   * - [23:16]
+     - ``HIGH_RESERVE``
+     - 2
+     - Request trackers held back for the high class. Low-class requests
+       and grants need more than this many free. Bits at and above
+       ``TRK_W`` read as zero.
+
+A write takes effect for requests admitted from the next cycle.
+
+Scrub
+-----
+
+Scrub reads every directory set in turn, from set 0 upward and then around
+again, and rewrites each row in which it found an error. Corrected ways are
+written corrected, and uncorrectable ways are written invalid. Scrub uses D0
+cycles that no other source wants, and takes a forced slot once every
+``INTERVAL`` times 256 cycles, so that it cannot starve.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 20 10 40
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``SCRUB_CTRL``
+     - [0]
+     - ``ENABLE``
+     - 0
+     - Scrub runs while set
+   * - ``SCRUB_CTRL``
+     - [15:8]
+     - ``INTERVAL``
+     - 4
+     - Forced slot every ``INTERVAL`` times 256 cycles. 0 gives no forced
+       slot.
+   * - ``SCRUB_STATUS``
+     - [11:0]
+     - ``NEXT_SET``
+     - 0
+     - Next set that scrub reads
+   * - ``SCRUB_STATUS``
+     - [31:16]
+     - ``PASSES``
+     - 0
+     - Completed passes over every set, wraps at 2^16
+
+Flush
+-----
+
+Writing 1 to ``START`` begins a flush. While it runs, admission answers every
+new request except Evict with RetryAck and sends no CreditGrant. The flush lets
+the trackers drain, victimizes every valid directory entry (invalidating
+sharers and writing dirty and home-owned lines to memory) and then sets
+``DONE``. Afterwards admission resumes, starting with grants for the retries
+that it refused. ``START`` is ignored while ``BUSY`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 10 46
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Meaning
+   * - ``FLUSH_CTRL``
+     - [0]
+     - ``START``
+     - W1S
+     - Start a flush
+   * - ``FLUSH_STATUS``
+     - [0]
+     - ``BUSY``
+     - RO
+     - Flush in progress
+   * - ``FLUSH_STATUS``
+     - [1]
+     - ``DONE``
+     - W1C
+     - Flush finished, also cleared by ``START``
+
+ECC logs
+--------
+
+Each directory ECC event (see "Manukau-HN interface", section Errors) adds one
+to its count and overwrites the log of its kind. Counts saturate at 0xFFFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 16 54
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``ECC_COUNT``
+     - [15:0]
+     - ``CORRECTED``
+     - Correctable events
+   * - ``ECC_COUNT``
+     - [31:16]
+     - ``UNCORRECTED``
+     - Uncorrectable events
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - [11:0]
+     - ``SET``
+     - Set of the last event, ``SET_W`` bits
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - [15:12]
+     - ``WAY``
+     - Way of the last event
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - [23:16]
+     - ``SYNDROME``
+     - Syndrome of the last event, ``ECC_W`` bits
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - [31]
+     - ``VALID``
+     - An event was logged since the last clear
+
+Memory and request error logs
+-----------------------------
+
+A memory error is an R beat or a B with SLVERR or DECERR. A read counts once
+even when both beats fail, and the log keeps the first failing response of the
+read. A refused request is one that admission answered with ``STS_REQ_ERR``.
+Writing a log register also clears its address registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 14 54
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``AXI_ERR_LOG``
+     - [6:0]
+     - ``ID``
+     - AXI ID (tracker), ``TRK_W`` bits
+   * - ``AXI_ERR_LOG``
+     - [29:28]
+     - ``RESP``
+     - 2 SLVERR, 3 DECERR
+   * - ``AXI_ERR_LOG``
+     - [30]
+     - ``WRITE``
+     - 1 for a write, 0 for a read
+   * - ``AXI_ERR_LOG``
+     - [31]
+     - ``VALID``
+     - An error was logged since the last clear
+   * - ``AXI_ERR_ADDR_LO``
+     - [31:0]
+     - ``ADDR``
+     - Byte address [31:0] of the line, bits [5:0] zero
+   * - ``AXI_ERR_ADDR_HI``
+     - [15:0]
+     - ``ADDR``
+     - Byte address [47:32]
+   * - ``AXI_ERR_COUNT``
+     - [15:0]
+     - ``READS``
+     - Failed reads, saturating
+   * - ``AXI_ERR_COUNT``
+     - [31:16]
+     - ``WRITES``
+     - Failed writes, saturating
+   * - ``REQ_ERR_LOG``
+     - [8:0]
+     - ``SRC``
+     - Source agent, ``AGENT_W`` bits
+   * - ``REQ_ERR_LOG``
+     - [23:16]
+     - ``TXN``
+     - Requester's txn
+   * - ``REQ_ERR_LOG``
+     - [25:24]
+     - ``CODE``
+     - 0 address outside the slice, 1 opcode not allowed, 2 atomic not
+       supported
+   * - ``REQ_ERR_LOG``
+     - [31]
+     - ``VALID``
+     - A refusal was logged since the last clear
+   * - ``REQ_ERR_ADDR_LO``
+     - [31:0]
+     - ``ADDR``
+     - Request address [31:0] as received
+   * - ``REQ_ERR_ADDR_HI``
+     - [15:0]
+     - ``ADDR``
+     - Request address [47:32]
+   * - ``REQ_ERR_COUNT``
+     - [15:0]
+     - ``COUNT``
+     - Refused requests, saturating
+
+Error injection
+---------------
+
+With ``ARM`` set, the next directory write of an entry flips one or two bits
+of the code word written to that way. The hardware clears ``ARM`` in the same
+cycle. A bit position at or above ``CODE_W`` flips nothing. The sweep, which
+runs only after reset, never takes an injection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ``ARM``
+     - Inject into the next directory write, cleared when done
+   * - [1]
+     - ``DOUBLE``
+     - Flip ``BIT_B`` as well as ``BIT_A``
+   * - [14:8]
+     - ``BIT_A``
+     - First bit position in the code word (entry bits from 0, check bits
+       from ``ENTRY_W``)
+   * - [22:16]
+     - ``BIT_B``
+     - Second bit position
+
+Interrupts
+----------
+
+``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. Status bits are set by their events whatever the enables say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bit
+     - Field
+     - Set by
+   * - [0]
+     - ``ECC_CE``
+     - A correctable directory ECC event
+   * - [1]
+     - ``ECC_UE``
+     - An uncorrectable directory ECC event
+   * - [2]
+     - ``AXI_RD_ERR``
+     - A failed memory read
+   * - [3]
+     - ``AXI_WR_ERR``
+     - A failed memory write
+   * - [4]
+     - ``REQ_ERR``
+     - A refused request
+   * - [5]
+     - ``FLUSH_DONE``
+     - The end of a flush
+
+At reset ``IRQ_ENABLE`` selects ``ECC_UE`` and ``AXI_WR_ERR``, the two events
+that no agent is told about.
