@@ -1,12 +1,14 @@
 // Snoop engine: snoop jobs, pointer and broadcast fan-out, ack counting.
+// Every unit takes the full parameter set and shared include, and uses part of them.
+// verilator lint_off UNUSEDPARAM
 module mkh_snoop_eng #(
-    parameter NUM_CA = 64,
-    parameter NUM_IO = 16,
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
     parameter NUM_PTRS = 4,
-    parameter NUM_TRK = 64,
+    parameter NUM_TRK  = 64,
     parameter NUM_SETS = 4096,
     parameter NUM_WAYS = 16,
-    parameter MAX_RD = 48
+    parameter MAX_RD   = 48
 ) (
     clk,
     rst,
@@ -57,6 +59,7 @@ module mkh_snoop_eng #(
     snp_sum
 );
   `include "mkh_defs.vh"
+  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst;
@@ -99,7 +102,10 @@ module mkh_snoop_eng #(
   // snoop responses
   input wire s_rspi_valid;
   input wire [RSPI_OP_W-1:0] s_rspi_opcode;
+  // The home transaction ID names the job, so the responder is not needed.
+  // verilator lint_off UNUSEDSIGNAL
   input wire [AGENT_W-1:0] s_rspi_src;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [TRK_W-1:0] s_rspi_htxn;
   input wire [LST_W-1:0] s_rspi_state;
   input wire s_rspi_fwd;
@@ -115,5 +121,435 @@ module mkh_snoop_eng #(
   // completions to trackers
   output wire [NUM_TRK-1:0] snp_done;
   output wire [NUM_TRK*SUM_W-1:0] snp_sum;
+
+
+  // LOCAL SIZES
+  localparam SLOT_IDX_W = (NUM_PTRS > 1) ? $clog2(NUM_PTRS) : 1;
+  localparam ACK_W = CNT_W;
+  localparam JOB_LIST_LSB = 0;
+  localparam JOB_FWD_TXN_LSB = JOB_LIST_LSB + SHR_W;
+  localparam JOB_FWD_ID_LSB = JOB_FWD_TXN_LSB + TXN_W;
+  localparam JOB_LINE_LSB = JOB_FWD_ID_LSB + AGENT_W;
+  localparam JOB_OP_LSB = JOB_LINE_LSB + LINE_W;
+  localparam JOB_W = JOB_OP_LSB + SNP_OP_W;
+  localparam [AGENT_W:0] CA_LIMIT = NUM_CA[AGENT_W:0];
+  localparam [ACK_W-1:0] BCAST_ACKS = NUM_CA[ACK_W-1:0];
+  localparam integer LAST_CA_ID = NUM_CA - 1;
+  localparam integer NEXT_LAST_CA_ID = NUM_CA - 2;
+  localparam [PTR_W-1:0] LAST_CA = LAST_CA_ID[PTR_W-1:0];
+  localparam [PTR_W-1:0] NEXT_LAST_CA = NEXT_LAST_CA_ID[PTR_W-1:0];
+  localparam [TRK_W-1:0] LAST_TRK = NUM_TRK[TRK_W-1:0] - 1'b1;
+  localparam [TRK_W-1:0] VIC_FIRST = NUM_REQ_TRK[TRK_W-1:0];
+  localparam GROUP_LIST = 0;
+  localparam GROUP_BCAST = 1;
+
+  // JOB DECODE, D3 SIDE
+  // The single-target test feeds m_snpo_valid in the D3 cycle, so it stays a few gates deep.
+  wire [NUM_PTRS-1:0] djob_targets;
+  wire [NUM_PTRS-1:0] tjob_targets;
+  wire [PTR_W-1:0] djob_single_tgt;
+
+  genvar i;
+  generate
+    for (i = 0; i < NUM_PTRS; i = i + 1) begin : g_slot
+      wire [PTR_W-1:0] djob_ptr = s_djob_list[i*SLOT_W+:PTR_W];
+      wire [PTR_W-1:0] tjob_ptr = s_tjob_list[i*SLOT_W+:PTR_W];
+      assign djob_targets[i] = s_djob_list[i*SLOT_W+SLOT_VALID_BIT] &&
+          !(s_djob_excl_valid && (s_djob_excl == {{(AGENT_W - PTR_W) {1'b0}}, djob_ptr}));
+      assign tjob_targets[i] = s_tjob_list[i*SLOT_W+SLOT_VALID_BIT] &&
+          !(s_tjob_excl_valid && (s_tjob_excl == {{(AGENT_W - PTR_W) {1'b0}}, tjob_ptr}));
+    end
+  endgenerate
+
+  reg [PTR_W-1:0] single_tgt;
+  reg [ACK_W-1:0] djob_list_acks;
+  reg [ACK_W-1:0] tjob_list_acks;
+  integer si;
+
+  always @(*) begin
+    single_tgt = {PTR_W{1'b0}};
+    djob_list_acks = {ACK_W{1'b0}};
+    tjob_list_acks = {ACK_W{1'b0}};
+    for (si = 0; si < NUM_PTRS; si = si + 1) begin
+      single_tgt = single_tgt | ({PTR_W{djob_targets[si]}} & s_djob_list[si*SLOT_W+:PTR_W]);
+      djob_list_acks = djob_list_acks + {{(ACK_W - 1) {1'b0}}, djob_targets[si]};
+      tjob_list_acks = tjob_list_acks + {{(ACK_W - 1) {1'b0}}, tjob_targets[si]};
+    end
+  end
+
+  assign djob_single_tgt = single_tgt;
+
+  wire djob_single = (s_djob_mode == SJOB_LIST) && (djob_targets != {NUM_PTRS{1'b0}}) &&
+      ((djob_targets & (djob_targets - 1'b1)) == {NUM_PTRS{1'b0}});
+  wire djob_skip = s_djob_excl_valid && ({1'b0, s_djob_excl} < CA_LIMIT);
+  wire tjob_skip = s_tjob_excl_valid && ({1'b0, s_tjob_excl} < CA_LIMIT);
+  wire [ACK_W-1:0] djob_acks = (s_djob_mode == SJOB_BCAST) ?
+      BCAST_ACKS - {{(ACK_W - 1) {1'b0}}, djob_skip} : djob_list_acks;
+  wire [ACK_W-1:0] tjob_acks = (s_tjob_mode == SJOB_BCAST) ?
+      BCAST_ACKS - {{(ACK_W - 1) {1'b0}}, tjob_skip} : tjob_list_acks;
+  wire djob_fwd = (s_djob_opcode == SNP_FWD_SHARED) || (s_djob_opcode == SNP_FWD_UNIQUE) ||
+      (s_djob_opcode == SNP_FWD_ONCE);
+  wire tjob_fwd = (s_tjob_opcode == SNP_FWD_SHARED) || (s_tjob_opcode == SNP_FWD_UNIQUE) ||
+      (s_tjob_opcode == SNP_FWD_ONCE);
+
+  // STATE
+  reg tjob_ready_reg;
+  reg hold_valid_reg;  // a pass-through snoop the channel refused
+  reg [SNP_OP_W-1:0] hold_opcode_reg;
+  reg [AGENT_W-1:0] hold_tgt_reg;
+  reg [TRK_W-1:0] hold_htxn_reg;
+  reg [LINE_W-1:0] hold_line_reg;
+  reg [AGENT_W-1:0] hold_fwd_id_reg;
+  reg [TXN_W-1:0] hold_fwd_txn_reg;
+  reg issue_valid_reg;  // snoop chosen last cycle, job payload now out of the RAM
+  reg [TRK_W-1:0] issue_trk_reg;
+  reg issue_list_reg;
+  reg [SLOT_IDX_W-1:0] issue_slot_reg;
+  reg [PTR_W-1:0] issue_agent_reg;
+  reg [JOB_W-1:0] vic_job_reg[0:NUM_VIC-1];
+
+  // PER-TRACKER VIEWS
+  // Read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [NUM_TRK-1:0] busy;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [NUM_TRK-1:0] list_pend;
+  wire [NUM_TRK-1:0] bcast_pend;
+  wire [NUM_TRK*NUM_PTRS-1:0] list_left;
+  wire [NUM_TRK*PTR_W-1:0] cursor;
+  wire [NUM_TRK-1:0] skip_valid;
+  wire [NUM_TRK*PTR_W-1:0] skip_prev;
+
+  // PASS-THROUGH FROM D3
+  wire engine_idle = !hold_valid_reg && !issue_valid_reg && !(|list_pend) && !(|bcast_pend);
+  wire pass_offer = s_djob_valid && djob_single && engine_idle;
+  wire pass_refused = pass_offer && !m_snpo_ready;
+
+  // GROUP CANDIDATES
+  wire [TRK_W-1:0] list_sel;
+  wire list_sel_valid;
+  wire [TRK_W-1:0] bcast_sel;
+  wire bcast_sel_valid;
+  wire list_cand = list_sel_valid && list_pend[list_sel];
+  wire bcast_cand = bcast_sel_valid && bcast_pend[bcast_sel];
+
+  // TURNS
+  // List jobs and broadcasts alternate while both wait. With B broadcasts active, each gets a
+  // snoop at least once every 2*B channel cycles, so a broadcast finishes issuing within
+  // 2*B*NUM_CA cycles of snoop credit after it starts, B being at most NUM_TRK.
+  wire stage_free = !(hold_valid_reg || issue_valid_reg) || m_snpo_ready;
+  wire [1:0] turn_req = {bcast_cand, list_cand} & {2{stage_free}};
+  wire [1:0] turn_grant;
+  // The one-hot grant is enough with two requesters.
+  // verilator lint_off UNUSEDSIGNAL
+  wire turn_idx;
+  // verilator lint_on UNUSEDSIGNAL
+  wire issue = |turn_req;
+  wire serve_list = issue && turn_grant[GROUP_LIST];
+  wire serve_bcast = issue && turn_grant[GROUP_BCAST];
+
+  mkh_rr_arb #(
+      .N(2)
+  ) u_turn (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (turn_req),
+      .advance  (issue),
+      .grant    (turn_grant),
+      .grant_idx(turn_idx)
+  );
+
+  // LIST SERVE
+  wire [NUM_PTRS-1:0] list_rem = list_left[list_sel*NUM_PTRS+:NUM_PTRS];
+  reg [SLOT_IDX_W-1:0] list_slot;
+  integer li;
+
+  always @(*) begin
+    list_slot = {SLOT_IDX_W{1'b0}};
+    for (li = NUM_PTRS - 1; li >= 0; li = li - 1) begin
+      if (list_rem[li]) begin
+        list_slot = li[SLOT_IDX_W-1:0];
+      end
+    end
+  end
+
+  // BROADCAST SERVE
+  // skip_prev holds the agent just below the excluded one, so the jump test needs no adder.
+  wire [PTR_W-1:0] bcast_agent = cursor[bcast_sel*PTR_W+:PTR_W];
+  wire bcast_jump = skip_valid[bcast_sel] && (bcast_agent == skip_prev[bcast_sel*PTR_W+:PTR_W]);
+  wire [PTR_W-1:0] bcast_step = bcast_jump ? {{(PTR_W - 2) {1'b0}}, 2'd2} :
+      {{(PTR_W - 1) {1'b0}}, 1'b1};
+  wire [PTR_W-1:0] bcast_next = bcast_agent + bcast_step;
+  wire bcast_last = bcast_jump ? (bcast_agent >= NEXT_LAST_CA) : (bcast_agent >= LAST_CA);
+
+  // RAM OF REQUEST TRACKERS' JOBS
+  wire [TRK_W-1:0] serve_trk = serve_list ? list_sel : bcast_sel;
+  wire [JOB_W-1:0] djob_payload = {
+    s_djob_opcode, s_djob_line, s_djob_fwd_id, s_djob_fwd_txn, s_djob_list
+  };
+  wire [JOB_W-1:0] tjob_payload = {
+    s_tjob_opcode, s_tjob_line, s_tjob_fwd_id, s_tjob_fwd_txn, s_tjob_list
+  };
+  wire [JOB_W-1:0] ram_job;
+
+  mkh_ram_1r1w #(
+      .DEPTH(NUM_TRK),
+      .WIDTH(JOB_W)
+  ) u_job_ram (
+      .clk    (clk),
+      .rd_en  (issue || (issue_valid_reg && !m_snpo_ready)),
+      .rd_addr(issue ? serve_trk : issue_trk_reg),
+      .rd_data(ram_job),
+      .wr_en  (s_djob_valid),
+      .wr_addr(s_djob_trk),
+      .wr_data(djob_payload),
+      .wr_mask({JOB_W{1'b1}})
+  );
+
+  // VICTIM TRACKERS' JOBS
+  wire tjob_fire = s_tjob_valid && tjob_ready_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tjob_ready_reg <= 1'b0;
+    end else begin
+      tjob_ready_reg <= 1'b1;
+    end
+  end
+
+  assign s_tjob_ready = tjob_ready_reg;
+
+  genvar v;
+  generate
+    for (v = 0; v < NUM_VIC; v = v + 1) begin : g_vic
+      always @(posedge clk) begin
+        if (tjob_fire && (s_tjob_trk == VIC_FIRST + v[TRK_W-1:0])) begin
+          vic_job_reg[v] <= tjob_payload;
+        end
+      end
+    end
+  endgenerate
+
+  // ISSUE STAGE
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_valid_reg <= 1'b0;
+    end else if (stage_free) begin
+      issue_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      issue_trk_reg   <= serve_trk;
+      issue_list_reg  <= serve_list;
+      issue_slot_reg  <= list_slot;
+      issue_agent_reg <= bcast_agent;
+    end
+  end
+
+  wire issue_vic = issue_trk_reg >= VIC_FIRST;
+  wire [JOB_W-1:0] issue_job = !issue_vic ? ram_job : vic_job_reg[issue_trk_reg==LAST_TRK];
+  wire [PTR_W-1:0] issue_slot_ptr = issue_job[JOB_LIST_LSB+issue_slot_reg*SLOT_W+:PTR_W];
+  wire [PTR_W-1:0] issue_tgt = issue_list_reg ? issue_slot_ptr : issue_agent_reg;
+
+  // REFUSED PASS-THROUGH HOLD
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+    end else if (pass_refused) begin
+      hold_valid_reg <= 1'b1;
+    end else if (m_snpo_ready) begin
+      hold_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_refused) begin
+      hold_opcode_reg  <= s_djob_opcode;
+      hold_tgt_reg     <= {{(AGENT_W - PTR_W) {1'b0}}, djob_single_tgt};
+      hold_htxn_reg    <= s_djob_trk;
+      hold_line_reg    <= s_djob_line;
+      hold_fwd_id_reg  <= s_djob_fwd_id;
+      hold_fwd_txn_reg <= s_djob_fwd_txn;
+    end
+  end
+
+  // SNOOP OUT
+  assign m_snpo_valid = hold_valid_reg || issue_valid_reg || pass_offer;
+  assign m_snpo_opcode = hold_valid_reg ? hold_opcode_reg :
+      issue_valid_reg ? issue_job[JOB_OP_LSB+:SNP_OP_W] : s_djob_opcode;
+  assign m_snpo_tgt = hold_valid_reg ? hold_tgt_reg :
+      issue_valid_reg ? {{(AGENT_W - PTR_W) {1'b0}}, issue_tgt} :
+      {{(AGENT_W - PTR_W) {1'b0}}, djob_single_tgt};
+  assign m_snpo_htxn = hold_valid_reg ? hold_htxn_reg :
+      issue_valid_reg ? issue_trk_reg : s_djob_trk;
+  assign m_snpo_line = hold_valid_reg ? hold_line_reg :
+      issue_valid_reg ? issue_job[JOB_LINE_LSB+:LINE_W] : s_djob_line;
+  assign m_snpo_fwd_id = hold_valid_reg ? hold_fwd_id_reg :
+      issue_valid_reg ? issue_job[JOB_FWD_ID_LSB+:AGENT_W] : s_djob_fwd_id;
+  assign m_snpo_fwd_txn = hold_valid_reg ? hold_fwd_txn_reg :
+      issue_valid_reg ? issue_job[JOB_FWD_TXN_LSB+:TXN_W] : s_djob_fwd_txn;
+
+  // RESPONSES IN
+  wire rsp_counts = s_rspi_valid && (s_rspi_opcode == RSPI_SNP_RESP);
+  wire dat_counts = s_dati_valid && (s_dati_opcode == DATI_SNP_RESP) && s_dati_beat;
+  wire [SUM_W-1:0] rsp_sum_base;
+  wire [SUM_W-1:0] dat_sum_base;
+
+  assign rsp_sum_base[SUM_DATA] = 1'b0;
+  assign rsp_sum_base[SUM_NOT_FWD] = !s_rspi_fwd;
+  assign rsp_sum_base[SUM_EVICTING] = s_rspi_evicting;
+  assign rsp_sum_base[SUM_KEPT] = s_rspi_state != LST_I;
+  assign dat_sum_base[SUM_DATA] = 1'b1;
+  assign dat_sum_base[SUM_NOT_FWD] = !s_dati_fwd;
+  assign dat_sum_base[SUM_EVICTING] = s_dati_evicting;
+  assign dat_sum_base[SUM_KEPT] = s_dati_state != LST_I;
+
+  // First agent of a broadcast, and the agent below the excluded one.
+  wire [PTR_W-1:0] djob_excl_ptr = s_djob_excl[PTR_W-1:0];
+  wire [PTR_W-1:0] tjob_excl_ptr = s_tjob_excl[PTR_W-1:0];
+  wire djob_skip_first = djob_skip && (djob_excl_ptr == {PTR_W{1'b0}});
+  wire tjob_skip_first = tjob_skip && (tjob_excl_ptr == {PTR_W{1'b0}});
+
+  // PER-TRACKER JOB STATE
+  genvar t;
+  generate
+    for (t = 0; t < NUM_TRK; t = t + 1) begin : g_trk
+      reg busy_reg;
+      reg [ACK_W-1:0] acks_reg;  // acks still expected
+      reg [SUM_W-1:0] sum_reg;
+      reg fwd_reg;
+      reg done_reg;
+      reg [NUM_PTRS-1:0] left_reg;  // list slots still to snoop
+      reg bcast_reg;  // broadcast still issuing
+      reg [PTR_W-1:0] cursor_reg;
+      reg skip_valid_reg;
+      reg [PTR_W-1:0] skip_prev_reg;
+
+      wire dstart = s_djob_valid && (s_djob_trk == t);
+      wire tstart = tjob_fire && (s_tjob_trk == t);
+      wire rsp_hit = rsp_counts && (s_rspi_htxn == t);
+      wire dat_hit = dat_counts && (s_dati_htxn == t);
+      wire [1:0] ack_dec = {1'b0, rsp_hit} + {1'b0, dat_hit};
+      wire [ACK_W-1:0] start_acks = dstart ? djob_acks : tjob_acks;
+      wire list_served = serve_list && (list_sel == t);
+      wire bcast_served = serve_bcast && (bcast_sel == t);
+      wire [SUM_W-1:0] sum_in = ({SUM_W{rsp_hit}} & rsp_sum_base) |
+          ({SUM_W{dat_hit}} & dat_sum_base);
+      wire [SUM_W-1:0] sum_mask = fwd_reg ? {SUM_W{1'b1}} : ~(1 << SUM_NOT_FWD);
+
+      // ack count and summary
+      always @(posedge clk) begin
+        if (rst) begin
+          busy_reg <= 1'b0;
+          acks_reg <= {ACK_W{1'b0}};
+          sum_reg  <= {SUM_W{1'b0}};
+          fwd_reg  <= 1'b0;
+          done_reg <= 1'b0;
+        end else if (dstart || tstart) begin
+          busy_reg <= start_acks != {ACK_W{1'b0}};
+          acks_reg <= start_acks;
+          sum_reg  <= {SUM_W{1'b0}};
+          fwd_reg  <= dstart ? djob_fwd : tjob_fwd;
+          done_reg <= start_acks == {ACK_W{1'b0}};
+        end else if (busy_reg && (ack_dec != 2'd0)) begin
+          busy_reg <= acks_reg != {{(ACK_W - 2) {1'b0}}, ack_dec};
+          acks_reg <= acks_reg - {{(ACK_W - 2) {1'b0}}, ack_dec};
+          sum_reg  <= sum_reg | (sum_in & sum_mask);
+          done_reg <= acks_reg == {{(ACK_W - 2) {1'b0}}, ack_dec};
+        end else begin
+          done_reg <= 1'b0;
+        end
+      end
+
+      // list slots
+      always @(posedge clk) begin
+        if (rst) begin
+          left_reg <= {NUM_PTRS{1'b0}};
+        end else if (dstart) begin
+          left_reg <= (s_djob_mode == SJOB_LIST && !pass_offer) ? djob_targets : {NUM_PTRS{1'b0}};
+        end else if (tstart) begin
+          left_reg <= (s_tjob_mode == SJOB_LIST) ? tjob_targets : {NUM_PTRS{1'b0}};
+        end else if (list_served) begin
+          left_reg[list_slot] <= 1'b0;
+        end
+      end
+
+      // broadcast cursor
+      always @(posedge clk) begin
+        if (rst) begin
+          bcast_reg <= 1'b0;
+          cursor_reg <= {PTR_W{1'b0}};
+          skip_valid_reg <= 1'b0;
+          skip_prev_reg <= {PTR_W{1'b0}};
+        end else if (dstart) begin
+          bcast_reg <= s_djob_mode == SJOB_BCAST;
+          cursor_reg <= {{(PTR_W - 1) {1'b0}}, djob_skip_first};
+          skip_valid_reg <= djob_skip && !djob_skip_first;
+          skip_prev_reg <= djob_excl_ptr - 1'b1;
+        end else if (tstart) begin
+          bcast_reg <= s_tjob_mode == SJOB_BCAST;
+          cursor_reg <= {{(PTR_W - 1) {1'b0}}, tjob_skip_first};
+          skip_valid_reg <= tjob_skip && !tjob_skip_first;
+          skip_prev_reg <= tjob_excl_ptr - 1'b1;
+        end else if (bcast_served) begin
+          bcast_reg  <= !bcast_last;
+          cursor_reg <= bcast_next;
+        end
+      end
+
+      assign busy[t] = busy_reg;
+      assign list_pend[t] = |left_reg;
+      assign bcast_pend[t] = bcast_reg;
+      assign list_left[t*NUM_PTRS+:NUM_PTRS] = left_reg;
+      assign cursor[t*PTR_W+:PTR_W] = cursor_reg;
+      assign skip_valid[t] = skip_valid_reg;
+      assign skip_prev[t*PTR_W+:PTR_W] = skip_prev_reg;
+      assign snp_done[t] = done_reg;
+      assign snp_sum[t*SUM_W+:SUM_W] = sum_reg;
+    end
+  endgenerate
+
+  // ROUND ROBIN WITHIN EACH GROUP
+  // The candidate is registered. After a serve the search starts past the served job, so the
+  // job comes back only when it is alone; if it has just finished, that costs one idle turn.
+  genvar gr;
+  generate
+    for (gr = 0; gr < 2; gr = gr + 1) begin : g_group
+      reg sel_valid_reg;
+      reg [TRK_W-1:0] sel_reg;
+      wire served = (gr == GROUP_LIST) ? serve_list : serve_bcast;
+      wire [NUM_TRK-1:0] pend = (gr == GROUP_LIST) ? list_pend : bcast_pend;
+      wire [TRK_W-1:0] base = !served ? sel_reg : (sel_reg == LAST_TRK) ? {TRK_W{1'b0}} :
+          sel_reg + 1'b1;
+      wire found;
+      wire [TRK_W-1:0] found_trk;
+
+      mkh_admit_pick #(
+          .N(NUM_TRK)
+      ) u_pick (
+          .req  (pend),
+          .base (base),
+          .found(found),
+          .idx  (found_trk)
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          sel_valid_reg <= 1'b0;
+          sel_reg <= {TRK_W{1'b0}};
+        end else begin
+          sel_valid_reg <= found;
+          sel_reg <= found_trk;
+        end
+      end
+    end
+  endgenerate
+
+  assign list_sel = g_group[GROUP_LIST].sel_reg;
+  assign list_sel_valid = g_group[GROUP_LIST].sel_valid_reg;
+  assign bcast_sel = g_group[GROUP_BCAST].sel_reg;
+  assign bcast_sel_valid = g_group[GROUP_BCAST].sel_valid_reg;
 
 endmodule

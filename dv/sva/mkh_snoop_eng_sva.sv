@@ -1,0 +1,191 @@
+module mkh_snoop_eng_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    s_djob_valid,
+    s_djob_trk,
+    s_tjob_valid,
+    s_tjob_ready,
+    s_tjob_trk,
+    s_tjob_opcode,
+    s_tjob_line,
+    s_tjob_mode,
+    s_tjob_list,
+    s_tjob_excl_valid,
+    s_tjob_excl,
+    s_tjob_fwd_id,
+    s_tjob_fwd_txn,
+    m_snpo_valid,
+    m_snpo_ready,
+    m_snpo_opcode,
+    m_snpo_tgt,
+    m_snpo_htxn,
+    m_snpo_line,
+    m_snpo_fwd_id,
+    m_snpo_fwd_txn,
+    s_rspi_htxn,
+    s_dati_htxn,
+    snp_done,
+    busy,
+    list_pend,
+    bcast_pend,
+    rsp_counts,
+    dat_counts,
+    hold_valid_reg,
+    issue_valid_reg,
+    pass_offer,
+    engine_idle,
+    stage_free,
+    issue,
+    serve_list,
+    serve_bcast,
+    turn_req
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire s_djob_valid;
+  input wire [TRK_W-1:0] s_djob_trk;
+  input wire s_tjob_valid;
+  input wire s_tjob_ready;
+  input wire [TRK_W-1:0] s_tjob_trk;
+  input wire [SNP_OP_W-1:0] s_tjob_opcode;
+  input wire [LINE_W-1:0] s_tjob_line;
+  input wire s_tjob_mode;
+  input wire [SHR_W-1:0] s_tjob_list;
+  input wire s_tjob_excl_valid;
+  input wire [AGENT_W-1:0] s_tjob_excl;
+  input wire [AGENT_W-1:0] s_tjob_fwd_id;
+  input wire [TXN_W-1:0] s_tjob_fwd_txn;
+  input wire m_snpo_valid;
+  input wire m_snpo_ready;
+  input wire [SNP_OP_W-1:0] m_snpo_opcode;
+  input wire [AGENT_W-1:0] m_snpo_tgt;
+  input wire [TRK_W-1:0] m_snpo_htxn;
+  input wire [LINE_W-1:0] m_snpo_line;
+  input wire [AGENT_W-1:0] m_snpo_fwd_id;
+  input wire [TXN_W-1:0] m_snpo_fwd_txn;
+  input wire [TRK_W-1:0] s_rspi_htxn;
+  input wire [TRK_W-1:0] s_dati_htxn;
+  input wire [NUM_TRK-1:0] snp_done;
+  input wire [NUM_TRK-1:0] busy;
+  input wire [NUM_TRK-1:0] list_pend;
+  input wire [NUM_TRK-1:0] bcast_pend;
+  input wire rsp_counts;
+  input wire dat_counts;
+  input wire hold_valid_reg;
+  input wire issue_valid_reg;
+  input wire pass_offer;
+  input wire engine_idle;
+  input wire stage_free;
+  input wire issue;
+  input wire serve_list;
+  input wire serve_bcast;
+  input wire [1:0] turn_req;
+
+  // HANDSHAKES
+  a_snpo_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_snpo_valid && !m_snpo_ready |=> m_snpo_valid &&
+      $stable(
+      {m_snpo_opcode, m_snpo_tgt, m_snpo_htxn, m_snpo_line, m_snpo_fwd_id, m_snpo_fwd_txn}
+  ));
+
+  a_tjob_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_tjob_valid && !s_tjob_ready |=> s_tjob_valid && $stable(
+      {
+    s_tjob_trk,
+    s_tjob_opcode,
+    s_tjob_line,
+    s_tjob_mode,
+    s_tjob_list,
+    s_tjob_excl_valid,
+    s_tjob_excl,
+    s_tjob_fwd_id,
+    s_tjob_fwd_txn
+  }
+  ));
+
+  a_snoop_to_caching_agent :
+  assert property (@(posedge clk) disable iff (rst) m_snpo_valid |-> m_snpo_tgt < NUM_CA);
+
+  // ONE JOB PER TRACKER
+  a_djob_tracker_kind :
+  assert property (@(posedge clk) disable iff (rst) s_djob_valid |-> s_djob_trk < NUM_REQ_TRK);
+
+  a_tjob_tracker_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      s_tjob_valid |-> (s_tjob_trk >= NUM_REQ_TRK) && (s_tjob_trk < NUM_TRK));
+
+  a_djob_idle_tracker :
+  assert property (@(posedge clk) disable iff (rst)
+      s_djob_valid |-> !busy[s_djob_trk] && !list_pend[s_djob_trk] && !bcast_pend[s_djob_trk]);
+
+  a_tjob_idle_tracker :
+  assert property (@(posedge clk) disable iff (rst)
+      s_tjob_valid && s_tjob_ready |->
+      !busy[s_tjob_trk] && !list_pend[s_tjob_trk] && !bcast_pend[s_tjob_trk]);
+
+  a_pending_is_busy :
+  assert property (@(posedge clk) disable iff (rst) ((list_pend | bcast_pend) & ~busy) == 0);
+
+  a_one_mode :
+  assert property (@(posedge clk) disable iff (rst) (list_pend & bcast_pend) == 0);
+
+  // ACK COUNTING
+  a_snp_resp_expected :
+  assert property (@(posedge clk) disable iff (rst) rsp_counts |-> busy[s_rspi_htxn]);
+
+  a_snp_data_expected :
+  assert property (@(posedge clk) disable iff (rst) dat_counts |-> busy[s_dati_htxn]);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (rst) (snp_done != 0) |=> (snp_done & $past(
+      snp_done
+  )) == 0);
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (rst) (snp_done & busy) == 0);
+
+  // ISSUE PIPELINE
+  a_hold_issue_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !(hold_valid_reg && issue_valid_reg));
+
+  a_pass_when_idle :
+  assert property (@(posedge clk) disable iff (rst) pass_offer |-> engine_idle);
+
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (rst) issue |-> stage_free);
+
+  a_staged_snoop_live :
+  assert property (@(posedge clk) disable iff (rst)
+      (hold_valid_reg || issue_valid_reg) |-> busy[m_snpo_htxn]);
+
+  a_turns_alternate_list :
+  assert property (@(posedge clk) disable iff (rst)
+      (serve_list && turn_req == 2'b11) ##1 (turn_req == 2'b11) |-> serve_bcast);
+
+  a_turns_alternate_bcast :
+  assert property (@(posedge clk) disable iff (rst)
+      (serve_bcast && turn_req == 2'b11) ##1 (turn_req == 2'b11) |-> serve_list);
+
+endmodule
+
+bind mkh_snoop_eng mkh_snoop_eng_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_snoop_eng_sva (.*);
