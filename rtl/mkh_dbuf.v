@@ -1,12 +1,14 @@
 // Line data buffer: one line per tracker with requester-byte merge.
+// Most of the shared parameters and definitions have no use in this unit.
+// verilator lint_off UNUSEDPARAM
 module mkh_dbuf #(
-    parameter NUM_CA = 64,
-    parameter NUM_IO = 16,
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
     parameter NUM_PTRS = 4,
-    parameter NUM_TRK = 64,
+    parameter NUM_TRK  = 64,
     parameter NUM_SETS = 4096,
     parameter NUM_WAYS = 16,
-    parameter MAX_RD = 48
+    parameter MAX_RD   = 48
 ) (
     clk,
     rst,
@@ -52,6 +54,7 @@ module mkh_dbuf #(
     m_wdat_strb
 );
   `include "mkh_defs.vh"
+  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst;
@@ -107,5 +110,317 @@ module mkh_dbuf #(
   input wire m_wdat_ready;
   output wire [DATA_W-1:0] m_wdat_data;
   output wire [BE_W-1:0] m_wdat_strb;
+
+  localparam BUF_ROWS = 2 * NUM_TRK;
+  localparam ROW_ADDR_W = TRK_W + 1;
+  localparam BUF_QUEUE_DEPTH = 2;  // requests waiting for the RAM
+  localparam OUT_DEPTH = 4;  // beats waiting for the consumer
+  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_DEPTH;
+  localparam PEND_W = $clog2(2 * BUF_QUEUE_DEPTH + 1);
+  localparam CD_REQ_W = TRK_W + AGENT_W + TXN_W + LST_W + STS_W;
+  localparam CD_META_W = CD_REQ_W + 1;
+  localparam CD_OUT_W = CD_META_W + DATA_W;
+  localparam WD_REQ_W = TRK_W + 2;
+  localparam WD_OUT_W = BE_W + DATA_W;
+  localparam CLIENT_CD = 0;
+  localparam CLIENT_WD = 1;
+
+  // REQUESTER-BYTE MASK
+  reg [BUF_ROWS*BE_W-1:0] mask_reg;
+  wire [BUF_ROWS*BE_W-1:0] mask_next;
+
+  // WRITE PORT
+  wire dati_write;
+  wire [ROW_ADDR_W-1:0] dati_row;
+  wire [ROW_ADDR_W-1:0] rdat_row;
+  wire [BE_W-1:0] dati_held;
+  wire [BE_W-1:0] rdat_held;
+  wire write_en;
+  wire [ROW_ADDR_W-1:0] write_row;
+  wire [BE_W-1:0] write_bytes;
+  wire [DATA_W-1:0] write_bits;
+  wire [DATA_W-1:0] write_data;
+
+  // REQUEST QUEUES
+  wire cd_queue_ready;
+  wire cd_head_valid;
+  wire [CD_REQ_W-1:0] cd_head;
+  wire [TRK_W-1:0] cd_head_trk;
+  reg cd_beat_reg;
+  wire cd_pop;
+  wire wd_queue_ready;
+  wire wd_head_valid;
+  wire [WD_REQ_W-1:0] wd_head;
+  wire [TRK_W-1:0] wd_head_trk;
+  wire wd_head_beat;
+  wire wd_head_partial;
+  wire wd_pop;
+  // Queue occupancy is only watched by the checker.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(BUF_QUEUE_DEPTH+1)-1:0] cd_queue_count;
+  wire [$clog2(BUF_QUEUE_DEPTH+1)-1:0] wd_queue_count;
+  wire cd_out_ready;
+  wire wd_out_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // READ ARBITRATION
+  wire [ROW_ADDR_W-1:0] cd_row;
+  wire [ROW_ADDR_W-1:0] wd_row;
+  wire [BE_W-1:0] wd_strb;
+  wire cd_inflight;
+  wire wd_inflight;
+  wire cd_room;
+  wire wd_room;
+  wire cd_eligible;
+  wire wd_eligible;
+  wire [1:0] read_grant;
+  wire read_grant_idx;
+  wire read_en;
+  wire [ROW_ADDR_W-1:0] read_row;
+  wire [DATA_W-1:0] read_data;
+
+  // READ PIPELINE
+  reg read_valid_reg;
+  reg read_client_reg;
+  reg [CD_META_W-1:0] read_meta_reg;
+  reg [BE_W-1:0] read_strb_reg;
+
+  // OUTPUT QUEUES
+  wire cd_out_valid;
+  wire [CD_OUT_W-1:0] cd_out;
+  wire [OUT_COUNT_W-1:0] cd_out_count;
+  wire wd_out_valid;
+  wire [WD_OUT_W-1:0] wd_out;
+  wire [OUT_COUNT_W-1:0] wd_out_count;
+
+  // BUSY
+  reg [NUM_TRK*PEND_W-1:0] pend_reg;
+  wire [NUM_TRK*PEND_W-1:0] pend_next;
+  wire cd_accept;
+  wire wd_accept;
+
+  genvar row;
+  genvar trk;
+  genvar byte_idx;
+
+  // MASK UPDATE
+  // The allocation clear wins, because data for a new tracker cannot arrive
+  // in its allocation cycle.
+  generate
+    for (row = 0; row < BUF_ROWS; row = row + 1) begin : g_mask
+      localparam [ROW_ADDR_W-1:0] ROW_ID = row;
+      wire clear = alloc_valid && (alloc_trk == ROW_ID[ROW_ADDR_W-1:1]);
+      wire set = s_dati_valid && dati_write && (dati_row == ROW_ID);
+      assign mask_next[row*BE_W+:BE_W] = clear ? {BE_W{1'b0}} :
+          set ? (mask_reg[row*BE_W+:BE_W] | s_dati_be) : mask_reg[row*BE_W+:BE_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mask_reg <= {BUF_ROWS * BE_W{1'b0}};
+    end else begin
+      mask_reg <= mask_next;
+    end
+  end
+
+  // WRITE SELECT
+  // Data in always takes the port. Memory read data waits with ready low.
+  assign dati_write = s_dati_opcode == DATI_WRITE;
+  assign dati_row = {s_dati_htxn, s_dati_beat};
+  assign rdat_row = {s_rdat_trk, s_rdat_beat};
+  assign dati_held = mask_reg[dati_row*BE_W+:BE_W];
+  assign rdat_held = mask_reg[rdat_row*BE_W+:BE_W];
+  assign s_rdat_ready = !rst && !s_dati_valid;
+
+  assign write_en = s_dati_valid || s_rdat_valid;
+  assign write_row = s_dati_valid ? dati_row : rdat_row;
+  assign write_data = s_dati_valid ? s_dati_data : s_rdat_data;
+  assign write_bytes = s_dati_valid ? (dati_write ? s_dati_be : (s_dati_be & ~dati_held)) :
+      ~rdat_held;
+
+  generate
+    for (byte_idx = 0; byte_idx < BE_W; byte_idx = byte_idx + 1) begin : g_bits
+      assign write_bits[byte_idx*8+:8] = {8{write_bytes[byte_idx]}};
+    end
+  endgenerate
+
+  // LINE STORE
+  mkh_ram_1r1w #(
+      .DEPTH(BUF_ROWS),
+      .WIDTH(DATA_W)
+  ) u_ram (
+      .clk(clk),
+      .rd_en(read_en),
+      .rd_addr(read_row),
+      .rd_data(read_data),
+      .wr_en(write_en),
+      .wr_addr(write_row),
+      .wr_data(write_data),
+      .wr_mask(write_bits)
+  );
+
+  // COMPDATA REQUESTS
+  mkh_fifo #(
+      .WIDTH(CD_REQ_W),
+      .DEPTH(BUF_QUEUE_DEPTH)
+  ) u_cd_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_cdreq_valid),
+      .s_ready(cd_queue_ready),
+      .s_data({s_cdreq_trk, s_cdreq_tgt, s_cdreq_txn, s_cdreq_state, s_cdreq_status}),
+      .m_valid(cd_head_valid),
+      .m_ready(cd_pop),
+      .m_data(cd_head),
+      .count(cd_queue_count)
+  );
+
+  assign s_cdreq_ready = cd_queue_ready;
+  assign cd_accept = s_cdreq_valid && cd_queue_ready;
+  assign cd_head_trk = cd_head[CD_REQ_W-1-:TRK_W];
+
+  // WRITE-DATA REQUESTS
+  mkh_fifo #(
+      .WIDTH(WD_REQ_W),
+      .DEPTH(BUF_QUEUE_DEPTH)
+  ) u_wd_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_wrd_valid),
+      .s_ready(wd_queue_ready),
+      .s_data({s_wrd_trk, s_wrd_beat, s_wrd_partial}),
+      .m_valid(wd_head_valid),
+      .m_ready(wd_pop),
+      .m_data(wd_head),
+      .count(wd_queue_count)
+  );
+
+  assign s_wrd_ready = wd_queue_ready;
+  assign wd_accept = s_wrd_valid && wd_queue_ready;
+  assign {wd_head_trk, wd_head_beat, wd_head_partial} = wd_head;
+
+  // READ ARBITRATION
+  // A read is held while the write port writes its row, because the RAM
+  // returns the old contents for a same-cycle write. Output room counts the
+  // beat still in the read pipeline.
+  assign cd_row = {cd_head_trk, cd_beat_reg};
+  assign wd_row = {wd_head_trk, wd_head_beat};
+  assign cd_inflight = read_valid_reg && (read_client_reg == CLIENT_CD);
+  assign wd_inflight = read_valid_reg && (read_client_reg == CLIENT_WD);
+  assign cd_room = (cd_out_count + {{OUT_COUNT_W - 1{1'b0}}, cd_inflight}) < OUT_LIMIT;
+  assign wd_room = (wd_out_count + {{OUT_COUNT_W - 1{1'b0}}, wd_inflight}) < OUT_LIMIT;
+  assign cd_eligible = cd_head_valid && cd_room && !(write_en && (write_row == cd_row));
+  assign wd_eligible = wd_head_valid && wd_room && !(write_en && (write_row == wd_row));
+
+  mkh_rr_arb #(
+      .N(2)
+  ) u_read_arb (
+      .clk(clk),
+      .rst(rst),
+      .req({wd_eligible, cd_eligible}),
+      .advance(read_en),
+      .grant(read_grant),
+      .grant_idx(read_grant_idx)
+  );
+
+  assign read_en  = |read_grant;
+  assign read_row = read_grant[CLIENT_WD] ? wd_row : cd_row;
+  assign cd_pop   = read_grant[CLIENT_CD] && cd_beat_reg;
+  assign wd_pop   = read_grant[CLIENT_WD];
+  assign wd_strb  = wd_head_partial ? mask_reg[wd_row*BE_W+:BE_W] : {BE_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cd_beat_reg <= 1'b0;
+    end else if (read_grant[CLIENT_CD]) begin
+      cd_beat_reg <= !cd_beat_reg;
+    end
+  end
+
+  // READ PIPELINE
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg  <= 1'b0;
+      read_client_reg <= 1'b0;
+    end else begin
+      read_valid_reg  <= read_en;
+      read_client_reg <= read_grant_idx;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_grant[CLIENT_CD]) begin
+      read_meta_reg <= {cd_head, cd_beat_reg};
+    end
+    if (read_grant[CLIENT_WD]) begin
+      read_strb_reg <= wd_strb;
+    end
+  end
+
+  // COMPDATA OUT
+  mkh_fifo #(
+      .WIDTH(CD_OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_cd_out (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(cd_inflight),
+      .s_ready(cd_out_ready),
+      .s_data({read_meta_reg, read_data}),
+      .m_valid(cd_out_valid),
+      .m_ready(m_cdat_ready),
+      .m_data(cd_out),
+      .count(cd_out_count)
+  );
+
+  assign m_cdat_valid = cd_out_valid;
+  assign {m_cdat_htxn, m_cdat_tgt, m_cdat_txn, m_cdat_state, m_cdat_status, m_cdat_beat} =
+      cd_out[CD_OUT_W-1:DATA_W];
+  assign m_cdat_data = cd_out[DATA_W-1:0];
+  assign m_cdat_be = {BE_W{1'b1}};
+
+  // WRITE DATA OUT
+  mkh_fifo #(
+      .WIDTH(WD_OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_wd_out (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(wd_inflight),
+      .s_ready(wd_out_ready),
+      .s_data({read_strb_reg, read_data}),
+      .m_valid(wd_out_valid),
+      .m_ready(m_wdat_ready),
+      .m_data(wd_out),
+      .count(wd_out_count)
+  );
+
+  assign m_wdat_valid = wd_out_valid;
+  assign {m_wdat_strb, m_wdat_data} = wd_out;
+
+  // BUSY
+  // Each line counts its accepted requests until their last RAM read.
+  generate
+    for (trk = 0; trk < NUM_TRK; trk = trk + 1) begin : g_busy
+      localparam [TRK_W-1:0] TRK_ID = trk;
+      wire [PEND_W-1:0] count = pend_reg[trk*PEND_W+:PEND_W];
+      wire cd_inc = cd_accept && (s_cdreq_trk == TRK_ID);
+      wire wd_inc = wd_accept && (s_wrd_trk == TRK_ID);
+      wire done = (cd_pop && (cd_head_trk == TRK_ID)) || (wd_pop && (wd_head_trk == TRK_ID));
+      assign pend_next[trk*PEND_W+:PEND_W] = count + {{PEND_W - 1{1'b0}}, cd_inc} +
+          {{PEND_W - 1{1'b0}}, wd_inc} - {{PEND_W - 1{1'b0}}, done};
+      assign dbuf_busy[trk] = |count;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pend_reg <= {NUM_TRK * PEND_W{1'b0}};
+    end else begin
+      pend_reg <= pend_next;
+    end
+  end
 
 endmodule
