@@ -55,7 +55,10 @@ module mkh_ram_1r1w #(
       reg  [FULL_ADDR_W-1:0] wr_addr_full;
       wire [     BANK_W-1:0] rd_bank;
       wire [     BANK_W-1:0] wr_bank;
+      // A single bank leaves the select unread.
+      // verilator lint_off UNUSEDSIGNAL
       reg  [     BANK_W-1:0] rd_bank_reg;  // selects the bank read last cycle
+      // verilator lint_on UNUSEDSIGNAL
 
       always @(*) begin
         rd_addr_full = {FULL_ADDR_W{1'b0}};
@@ -140,7 +143,12 @@ module mkh_ram_1r1w #(
       end
 
       // READ MUX
-      assign rd_row  = bank_data[rd_bank_reg];
+      // A single bank still carries a one-bit select, so it is read directly.
+      if (BANKS == 1) begin : g_one_bank
+        assign rd_row = bank_data[0];
+      end else begin : g_bank_mux
+        assign rd_row = bank_data[rd_bank_reg];
+      end
       assign rd_data = rd_row[WIDTH-1:0];
 
     end
