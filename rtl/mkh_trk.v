@@ -1,12 +1,14 @@
 // Transaction trackers: line CAM, wait chains, line locks and per-tracker flows.
+// The shared parameter list and definitions serve every unit, and most go unused here.
+// verilator lint_off UNUSEDPARAM
 module mkh_trk #(
-    parameter NUM_CA = 64,
-    parameter NUM_IO = 16,
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
     parameter NUM_PTRS = 4,
-    parameter NUM_TRK = 64,
+    parameter NUM_TRK  = 64,
     parameter NUM_SETS = 4096,
     parameter NUM_WAYS = 16,
-    parameter MAX_RD = 48
+    parameter MAX_RD   = 48
 ) (
     clk,
     rst,
@@ -64,6 +66,7 @@ module mkh_trk #(
     s_rspi_htxn,
     s_dati_valid,
     s_dati_opcode,
+    s_dati_src,
     s_dati_htxn,
     s_dati_beat,
     m_tjob_valid,
@@ -109,6 +112,7 @@ module mkh_trk #(
     dbuf_busy
 );
   `include "mkh_defs.vh"
+  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst;
@@ -180,6 +184,7 @@ module mkh_trk #(
   input wire [TRK_W-1:0] s_rspi_htxn;
   input wire s_dati_valid;
   input wire [DATI_OP_W-1:0] s_dati_opcode;
+  input wire [AGENT_W-1:0] s_dati_src;
   input wire [TRK_W-1:0] s_dati_htxn;
   input wire s_dati_beat;
 
@@ -233,5 +238,566 @@ module mkh_trk #(
   output wire [LST_W-1:0] m_cdreq_state;
   output wire [STS_W-1:0] m_cdreq_status;
   input wire [NUM_TRK-1:0] dbuf_busy;
+
+  localparam TOP_W = AGENT_W + REQ_OP_W + LINE_W + TXN_W;
+  localparam TRSP_W = RSPO_OP_W + AGENT_W + TXN_W + LST_W;
+  localparam CD_W = AGENT_W + TXN_W + LST_W + STS_W;
+  localparam MREQ_W = 2 + LINE_W;
+  localparam [TRK_W-1:0] VIC0_TRK = NUM_REQ_TRK[TRK_W-1:0];
+  localparam [TRK_W-1:0] VIC1_TRK = VIC0_TRK + 1'b1;
+
+  // Atomics are answered by admission until the atomic engine exists, and
+  // the QoS class only steers admission, so these fields are not kept.
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_alloc = alloc_qos ^ (^alloc_amo_op) ^ (^alloc_amo_size) ^ (^alloc_addr[OFFSET_W-1:0]);
+  // The set is taken from the line address, and the checker compares res_set with it.
+  wire unused_res = ^res_set;
+  // Write errors are logged by the memory port, and the tracker frees on B either way.
+  wire unused_mwr = mwr_done_err;
+  // Only the data, not-forwarded and was-evicting summary bits steer a flow.
+  wire unused_sum = ^snp_sum;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [LINE_W-1:0] alloc_line = alloc_addr[ADDR_W-1:OFFSET_W];
+  wire [TRK_W-1:0] vc_trk = vc_sel[1] ? VIC1_TRK : VIC0_TRK;
+
+  // EVENT DECODE
+  reg [NUM_REQ_TRK-1:0] alloc_me;
+  reg [NUM_TRK-1:0] alloc_link;
+  reg [NUM_REQ_TRK-1:0] res_me;
+  reg [NUM_REQ_TRK-1:0] ack_me;
+  reg [NUM_REQ_TRK-1:0] rspi_snp_me;
+  reg [NUM_REQ_TRK-1:0] dati_wr_me;
+  reg [NUM_REQ_TRK-1:0] dati_snp_me;
+  reg [NUM_REQ_TRK-1:0] rd_done_me;
+  reg [NUM_TRK-1:0] wr_done_me;
+  reg [NUM_TRK-1:0] sum_data;
+  reg [NUM_REQ_TRK-1:0] sum_not_fwd;
+  reg [NUM_REQ_TRK-1:0] sum_evicting;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      alloc_link[t] = alloc_valid && alloc_pred_valid && (alloc_pred == t[TRK_W-1:0]);
+      wr_done_me[t] = mwr_done_valid && (mwr_done_trk == t[TRK_W-1:0]);
+      sum_data[t]   = snp_sum[t*SUM_W+SUM_DATA];
+    end
+    for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
+      alloc_me[t] = alloc_valid && (alloc_trk == t[TRK_W-1:0]);
+      res_me[t] = res_valid && (res_trk == t[TRK_W-1:0]);
+      ack_me[t] = s_rspi_valid && (s_rspi_opcode == RSPI_COMP_ACK) && (s_rspi_htxn == t[TRK_W-1:0]);
+      rspi_snp_me[t] = s_rspi_valid && (s_rspi_opcode == RSPI_SNP_RESP)
+          && (s_rspi_htxn == t[TRK_W-1:0]);
+      dati_wr_me[t] = s_dati_valid && (s_dati_opcode == DATI_WRITE) && (s_dati_htxn == t[TRK_W-1:0]);
+      dati_snp_me[t] = s_dati_valid && (s_dati_opcode == DATI_SNP_RESP)
+          && (s_dati_htxn == t[TRK_W-1:0]);
+      rd_done_me[t] = mrd_done_valid && (mrd_done_trk == t[TRK_W-1:0]);
+      sum_not_fwd[t] = snp_sum[t*SUM_W+SUM_NOT_FWD];
+      sum_evicting[t] = snp_sum[t*SUM_W+SUM_EVICTING];
+    end
+  end
+
+
+  // ENTRY STATE
+  wire [NUM_TRK-1:0] busy;
+  wire [NUM_TRK-1:0] live;
+  wire [NUM_TRK-1:0] chained;
+  wire [NUM_TRK-1:0] lookup_pending;
+  wire [NUM_TRK-1:0] has_succ;
+  wire [NUM_TRK-1:0] probe_match;
+  wire [NUM_REQ_TRK-1:0] vc_head;
+  wire [NUM_TRK*LINE_W-1:0] line;
+  wire [NUM_TRK*AGENT_W-1:0] src;
+  wire [NUM_TRK*TXN_W-1:0] txn;
+  wire [NUM_TRK*REQ_OP_W-1:0] opcode;
+  wire [NUM_TRK*LST_W-1:0] grant;
+  wire [NUM_TRK*NUM_WAYS-1:0] bw_ways;
+
+  wire [NUM_TRK-1:0] top_fix_req;
+  wire [NUM_TRK-1:0] top_lkp_req;
+  wire [NUM_TRK*AGENT_W-1:0] top_agent;
+  wire [NUM_TRK-1:0] trsp_req;
+  wire [NUM_TRK*RSPO_OP_W-1:0] trsp_opcode;
+  wire [NUM_TRK-1:0] cd_req;
+  wire [NUM_TRK*STS_W-1:0] cd_status;
+  wire [NUM_TRK-1:0] mreq_req;
+  wire [NUM_TRK-1:0] mreq_write;
+  wire [NUM_TRK-1:0] mreq_partial;
+  wire [NUM_TRK-1:0] rel_req;
+
+  wire [NUM_TRK-1:0] top_grant;
+  wire [NUM_TRK-1:0] top_held;
+  wire [NUM_TRK-1:0] trsp_grant;
+  wire [NUM_TRK-1:0] trsp_held;
+  wire [NUM_TRK-1:0] cd_grant;
+  wire [NUM_TRK-1:0] cd_held;
+  wire [NUM_TRK-1:0] mreq_grant;
+  wire [NUM_TRK-1:0] mreq_held;
+  wire [NUM_TRK-1:0] rel_grant;
+  wire [NUM_TRK-1:0] rel_held;
+  wire [NUM_REQ_TRK-1:0] resv_ready;
+
+  wire rel_valid;
+  wire [SET_W-1:0] rel_set;
+  wire [NUM_VIC-1:0] vic_done;
+  wire vic_done_any = |vic_done;
+
+  // REQUEST TRACKERS
+  genvar g;
+  generate
+    for (g = 0; g < NUM_REQ_TRK; g = g + 1) begin : g_trk
+      mkh_trk_entry #(
+          .NUM_CA  (NUM_CA),
+          .NUM_IO  (NUM_IO),
+          .NUM_PTRS(NUM_PTRS),
+          .NUM_TRK (NUM_TRK),
+          .NUM_SETS(NUM_SETS),
+          .NUM_WAYS(NUM_WAYS),
+          .MAX_RD  (MAX_RD)
+      ) u_entry (
+          .clk             (clk),
+          .rst             (rst),
+          .alloc_me        (alloc_me[g]),
+          .alloc_link      (alloc_link[g]),
+          .alloc_opcode    (alloc_opcode),
+          .alloc_src       (alloc_src),
+          .alloc_txn       (alloc_txn),
+          .alloc_line      (alloc_line),
+          .alloc_pred_valid(alloc_pred_valid),
+          .alloc_pred      (alloc_pred),
+          .live_all        (live),
+          .probe_line      (probe_line),
+          .probe_match     (probe_match[g]),
+          .vc_valid        (vc_valid),
+          .vc_line         (vc_line),
+          .vc_trk          (vc_trk),
+          .vc_head         (vc_head[g]),
+          .bw_set          (bw_set),
+          .bw_ways         (bw_ways[g*NUM_WAYS+:NUM_WAYS]),
+          .res_me          (res_me[g]),
+          .res_kind        (res_kind),
+          .res_bounce      (res_bounce),
+          .res_bounce_why  (res_bounce_why),
+          .res_reply       (res_reply),
+          .res_grant       (res_grant),
+          .res_snoop       (res_snoop),
+          .res_mem_rd      (res_mem_rd),
+          .res_mem_wr      (res_mem_wr),
+          .res_way_valid   (res_way_valid),
+          .res_way         (res_way),
+          .resv_ready      (resv_ready[g]),
+          .rel_valid       (rel_valid),
+          .rel_set         (rel_set),
+          .vic_done        (vic_done_any),
+          .snp_done_me     (snp_done[g]),
+          .sum_data        (sum_data[g]),
+          .sum_not_fwd     (sum_not_fwd[g]),
+          .sum_evicting    (sum_evicting[g]),
+          .ack_me          (ack_me[g]),
+          .rspi_snp_me     (rspi_snp_me[g]),
+          .rspi_src        (s_rspi_src),
+          .dati_wr_me      (dati_wr_me[g]),
+          .dati_snp_me     (dati_snp_me[g]),
+          .dati_src        (s_dati_src),
+          .dati_beat       (s_dati_beat),
+          .rd_done_me      (rd_done_me[g]),
+          .rd_err          (mrd_done_err),
+          .wr_done_me      (wr_done_me[g]),
+          .dbuf_busy_me    (dbuf_busy[g]),
+          .top_fix_req     (top_fix_req[g]),
+          .top_lkp_req     (top_lkp_req[g]),
+          .top_agent       (top_agent[g*AGENT_W+:AGENT_W]),
+          .top_grant       (top_grant[g]),
+          .trsp_req        (trsp_req[g]),
+          .trsp_opcode     (trsp_opcode[g*RSPO_OP_W+:RSPO_OP_W]),
+          .trsp_grant      (trsp_grant[g]),
+          .trsp_held       (trsp_held[g]),
+          .cd_req          (cd_req[g]),
+          .cd_status       (cd_status[g*STS_W+:STS_W]),
+          .cd_grant        (cd_grant[g]),
+          .cd_held         (cd_held[g]),
+          .cd_fire         (cd_held[g] && m_cdreq_ready),
+          .mreq_req        (mreq_req[g]),
+          .mreq_write      (mreq_write[g]),
+          .mreq_partial    (mreq_partial[g]),
+          .mreq_grant      (mreq_grant[g]),
+          .mreq_held       (mreq_held[g]),
+          .rel_req         (rel_req[g]),
+          .rel_grant       (rel_grant[g]),
+          .busy            (busy[g]),
+          .live            (live[g]),
+          .chained         (chained[g]),
+          .lookup_pending  (lookup_pending[g]),
+          .has_succ        (has_succ[g]),
+          .line            (line[g*LINE_W+:LINE_W]),
+          .src             (src[g*AGENT_W+:AGENT_W]),
+          .txn             (txn[g*TXN_W+:TXN_W]),
+          .opcode          (opcode[g*REQ_OP_W+:REQ_OP_W]),
+          .grant           (grant[g*LST_W+:LST_W])
+      );
+    end
+  endgenerate
+
+  // VICTIM TRACKERS
+  wire [NUM_VIC-1:0] vic_mreq_req;
+  wire [NUM_VIC-1:0] vic_has_succ;
+  wire [NUM_VIC-1:0] vic_probe_match;
+  wire vc_link = |vc_head;
+
+  mkh_victim_eng #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_victim (
+      .clk              (clk),
+      .rst              (rst),
+      .vc_valid         (vc_valid),
+      .vc_sel           (vc_sel),
+      .vc_line          (vc_line),
+      .vc_state         (vc_state),
+      .vc_shr           (vc_shr),
+      .vc_link          (vc_link),
+      .alloc_link       (alloc_link[NUM_TRK-1:NUM_REQ_TRK]),
+      .probe_line       (probe_line),
+      .probe_match      (vic_probe_match),
+      .snp_done         (snp_done[NUM_TRK-1:NUM_REQ_TRK]),
+      .snp_sum_data     (sum_data[NUM_TRK-1:NUM_REQ_TRK]),
+      .wr_done          (wr_done_me[NUM_TRK-1:NUM_REQ_TRK]),
+      .dbuf_busy        (dbuf_busy[NUM_TRK-1:NUM_REQ_TRK]),
+      .m_tjob_valid     (m_tjob_valid),
+      .m_tjob_ready     (m_tjob_ready),
+      .m_tjob_trk       (m_tjob_trk),
+      .m_tjob_opcode    (m_tjob_opcode),
+      .m_tjob_line      (m_tjob_line),
+      .m_tjob_mode      (m_tjob_mode),
+      .m_tjob_list      (m_tjob_list),
+      .m_tjob_excl_valid(m_tjob_excl_valid),
+      .m_tjob_excl      (m_tjob_excl),
+      .m_tjob_fwd_id    (m_tjob_fwd_id),
+      .m_tjob_fwd_txn   (m_tjob_fwd_txn),
+      .mreq_req         (vic_mreq_req),
+      .mreq_grant       (mreq_grant[NUM_TRK-1:NUM_REQ_TRK]),
+      .mreq_held        (mreq_held[NUM_TRK-1:NUM_REQ_TRK]),
+      .vic_free         (vic_free),
+      .vic_live         (vic_live),
+      .vic_line         (vic_line),
+      .vic_has_succ     (vic_has_succ),
+      .vic_done         (vic_done)
+  );
+
+  // victim slots of the per-tracker vectors
+  assign busy[NUM_TRK-1:NUM_REQ_TRK] = ~vic_free;
+  assign live[NUM_TRK-1:NUM_REQ_TRK] = vic_live;
+  assign chained[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign lookup_pending[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign has_succ[NUM_TRK-1:NUM_REQ_TRK] = vic_has_succ;
+  assign probe_match[NUM_TRK-1:NUM_REQ_TRK] = vic_probe_match;
+  assign line[NUM_TRK*LINE_W-1:NUM_REQ_TRK*LINE_W] = vic_line;
+  assign src[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
+  assign txn[NUM_TRK*TXN_W-1:NUM_REQ_TRK*TXN_W] = {(NUM_VIC * TXN_W) {1'b0}};
+  assign opcode[NUM_TRK*REQ_OP_W-1:NUM_REQ_TRK*REQ_OP_W] = {(NUM_VIC * REQ_OP_W) {1'b0}};
+  assign grant[NUM_TRK*LST_W-1:NUM_REQ_TRK*LST_W] = {(NUM_VIC * LST_W) {1'b0}};
+  assign bw_ways[NUM_TRK*NUM_WAYS-1:NUM_REQ_TRK*NUM_WAYS] = {(NUM_VIC * NUM_WAYS) {1'b0}};
+  assign top_fix_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign top_lkp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign top_agent[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
+  assign trsp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign trsp_opcode[NUM_TRK*RSPO_OP_W-1:NUM_REQ_TRK*RSPO_OP_W] = {(NUM_VIC * RSPO_OP_W) {1'b0}};
+  assign cd_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign cd_status[NUM_TRK*STS_W-1:NUM_REQ_TRK*STS_W] = {(NUM_VIC * STS_W) {1'b0}};
+  assign mreq_req[NUM_TRK-1:NUM_REQ_TRK] = vic_mreq_req;
+  assign mreq_write[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b1}};
+  assign mreq_partial[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign rel_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+
+  // ADDRESS CAM
+  // A victim created this cycle on a line nobody holds becomes the tail.
+  wire vc_probe = vc_valid && (vc_line == probe_line);
+  wire [NUM_TRK-1:0] tail_hit = probe_match & ~has_succ;
+  reg [TRK_W-1:0] tail_idx;
+
+  always @(*) begin
+    tail_idx = {TRK_W{1'b0}};
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      if (tail_hit[t]) begin
+        tail_idx = tail_idx | t[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign probe_hit  = (|probe_match) || vc_probe;
+  assign probe_tail = (|probe_match) ? tail_idx : vc_trk;
+
+  // BUSY WAYS
+  reg [NUM_WAYS-1:0] bw_or;
+
+  always @(*) begin
+    bw_or = {NUM_WAYS{1'b0}};
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      bw_or = bw_or | bw_ways[t*NUM_WAYS+:NUM_WAYS];
+    end
+  end
+
+  assign bw_mask  = bw_or;
+
+  // FREE ENTRIES
+  assign trk_free = {{NUM_VIC{1'b0}}, ~busy[NUM_REQ_TRK-1:0]};
+
+  // VICTIM RESERVATION
+  // Trackers bounced for want of a victim queue in bounce order. A freed,
+  // unreserved victim is reserved for the queue head until that tracker's
+  // next lookup result, so a later bounce cannot take it first.
+  wire bounce_nv = res_valid && (res_kind == DOP_LOOKUP) && res_bounce
+      && (res_bounce_why == BNC_NO_VICTIM);
+  wire wait_valid;
+  wire [TRK_W-1:0] wait_trk;
+  wire wait_ready;
+  wire [$clog2(NUM_TRK+1)-1:0] wait_count;
+  wire wait_take;
+
+  mkh_fifo #(
+      .WIDTH(TRK_W),
+      .DEPTH(NUM_TRK)
+  ) u_wait (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(bounce_nv),
+      .s_ready(wait_ready),
+      .s_data (res_trk),
+      .m_valid(wait_valid),
+      .m_ready(wait_take),
+      .m_data (wait_trk),
+      .count  (wait_count)
+  );
+
+  reg [NUM_VIC-1:0] resv_valid_reg;
+  reg [NUM_VIC*TRK_W-1:0] resv_trk_reg;
+  reg [NUM_VIC-1:0] resv_take;
+  reg [NUM_REQ_TRK-1:0] resv_ready_all;
+  integer v;
+
+  always @(*) begin
+    resv_take = {NUM_VIC{1'b0}};
+    for (v = 0; v < NUM_VIC; v = v + 1) begin
+      resv_take[v] = wait_valid && !resv_valid_reg[v] && vic_free[v]
+          && !(vc_valid && vc_sel[v]) && !(|resv_take);
+    end
+  end
+
+  assign wait_take = |resv_take;
+
+  always @(posedge clk) begin
+    for (v = 0; v < NUM_VIC; v = v + 1) begin
+      if (rst) begin
+        resv_valid_reg[v] <= 1'b0;
+      end else if (resv_take[v]) begin
+        resv_valid_reg[v] <= 1'b1;
+      end else if (res_valid && (res_kind == DOP_LOOKUP)
+          && (res_trk == resv_trk_reg[v*TRK_W+:TRK_W])) begin
+        resv_valid_reg[v] <= 1'b0;
+      end
+      if (resv_take[v]) begin
+        resv_trk_reg[v*TRK_W+:TRK_W] <= wait_trk;
+      end
+    end
+  end
+
+  always @(*) begin
+    resv_ready_all = {NUM_REQ_TRK{1'b0}};
+    for (v = 0; v < NUM_VIC; v = v + 1) begin
+      for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
+        if (resv_valid_reg[v] && vic_free[v]
+            && (resv_trk_reg[v*TRK_W+:TRK_W] == t[TRK_W-1:0])) begin
+          resv_ready_all[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign resv_ready = resv_ready_all;
+  assign vic_resv_valid = resv_valid_reg;
+  assign vic_resv_trk = resv_trk_reg;
+
+  // WAY RELEASE BUS
+  // One released way per cycle is announced with its set, to replay the
+  // lookups that bounced on a busy set.
+  reg [NUM_TRK*SET_W-1:0] rel_payload;
+  wire rel_hi;
+  wire [TRK_W-1:0] rel_idx;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      rel_payload[t*SET_W+:SET_W] = line[t*LINE_W+LINE_SET_LSB+:SET_W];
+    end
+  end
+
+  mkh_trk_oarb #(
+      .N(NUM_TRK),
+      .W(SET_W),
+      .TWO_CLASS(0)
+  ) u_rel (
+      .clk    (clk),
+      .rst    (rst),
+      .req_hi ({NUM_TRK{1'b0}}),
+      .req_lo (rel_req),
+      .payload(rel_payload),
+      .grant  (rel_grant),
+      .held   (rel_held),
+      .m_valid(rel_valid),
+      .m_ready(1'b1),
+      .m_hi   (rel_hi),
+      .m_idx  (rel_idx),
+      .m_data (rel_set)
+  );
+
+  // DIRECTORY OPS
+  reg [NUM_TRK*TOP_W-1:0] top_payload;
+  wire top_hi;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      top_payload[t*TOP_W+:TOP_W] = {
+        top_agent[t*AGENT_W+:AGENT_W],
+        opcode[t*REQ_OP_W+:REQ_OP_W],
+        line[t*LINE_W+:LINE_W],
+        txn[t*TXN_W+:TXN_W]
+      };
+    end
+  end
+
+  mkh_trk_oarb #(
+      .N(NUM_TRK),
+      .W(TOP_W),
+      .TWO_CLASS(1)
+  ) u_top (
+      .clk    (clk),
+      .rst    (rst),
+      .req_hi (top_fix_req),
+      .req_lo (top_lkp_req),
+      .payload(top_payload),
+      .grant  (top_grant),
+      .held   (top_held),
+      .m_valid(m_top_valid),
+      .m_ready(m_top_ready),
+      .m_hi   (top_hi),
+      .m_idx  (m_top_trk),
+      .m_data ({m_top_agent, m_top_opcode, m_top_line, m_top_txn})
+  );
+
+  assign m_top_kind = top_hi ? DOP_REMOVE : DOP_LOOKUP;
+
+  // RESPONSES
+  reg [NUM_TRK*TRSP_W-1:0] trsp_payload;
+  wire trsp_hi;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      trsp_payload[t*TRSP_W+:TRSP_W] = {
+        trsp_opcode[t*RSPO_OP_W+:RSPO_OP_W],
+        src[t*AGENT_W+:AGENT_W],
+        txn[t*TXN_W+:TXN_W],
+        grant[t*LST_W+:LST_W]
+      };
+    end
+  end
+
+  mkh_trk_oarb #(
+      .N(NUM_TRK),
+      .W(TRSP_W),
+      .TWO_CLASS(0)
+  ) u_trsp (
+      .clk    (clk),
+      .rst    (rst),
+      .req_hi ({NUM_TRK{1'b0}}),
+      .req_lo (trsp_req),
+      .payload(trsp_payload),
+      .grant  (trsp_grant),
+      .held   (trsp_held),
+      .m_valid(m_trsp_valid),
+      .m_ready(m_trsp_ready),
+      .m_hi   (trsp_hi),
+      .m_idx  (m_trsp_htxn),
+      .m_data ({m_trsp_opcode, m_trsp_tgt, m_trsp_txn, m_trsp_state})
+  );
+
+  assign m_trsp_status = STS_OK;
+
+  // COMPDATA REQUESTS
+  reg [NUM_TRK*CD_W-1:0] cd_payload;
+  wire cd_hi;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      cd_payload[t*CD_W+:CD_W] = {
+        src[t*AGENT_W+:AGENT_W],
+        txn[t*TXN_W+:TXN_W],
+        grant[t*LST_W+:LST_W],
+        cd_status[t*STS_W+:STS_W]
+      };
+    end
+  end
+
+  mkh_trk_oarb #(
+      .N(NUM_TRK),
+      .W(CD_W),
+      .TWO_CLASS(0)
+  ) u_cd (
+      .clk    (clk),
+      .rst    (rst),
+      .req_hi ({NUM_TRK{1'b0}}),
+      .req_lo (cd_req),
+      .payload(cd_payload),
+      .grant  (cd_grant),
+      .held   (cd_held),
+      .m_valid(m_cdreq_valid),
+      .m_ready(m_cdreq_ready),
+      .m_hi   (cd_hi),
+      .m_idx  (m_cdreq_trk),
+      .m_data ({m_cdreq_tgt, m_cdreq_txn, m_cdreq_state, m_cdreq_status})
+  );
+
+  // MEMORY REQUESTS
+  reg [NUM_TRK*MREQ_W-1:0] mreq_payload;
+  wire mreq_hi;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      mreq_payload[t*MREQ_W+:MREQ_W] = {mreq_write[t], mreq_partial[t], line[t*LINE_W+:LINE_W]};
+    end
+  end
+
+  mkh_trk_oarb #(
+      .N(NUM_TRK),
+      .W(MREQ_W),
+      .TWO_CLASS(0)
+  ) u_mreq (
+      .clk    (clk),
+      .rst    (rst),
+      .req_hi ({NUM_TRK{1'b0}}),
+      .req_lo (mreq_req),
+      .payload(mreq_payload),
+      .grant  (mreq_grant),
+      .held   (mreq_held),
+      .m_valid(m_mreq_valid),
+      .m_ready(m_mreq_ready),
+      .m_hi   (mreq_hi),
+      .m_idx  (m_mreq_trk),
+      .m_data ({m_mreq_write, m_mreq_partial, m_mreq_line})
+  );
+
+  // Victim slots of the request-only streams never request, and the checker
+  // alone reads the chain state.
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_arb = rel_hi ^ (^rel_idx) ^ (^rel_held) ^ (^top_held) ^ trsp_hi ^ cd_hi ^ mreq_hi
+      ^ wait_ready ^ (^wait_count) ^ (^chained) ^ (^lookup_pending)
+      ^ (^busy[NUM_TRK-1:NUM_REQ_TRK]) ^ (^top_grant[NUM_TRK-1:NUM_REQ_TRK])
+      ^ (^trsp_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^trsp_held[NUM_TRK-1:NUM_REQ_TRK])
+      ^ (^cd_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^cd_held[NUM_TRK-1:NUM_REQ_TRK])
+      ^ (^rel_grant[NUM_TRK-1:NUM_REQ_TRK]);
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

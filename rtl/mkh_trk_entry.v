@@ -1,0 +1,620 @@
+// One request tracker: line, chain link, lookup replays and the flow after the lookup.
+// The shared parameter list and definitions serve every unit, and most go unused here.
+// verilator lint_off UNUSEDPARAM
+module mkh_trk_entry #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    alloc_me,
+    alloc_link,
+    alloc_opcode,
+    alloc_src,
+    alloc_txn,
+    alloc_line,
+    alloc_pred_valid,
+    alloc_pred,
+    live_all,
+    probe_line,
+    probe_match,
+    vc_valid,
+    vc_line,
+    vc_trk,
+    vc_head,
+    bw_set,
+    bw_ways,
+    res_me,
+    res_kind,
+    res_bounce,
+    res_bounce_why,
+    res_reply,
+    res_grant,
+    res_snoop,
+    res_mem_rd,
+    res_mem_wr,
+    res_way_valid,
+    res_way,
+    resv_ready,
+    rel_valid,
+    rel_set,
+    vic_done,
+    snp_done_me,
+    sum_data,
+    sum_not_fwd,
+    sum_evicting,
+    ack_me,
+    rspi_snp_me,
+    rspi_src,
+    dati_wr_me,
+    dati_snp_me,
+    dati_src,
+    dati_beat,
+    rd_done_me,
+    rd_err,
+    wr_done_me,
+    dbuf_busy_me,
+    top_fix_req,
+    top_lkp_req,
+    top_agent,
+    top_grant,
+    trsp_req,
+    trsp_opcode,
+    trsp_grant,
+    trsp_held,
+    cd_req,
+    cd_status,
+    cd_grant,
+    cd_held,
+    cd_fire,
+    mreq_req,
+    mreq_write,
+    mreq_partial,
+    mreq_grant,
+    mreq_held,
+    rel_req,
+    rel_grant,
+    busy,
+    live,
+    chained,
+    lookup_pending,
+    has_succ,
+    line,
+    src,
+    txn,
+    opcode,
+    grant
+);
+  `include "mkh_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst;
+
+  // allocation
+  input wire alloc_me;
+  input wire alloc_link;  // a new entry chains behind this one
+  input wire [REQ_OP_W-1:0] alloc_opcode;
+  input wire [AGENT_W-1:0] alloc_src;
+  input wire [TXN_W-1:0] alloc_txn;
+  input wire [LINE_W-1:0] alloc_line;
+  input wire alloc_pred_valid;
+  input wire [TRK_W-1:0] alloc_pred;
+
+  // chain and CAM
+  input wire [NUM_TRK-1:0] live_all;
+  input wire [LINE_W-1:0] probe_line;
+  output wire probe_match;
+  input wire vc_valid;
+  input wire [LINE_W-1:0] vc_line;
+  input wire [TRK_W-1:0] vc_trk;
+  output wire vc_head;
+  input wire [SET_W-1:0] bw_set;
+  output wire [NUM_WAYS-1:0] bw_ways;
+
+  // directory results
+  input wire res_me;
+  input wire [DOP_W-1:0] res_kind;
+  input wire res_bounce;
+  input wire [BNC_W-1:0] res_bounce_why;
+  input wire [RPL_W-1:0] res_reply;
+  input wire [LST_W-1:0] res_grant;
+  input wire res_snoop;
+  input wire res_mem_rd;
+  input wire res_mem_wr;
+  input wire res_way_valid;
+  input wire [WAY_W-1:0] res_way;
+
+  // replay causes
+  input wire resv_ready;  // a free victim tracker is reserved for this entry
+  input wire rel_valid;
+  input wire [SET_W-1:0] rel_set;
+  input wire vic_done;
+
+  // responses, data and memory completions
+  input wire snp_done_me;
+  input wire sum_data;
+  input wire sum_not_fwd;
+  input wire sum_evicting;
+  input wire ack_me;
+  input wire rspi_snp_me;
+  input wire [AGENT_W-1:0] rspi_src;
+  input wire dati_wr_me;
+  input wire dati_snp_me;
+  input wire [AGENT_W-1:0] dati_src;
+  input wire dati_beat;
+  input wire rd_done_me;
+  input wire rd_err;
+  input wire wr_done_me;
+  input wire dbuf_busy_me;
+
+  // output requests
+  output wire top_fix_req;
+  output wire top_lkp_req;
+  output wire [AGENT_W-1:0] top_agent;
+  input wire top_grant;
+  output wire trsp_req;
+  output wire [RSPO_OP_W-1:0] trsp_opcode;
+  input wire trsp_grant;
+  input wire trsp_held;
+  output wire cd_req;
+  output wire [STS_W-1:0] cd_status;
+  input wire cd_grant;
+  input wire cd_held;
+  input wire cd_fire;
+  output wire mreq_req;
+  output wire mreq_write;
+  output wire mreq_partial;
+  input wire mreq_grant;
+  input wire mreq_held;
+  output wire rel_req;
+  input wire rel_grant;
+
+  // entry state
+  output wire busy;
+  output wire live;
+  output wire chained;
+  output wire lookup_pending;
+  output wire has_succ;
+  output wire [LINE_W-1:0] line;
+  output wire [AGENT_W-1:0] src;
+  output wire [TXN_W-1:0] txn;
+  output wire [REQ_OP_W-1:0] opcode;
+  output wire [LST_W-1:0] grant;
+
+  // REGISTERS
+  reg busy_reg;  // allocated, not yet free
+  reg live_reg;  // on its line in the CAM, until the lock is released
+  reg [LINE_W-1:0] line_reg;
+  reg [AGENT_W-1:0] src_reg;
+  reg [TXN_W-1:0] txn_reg;
+  reg [REQ_OP_W-1:0] op_reg;
+
+  reg chained_reg;
+  reg [TRK_W-1:0] pred_reg;
+  reg has_succ_reg;
+
+  reg lk_pend_reg;  // no successful lookup yet
+  reg lk_fly_reg;  // a lookup is on its way through the directory
+  reg bnc_reg;
+  reg [BNC_W-1:0] bnc_why_reg;
+  reg set_rel_reg;  // a way of this set was released since the last issue
+  reg vic_done_reg;  // a victim finished since the last issue
+
+  reg [RPL_W-1:0] rpl_reg;
+  reg [LST_W-1:0] grant_reg;
+  reg snp_exp_reg;
+  reg rd_exp_reg;
+  reg wr_exp_reg;
+  reg way_hold_reg;
+  reg [NUM_WAYS-1:0] way_oh_reg;
+
+  reg beat0_reg;
+  reg beat1_reg;
+  reg snp_seen_reg;
+  reg [AGENT_W-1:0] snp_src_reg;
+  reg rd_seen_reg;
+  reg rd_err_reg;
+  reg wr_seen_reg;
+  reg ack_seen_reg;
+
+  reg dbid_sent_reg;
+  reg rsp_sent_reg;
+  reg cd_sent_reg;
+  reg rd_sent_reg;
+  reg wr_sent_reg;
+  reg fix_fly_reg;
+  reg fix_which_reg;  // 0: was-evicting owner, 1: requester after a read error
+  reg fix_ev_sent_reg;
+  reg fix_ev_done_reg;
+  reg fix_err_sent_reg;
+  reg fix_err_done_reg;
+  reg rel_pend_reg;
+  reg cd_guard_reg;
+
+  // OPCODE CLASSES
+  wire is_rs = op_reg == REQ_READ_SHARED;
+  wire is_ru = op_reg == REQ_READ_UNIQUE;
+  wire is_upg = op_reg == REQ_UPGRADE;
+  wire is_wb = op_reg == REQ_WRITE_BACK;
+  wire is_wp = op_reg == REQ_WRITE_PARTIAL;
+  wire is_write = is_wb | is_wp;
+  wire need_ack = is_rs | is_ru | is_upg;
+
+  wire [SET_W-1:0] line_set = line_reg[LINE_SET_LSB+:SET_W];
+
+  // EVENT DECODE
+  wire lkp_res = res_me && (res_kind == DOP_LOOKUP);
+  wire lkp_ok = lkp_res && !res_bounce;
+  wire fix_res = res_me && (res_kind == DOP_REMOVE);
+  wire lkp_issue = top_grant && top_lkp_req;
+  wire fix_issue = top_grant && top_fix_req;
+  wire pred_live = live_all[pred_reg];
+
+  // FLOW CONDITIONS
+  // The summary is read straight from the snoop engine, which holds it
+  // until this entry starts its next job, after it has been freed.
+  wire looked = busy_reg && !lk_pend_reg;
+  wire snp_ok = !snp_exp_reg || snp_seen_reg;
+  wire rpl_fwd = rpl_reg == RPL_FWD;
+  wire fwd_failed = looked && rpl_fwd && snp_seen_reg && sum_not_fwd;
+  wire fb_read = fwd_failed && !sum_data;
+
+  wire rd_needed = rd_exp_reg || fb_read;
+  wire rd_ok = !rd_needed || rd_seen_reg;
+  wire cd_need = (looked && (rpl_reg == RPL_COMP_DATA)) || fwd_failed;
+  wire cd_ok = cd_need && snp_ok && rd_ok;
+  wire cd_done = cd_sent_reg && !cd_held;
+
+  wire data_full = beat0_reg && beat1_reg;
+  wire wr_need = looked && (is_write ? wr_exp_reg : (snp_seen_reg && sum_data));
+  wire wr_ok = wr_need && snp_ok && (!is_write || data_full);
+  wire wr_done = wr_sent_reg && !mreq_held;
+
+  wire rsp_need = looked && ((rpl_reg == RPL_COMP) || (rpl_reg == RPL_COMP_DBID));
+  wire rsp_ok = rsp_need && ((rpl_reg == RPL_COMP_DBID) || (snp_ok && (!wr_need || wr_done)));
+  wire rsp_done = rsp_sent_reg && !trsp_held;
+
+  wire fix_ev_need = looked && is_rs && rpl_fwd && snp_seen_reg && sum_evicting;
+  wire fix_err_need = looked && need_ack && rd_seen_reg && rd_err_reg;
+
+  wire lock_done = looked && snp_ok
+      && (!cd_need || cd_done)
+      && (!rsp_need || rsp_done)
+      && (!wr_need || wr_done)
+      && (!need_ack || ack_seen_reg)
+      && (!fix_ev_need || fix_ev_done_reg)
+      && (!fix_err_need || fix_err_done_reg);
+  wire release_lock = live_reg && lock_done;
+
+  wire rd_out = (rd_exp_reg || rd_sent_reg) && !rd_seen_reg;
+  wire wr_out = wr_sent_reg && !wr_seen_reg;
+  wire dbid_out = is_wp && !(dbid_sent_reg && !trsp_held);
+  wire free_ok = busy_reg && !live_reg && !rd_out && !wr_out && !dbid_out
+      && !fix_fly_reg && !rel_pend_reg && !dbuf_busy_me && !cd_guard_reg
+      && !trsp_held && !cd_held && !mreq_held;
+
+  // REQUESTS
+  wire lk_cause = !bnc_reg
+      || ((bnc_why_reg == BNC_NO_VICTIM) ? resv_ready
+        : (bnc_why_reg == BNC_SET_BUSY) ? set_rel_reg : vic_done_reg);
+  wire fix_ev_req = fix_ev_need && !fix_ev_sent_reg;
+  wire fix_err_req = fix_err_need && !fix_err_sent_reg;
+  wire dbid_req = busy_reg && is_wp && !dbid_sent_reg;
+  wire rsp_req = rsp_ok && !rsp_sent_reg;
+  wire wr_req = wr_ok && !wr_sent_reg;
+  wire rd_req = fb_read && !rd_sent_reg;
+
+  assign top_lkp_req = live_reg && !chained_reg && lk_pend_reg && !lk_fly_reg && lk_cause;
+  assign top_fix_req = !fix_fly_reg && (fix_ev_req || fix_err_req);
+  assign top_agent = fix_ev_req ? snp_src_reg : src_reg;
+
+  assign trsp_req = dbid_req || rsp_req;
+  assign trsp_opcode = dbid_req ? RSPO_DBID
+      : (rpl_reg == RPL_COMP_DBID) ? RSPO_COMP_DBID : RSPO_COMP;
+
+  assign cd_req = cd_ok && !cd_sent_reg;
+  assign cd_status = rd_err_reg ? STS_DATA_ERR : STS_OK;
+
+  assign mreq_req = wr_req || rd_req;
+  assign mreq_write = wr_req;
+  assign mreq_partial = is_wp && !(snp_seen_reg && sum_data);
+
+  assign rel_req = rel_pend_reg;
+
+  // CAM AND BUSY WAYS
+  assign probe_match = live_reg && (line_reg == probe_line);
+  assign vc_head = vc_valid && live_reg && !chained_reg && lk_pend_reg && (line_reg == vc_line);
+  assign bw_ways = (way_hold_reg && (line_set == bw_set)) ? way_oh_reg : {NUM_WAYS{1'b0}};
+
+  // STATE OUT
+  assign busy = busy_reg;
+  assign live = live_reg;
+  assign chained = chained_reg;
+  assign lookup_pending = lk_pend_reg;
+  assign has_succ = has_succ_reg;
+  assign line = line_reg;
+  assign src = src_reg;
+  assign txn = txn_reg;
+  assign opcode = op_reg;
+  assign grant = grant_reg;
+
+  // NEXT STATE
+  reg busy_next;
+  reg live_next;
+  reg chained_next;
+  reg [TRK_W-1:0] pred_next;
+  reg has_succ_next;
+  reg lk_pend_next;
+  reg lk_fly_next;
+  reg bnc_next;
+  reg [BNC_W-1:0] bnc_why_next;
+  reg set_rel_next;
+  reg vic_done_next;
+  reg way_hold_next;
+
+  always @(*) begin
+    busy_next = busy_reg;
+    live_next = live_reg;
+    if (alloc_me) begin
+      busy_next = 1'b1;
+      live_next = 1'b1;
+    end else begin
+      if (release_lock) begin
+        live_next = 1'b0;
+      end
+      if (free_ok) begin
+        busy_next = 1'b0;
+      end
+    end
+  end
+
+  // chain link
+  always @(*) begin
+    chained_next  = chained_reg;
+    pred_next     = pred_reg;
+    has_succ_next = has_succ_reg || alloc_link;
+    if (alloc_me) begin
+      chained_next  = alloc_pred_valid;
+      pred_next     = alloc_pred;
+      has_succ_next = 1'b0;
+    end else if (vc_head) begin
+      chained_next = 1'b1;
+      pred_next    = vc_trk;
+    end else if (chained_reg && !pred_live) begin
+      chained_next = 1'b0;
+    end
+  end
+
+  // lookup and replay
+  always @(*) begin
+    lk_pend_next = lk_pend_reg;
+    lk_fly_next = lk_fly_reg;
+    bnc_next = bnc_reg;
+    bnc_why_next = bnc_why_reg;
+    set_rel_next = set_rel_reg;
+    vic_done_next = vic_done_reg;
+    if (alloc_me) begin
+      lk_pend_next = 1'b1;
+      lk_fly_next = !alloc_pred_valid;
+      bnc_next = 1'b0;
+      set_rel_next = 1'b0;
+      vic_done_next = 1'b0;
+    end else begin
+      if (lkp_issue) begin
+        lk_fly_next   = 1'b1;
+        set_rel_next  = 1'b0;
+        vic_done_next = 1'b0;
+      end
+      if (lkp_res) begin
+        lk_fly_next = 1'b0;
+        bnc_next = res_bounce;
+        bnc_why_next = res_bounce_why;
+        if (!res_bounce) begin
+          lk_pend_next = 1'b0;
+        end
+      end
+      if (rel_valid && (rel_set == line_set)) begin
+        set_rel_next = 1'b1;
+      end
+      if (vic_done) begin
+        vic_done_next = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    way_hold_next = way_hold_reg;
+    if (alloc_me) begin
+      way_hold_next = 1'b0;
+    end else if (lkp_ok) begin
+      way_hold_next = res_way_valid;
+    end else if (release_lock) begin
+      way_hold_next = 1'b0;
+    end
+  end
+
+  // CONTROL REGISTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= 1'b0;
+      live_reg <= 1'b0;
+      chained_reg <= 1'b0;
+      pred_reg <= {TRK_W{1'b0}};
+      has_succ_reg <= 1'b0;
+      lk_pend_reg <= 1'b0;
+      lk_fly_reg <= 1'b0;
+      bnc_reg <= 1'b0;
+      bnc_why_reg <= BNC_NO_VICTIM;
+      set_rel_reg <= 1'b0;
+      vic_done_reg <= 1'b0;
+      way_hold_reg <= 1'b0;
+    end else begin
+      busy_reg <= busy_next;
+      live_reg <= live_next;
+      chained_reg <= chained_next;
+      pred_reg <= pred_next;
+      has_succ_reg <= has_succ_next;
+      lk_pend_reg <= lk_pend_next;
+      lk_fly_reg <= lk_fly_next;
+      bnc_reg <= bnc_next;
+      bnc_why_reg <= bnc_why_next;
+      set_rel_reg <= set_rel_next;
+      vic_done_reg <= vic_done_next;
+      way_hold_reg <= way_hold_next;
+    end
+  end
+
+  // lookup result
+  always @(posedge clk) begin
+    if (rst) begin
+      rpl_reg <= RPL_NONE;
+      grant_reg <= LST_I;
+      snp_exp_reg <= 1'b0;
+      rd_exp_reg <= 1'b0;
+      wr_exp_reg <= 1'b0;
+    end else if (alloc_me) begin
+      rpl_reg <= RPL_NONE;
+      grant_reg <= LST_I;
+      snp_exp_reg <= 1'b0;
+      rd_exp_reg <= 1'b0;
+      wr_exp_reg <= 1'b0;
+    end else if (lkp_ok) begin
+      rpl_reg <= res_reply;
+      grant_reg <= res_grant;
+      snp_exp_reg <= res_snoop;
+      rd_exp_reg <= res_mem_rd;
+      wr_exp_reg <= res_mem_wr;
+    end
+  end
+
+  // sticky events
+  always @(posedge clk) begin
+    if (rst || alloc_me) begin
+      beat0_reg <= 1'b0;
+      beat1_reg <= 1'b0;
+      snp_seen_reg <= 1'b0;
+      rd_seen_reg <= 1'b0;
+      rd_err_reg <= 1'b0;
+      wr_seen_reg <= 1'b0;
+      ack_seen_reg <= 1'b0;
+    end else begin
+      if (dati_wr_me && !dati_beat) begin
+        beat0_reg <= 1'b1;
+      end
+      if (dati_wr_me && dati_beat) begin
+        beat1_reg <= 1'b1;
+      end
+      if (snp_done_me) begin
+        snp_seen_reg <= 1'b1;
+      end
+      if (rd_done_me) begin
+        rd_seen_reg <= 1'b1;
+        rd_err_reg  <= rd_err;
+      end
+      if (wr_done_me) begin
+        wr_seen_reg <= 1'b1;
+      end
+      if (ack_me) begin
+        ack_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  // requests sent
+  always @(posedge clk) begin
+    if (rst || alloc_me) begin
+      dbid_sent_reg <= 1'b0;
+      rsp_sent_reg <= 1'b0;
+      cd_sent_reg <= 1'b0;
+      rd_sent_reg <= 1'b0;
+      wr_sent_reg <= 1'b0;
+      fix_fly_reg <= 1'b0;
+      fix_which_reg <= 1'b0;
+      fix_ev_sent_reg <= 1'b0;
+      fix_ev_done_reg <= 1'b0;
+      fix_err_sent_reg <= 1'b0;
+      fix_err_done_reg <= 1'b0;
+      rel_pend_reg <= 1'b0;
+      cd_guard_reg <= 1'b0;
+    end else begin
+      if (trsp_grant && dbid_req) begin
+        dbid_sent_reg <= 1'b1;
+      end
+      if (trsp_grant && !dbid_req) begin
+        rsp_sent_reg <= 1'b1;
+      end
+      if (cd_grant) begin
+        cd_sent_reg <= 1'b1;
+      end
+      if (mreq_grant && wr_req) begin
+        wr_sent_reg <= 1'b1;
+      end
+      if (mreq_grant && !wr_req) begin
+        rd_sent_reg <= 1'b1;
+      end
+
+      // fix-up passes, one at a time; a bounced pass is sent again
+      if (fix_issue) begin
+        fix_fly_reg   <= 1'b1;
+        fix_which_reg <= !fix_ev_req;
+        if (fix_ev_req) begin
+          fix_ev_sent_reg <= 1'b1;
+        end else begin
+          fix_err_sent_reg <= 1'b1;
+        end
+      end
+      if (fix_res) begin
+        fix_fly_reg <= 1'b0;
+        if (!fix_which_reg) begin
+          fix_ev_sent_reg <= !res_bounce;
+          fix_ev_done_reg <= !res_bounce;
+        end else begin
+          fix_err_sent_reg <= !res_bounce;
+          fix_err_done_reg <= !res_bounce;
+        end
+      end
+
+      if (release_lock && way_hold_reg) begin
+        rel_pend_reg <= 1'b1;
+      end else if (rel_grant) begin
+        rel_pend_reg <= 1'b0;
+      end
+
+      // The data buffer raises its busy bit the cycle after it takes a
+      // CompData request, so the entry waits out that cycle before freeing.
+      cd_guard_reg <= cd_fire;
+    end
+  end
+
+  // snoop target seen in the response, for the was-evicting fix-up
+  always @(posedge clk) begin
+    if (rspi_snp_me) begin
+      snp_src_reg <= rspi_src;
+    end else if (dati_snp_me) begin
+      snp_src_reg <= dati_src;
+    end
+  end
+
+  // REQUEST FIELDS
+  always @(posedge clk) begin
+    if (alloc_me) begin
+      line_reg <= alloc_line;
+      src_reg  <= alloc_src;
+      txn_reg  <= alloc_txn;
+      op_reg   <= alloc_opcode;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lkp_ok) begin
+      way_oh_reg <= {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << res_way;
+    end
+  end
+
+endmodule
