@@ -3,13 +3,21 @@ rtl/mkh_fifo.v
 rtl/mkh_rr_arb.v
 rtl/mkh_ram_1r1w.v
 rtl/mkh_secded_enc.v
-rtl/mkh_secded_dec.v
+rtl/mkh_secded_syn.v
+rtl/mkh_secded_cor.v
 rtl/mkh_plru.v
 rtl/mkh_sharer_enc.v
 rtl/mkh_mesh_port.v
+rtl/mkh_admit_pick_tree.v
+rtl/mkh_admit_pick.v
 rtl/mkh_admit.v
-rtl/mkh_trk.v
+rtl/mkh_trk_entry.v
+rtl/mkh_trk_oarb.v
 rtl/mkh_victim_eng.v
+rtl/mkh_trk.v
+rtl/mkh_dir_match.v
+rtl/mkh_dir_resolve.v
+rtl/mkh_dir_commit.v
 rtl/mkh_dir.v
 rtl/mkh_snoop_eng.v
 rtl/mkh_dbuf.v

@@ -1,4 +1,6 @@
 // Manukau-HN directory home node slice.
+// The shared include defines more than the top level reads.
+// verilator lint_off UNUSEDPARAM
 module mkh_home #(
     parameter NUM_CA   = 64,
     parameter NUM_IO   = 16,
@@ -69,6 +71,7 @@ module mkh_home #(
     irq
 );
   `include "mkh_defs.vh"
+  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst;
@@ -138,9 +141,12 @@ module mkh_home #(
   // APB slave
   input wire s_apb_psel;
   input wire s_apb_penable;
+  // Address, direction and write data are decoded by the register block, absent in this build.
+  // verilator lint_off UNUSEDSIGNAL
   input wire s_apb_pwrite;
   input wire [APB_ADDR_W-1:0] s_apb_paddr;
   input wire [APB_DATA_W-1:0] s_apb_pwdata;
+  // verilator lint_on UNUSEDSIGNAL
   output wire [APB_DATA_W-1:0] s_apb_prdata;
   output wire s_apb_pready;
   output wire s_apb_pslverr;
@@ -579,6 +585,7 @@ module mkh_home #(
       .s_rspi_src(rspi_src),
       .s_rspi_htxn(rspi_htxn),
       .s_dati_valid(dati_valid),
+      .s_dati_src(dati_src),
       .s_dati_opcode(dati_opcode),
       .s_dati_htxn(dati_htxn),
       .s_dati_beat(dati_beat),
