@@ -1,0 +1,309 @@
+module mkh_dir_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    init_done,
+    s_top_valid,
+    s_top_ready,
+    s_top_kind,
+    s_top_trk,
+    s_top_opcode,
+    s_top_line,
+    s_top_agent,
+    s_top_txn,
+    s_aop_valid,
+    s_aop_ready,
+    s_aop_kind,
+    s_aop_trk,
+    s_aop_opcode,
+    s_aop_line,
+    s_aop_agent,
+    s_aop_txn,
+    vic_free,
+    m_djob_valid,
+    m_djob_mode,
+    m_djob_list,
+    m_mrd_valid,
+    res_valid,
+    res_kind,
+    res_bounce,
+    res_snoop,
+    res_mem_rd,
+    res_mem_wr,
+    res_way_valid,
+    vc_valid,
+    vc_sel,
+    vc_state,
+    m_ecomp_valid,
+    ecc_valid,
+    ecc_syndrome,
+    ram_wr_en,
+    d2_read,
+    hit_vec,
+    d3_valid,
+    d4_valid,
+    victim_taken,
+    victim_busy,
+    way_write,
+    have_way
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire init_done;
+  input wire s_top_valid;
+  input wire s_top_ready;
+  input wire [DOP_W-1:0] s_top_kind;
+  input wire [TRK_W-1:0] s_top_trk;
+  input wire [REQ_OP_W-1:0] s_top_opcode;
+  input wire [LINE_W-1:0] s_top_line;
+  input wire [AGENT_W-1:0] s_top_agent;
+  input wire [TXN_W-1:0] s_top_txn;
+  input wire s_aop_valid;
+  input wire s_aop_ready;
+  input wire [DOP_W-1:0] s_aop_kind;
+  input wire [TRK_W-1:0] s_aop_trk;
+  input wire [REQ_OP_W-1:0] s_aop_opcode;
+  input wire [LINE_W-1:0] s_aop_line;
+  input wire [AGENT_W-1:0] s_aop_agent;
+  input wire [TXN_W-1:0] s_aop_txn;
+  input wire [NUM_VIC-1:0] vic_free;
+  input wire m_djob_valid;
+  input wire m_djob_mode;
+  input wire [SHR_W-1:0] m_djob_list;
+  input wire m_mrd_valid;
+  input wire res_valid;
+  input wire [DOP_W-1:0] res_kind;
+  input wire res_bounce;
+  input wire res_snoop;
+  input wire res_mem_rd;
+  input wire res_mem_wr;
+  input wire res_way_valid;
+  input wire vc_valid;
+  input wire [NUM_VIC-1:0] vc_sel;
+  input wire [STATE_W-1:0] vc_state;
+  input wire m_ecomp_valid;
+  input wire ecc_valid;
+  input wire [ECC_W-1:0] ecc_syndrome;
+  input wire ram_wr_en;
+  input wire d2_read;
+  input wire [NUM_WAYS-1:0] hit_vec;
+  input wire d3_valid;
+  input wire d4_valid;
+  input wire victim_taken;
+  input wire victim_busy;
+  input wire way_write;
+  input wire have_way;
+
+  // ELABORATION CHECKS OF THE ENTRY WIDTHS
+  generate
+    if (ENTRY_W != STATE_W + TAG_W + NUM_PTRS * (PTR_W + 1)) begin : gen_bad_entry
+      $error("entry width %0d does not match its fields", ENTRY_W);
+    end
+    if ((1 << ECC_R) < ENTRY_W + ECC_R + 1 || (1 << (ECC_R - 1)) >= ENTRY_W + ECC_R) begin : gen_bad_ecc
+      $error("check width %0d is not the least Hamming width for %0d bits", ECC_R, ENTRY_W);
+    end
+    if (CODE_W != ENTRY_W + ECC_W || ROW_W != NUM_WAYS * CODE_W + NUM_WAYS - 1) begin : gen_bad_row
+      $error("code or row width does not add up");
+    end
+    if ((NUM_WAYS & (NUM_WAYS - 1)) != 0 || (NUM_SETS & (NUM_SETS - 1)) != 0) begin : gen_bad_pow2
+      $error("ways and sets must be powers of two");
+    end
+    if (CNT_W > SHR_W) begin : gen_bad_count
+      $error("sharer field cannot hold the count");
+    end
+    if (NUM_CA == 64 && NUM_PTRS == 4 && NUM_SETS == 4096 && NUM_WAYS == 16 &&
+        (ENTRY_W != 57 || ECC_W != 7 || CODE_W != 64 || ROW_W != 1039)) begin : gen_bad_default
+      $error("default widths wrong");
+    end
+    if (NUM_CA == 64 && NUM_PTRS == 4 && NUM_SETS == 512 && NUM_WAYS == 16 &&
+        (ENTRY_W != 60 || ECC_W != 8 || CODE_W != 68 || ROW_W != 1103)) begin : gen_bad_pnr
+      $error("layout widths wrong");
+    end
+    if (NUM_CA == 8 && NUM_PTRS == 1 && NUM_SETS == 64 && NUM_WAYS == 4 &&
+        (ENTRY_W != 39 || ECC_W != 7 || CODE_W != 46 || ROW_W != 187)) begin : gen_bad_min
+      $error("minimum widths wrong");
+    end
+    if (NUM_CA == 256 && NUM_PTRS == 8 && NUM_SETS == 4096 && NUM_WAYS == 16 &&
+        (ENTRY_W != 101 || ECC_W != 8 || CODE_W != 109 || ROW_W != 1759)) begin : gen_bad_max
+      $error("maximum widths wrong");
+    end
+  endgenerate
+
+  wire top_fire = s_top_valid && s_top_ready;
+  wire aop_fire = s_aop_valid && s_aop_ready;
+  wire evict_fire = (top_fire && s_top_kind == DOP_EVICT) || (aop_fire && s_aop_kind == DOP_EVICT);
+  wire result_fire = (top_fire && (s_top_kind == DOP_LOOKUP || s_top_kind == DOP_REMOVE ||
+      s_top_kind == DOP_CLEAR)) || (aop_fire && (s_aop_kind == DOP_LOOKUP ||
+      s_aop_kind == DOP_REMOVE || s_aop_kind == DOP_CLEAR));
+
+  // SOURCE HANDSHAKES
+  a_top_hold :
+  assert property (@(posedge clk) disable iff (rst) s_top_valid && !s_top_ready |=> s_top_valid &&
+      $stable(
+      {s_top_kind, s_top_trk, s_top_opcode, s_top_line, s_top_agent, s_top_txn}
+  ));
+
+  a_aop_hold :
+  assert property (@(posedge clk) disable iff (rst) s_aop_valid && !s_aop_ready |=> s_aop_valid &&
+      $stable(
+      {s_aop_kind, s_aop_trk, s_aop_opcode, s_aop_line, s_aop_agent, s_aop_txn}
+  ));
+
+  a_one_op :
+  assert property (@(posedge clk) disable iff (rst) !(top_fire && aop_fire));
+
+  a_top_first :
+  assert property (@(posedge clk) disable iff (rst) s_top_valid |-> !s_aop_ready);
+
+  a_no_external_init :
+  assert property (@(posedge clk) disable iff (rst) !(top_fire && s_top_kind == DOP_INIT) &&
+      !(aop_fire && s_aop_kind == DOP_INIT));
+
+  // INIT SWEEP
+  a_closed_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_top_ready && !s_aop_ready);
+
+  a_init_stays :
+  assert property (@(posedge clk) disable iff (rst) init_done |=> init_done);
+
+  a_reset_closed :
+  assert property (@(posedge clk) rst |=> !init_done);
+
+  // PIPELINE
+  a_d4_follows :
+  assert property (@(posedge clk) disable iff (rst) d4_valid |-> $past(d3_valid));
+
+  a_single_hit :
+  assert property (@(posedge clk) disable iff (rst) d2_read |-> $onehot0(hit_vec));
+
+  a_write_needs_way :
+  assert property (@(posedge clk) disable iff (rst) way_write |-> have_way);
+
+  a_victim_not_busy :
+  assert property (@(posedge clk) disable iff (rst) victim_taken |-> !victim_busy);
+
+  // RESULTS
+  a_result_latency :
+  assert property (@(posedge clk) disable iff (rst) result_fire |-> ##4 res_valid);
+
+  a_result_source :
+  assert property (@(posedge clk) disable iff (rst) res_valid |-> $past(result_fire, 4));
+
+  // Every Evict gets exactly one Comp, four cycles after issue.
+  a_evict_comp :
+  assert property (@(posedge clk) disable iff (rst) evict_fire |-> ##4 m_ecomp_valid);
+
+  a_evict_comp_source :
+  assert property (@(posedge clk) disable iff (rst) m_ecomp_valid |-> $past(evict_fire, 4));
+
+  a_bounce_quiet :
+  assert property (@(posedge clk) disable iff (rst) res_valid && res_bounce |-> !res_snoop &&
+      !res_mem_rd && !res_mem_wr && !res_way_valid && !vc_valid && !ram_wr_en);
+
+  a_bounce_lookup_only :
+  assert property (@(posedge clk) disable iff (rst) res_valid && res_bounce |-> res_kind == DOP_LOOKUP);
+
+  a_job_lookup_only :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid || m_mrd_valid |=> res_valid &&
+      res_kind == DOP_LOOKUP);
+
+  a_job_has_target :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid && m_djob_mode == SJOB_LIST |->
+      m_djob_list != {SHR_W{1'b0}});
+
+  a_job_reported :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid |=> res_snoop);
+
+  a_read_reported :
+  assert property (@(posedge clk) disable iff (rst) m_mrd_valid |=> res_mem_rd);
+
+  // VICTIMS
+  a_victim_one_tracker :
+  assert property (@(posedge clk) disable iff (rst) vc_valid |-> $onehot0(
+      vc_sel
+  ) && vc_sel != {NUM_VIC{1'b0}});
+
+  a_victim_was_free :
+  assert property (@(posedge clk) disable iff (rst) vc_valid |-> ($past(
+      vic_free
+  ) & vc_sel) != {NUM_VIC{1'b0}});
+
+  a_victim_valid_entry :
+  assert property (@(posedge clk) disable iff (rst) vc_valid |-> vc_state != DIR_INV);
+
+  a_victim_two_apart :
+  assert property (@(posedge clk) disable iff (rst) vc_valid |=> !vc_valid || vc_sel != $past(
+      vc_sel
+  ));
+
+  // ECC
+  a_ecc_syndrome :
+  assert property (@(posedge clk) disable iff (rst) ecc_valid |-> ecc_syndrome != {ECC_W{1'b0}});
+
+endmodule
+
+bind mkh_dir mkh_dir_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_mkh_dir_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .init_done    (init_done),
+    .s_top_valid  (s_top_valid),
+    .s_top_ready  (s_top_ready),
+    .s_top_kind   (s_top_kind),
+    .s_top_trk    (s_top_trk),
+    .s_top_opcode (s_top_opcode),
+    .s_top_line   (s_top_line),
+    .s_top_agent  (s_top_agent),
+    .s_top_txn    (s_top_txn),
+    .s_aop_valid  (s_aop_valid),
+    .s_aop_ready  (s_aop_ready),
+    .s_aop_kind   (s_aop_kind),
+    .s_aop_trk    (s_aop_trk),
+    .s_aop_opcode (s_aop_opcode),
+    .s_aop_line   (s_aop_line),
+    .s_aop_agent  (s_aop_agent),
+    .s_aop_txn    (s_aop_txn),
+    .vic_free     (vic_free),
+    .m_djob_valid (m_djob_valid),
+    .m_djob_mode  (m_djob_mode),
+    .m_djob_list  (m_djob_list),
+    .m_mrd_valid  (m_mrd_valid),
+    .res_valid    (res_valid),
+    .res_kind     (res_kind),
+    .res_bounce   (res_bounce),
+    .res_snoop    (res_snoop),
+    .res_mem_rd   (res_mem_rd),
+    .res_mem_wr   (res_mem_wr),
+    .res_way_valid(res_way_valid),
+    .vc_valid     (vc_valid),
+    .vc_sel       (vc_sel),
+    .vc_state     (vc_state),
+    .m_ecomp_valid(m_ecomp_valid),
+    .ecc_valid    (ecc_valid),
+    .ecc_syndrome (ecc_syndrome),
+    .ram_wr_en    (ram_wr_en),
+    .d2_read      (d2_read_reg),
+    .hit_vec      (u_match.hit_vec),
+    .d3_valid     (d3_valid),
+    .d4_valid     (d4_valid),
+    .victim_taken (u_resolve.live & u_resolve.need_victim),
+    .victim_busy  (u_resolve.busy[u_resolve.way_select]),
+    .way_write    (u_resolve.way_write),
+    .have_way     (u_resolve.have_way)
+);
