@@ -30,7 +30,7 @@ while read -r suite name cfg seed flag; do
   fi
   log="$build/$suite.$name.$cfg.$seed.log"
   # shellcheck disable=SC2086
-  timeout 1200 $SIM $SIM_CACHE $files $params --seed "$seed" +test="$name" $extra >"$log" 2>&1
+  timeout 1200 $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" +test="$name" $extra >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
     result=PASS

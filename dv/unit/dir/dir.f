@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/mkh_ram_1r1w.v
+dv/macros/fakeregfile_32x46.v
+dv/macros/fakeregfile_64x64.v
+dv/macros/fakeregfile_128x64.v
+rtl/mkh_secded_enc.v
+rtl/mkh_secded_syn.v
+rtl/mkh_secded_cor.v
+rtl/mkh_plru.v
+rtl/mkh_sharer_enc.v
+rtl/mkh_dir_match.v
+rtl/mkh_dir_resolve.v
+rtl/mkh_dir_commit.v
+rtl/mkh_dir.v
+dv/sva/mkh_dir_sva.sv
+dv/sva/mkh_sharer_enc_sva.sv
+dv/unit/dir/tb_dir.sv

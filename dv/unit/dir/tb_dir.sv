@@ -1,0 +1,1604 @@
+module tb_dir;
+  parameter NUM_CA = 64;
+  parameter NUM_IO = 16;
+  parameter NUM_PTRS = 4;
+  parameter NUM_TRK = 64;
+  parameter NUM_SETS = 4096;
+  parameter NUM_WAYS = 16;
+  parameter MAX_RD = 48;
+  `include "mkh_defs.vh"
+
+  localparam NUM_SLOTS = NUM_SETS * NUM_WAYS;
+  localparam LEVELS = $clog2(NUM_WAYS);
+  localparam [SLICE_W-1:0] SLICE = 4'd5;
+
+  // DUT PORTS
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  wire init_done;
+  reg s_top_valid = 1'b0;
+  wire s_top_ready;
+  reg [DOP_W-1:0] s_top_kind = '0;
+  reg [TRK_W-1:0] s_top_trk = '0;
+  reg [REQ_OP_W-1:0] s_top_opcode = '0;
+  reg [LINE_W-1:0] s_top_line = '0;
+  reg [AGENT_W-1:0] s_top_agent = '0;
+  reg [TXN_W-1:0] s_top_txn = '0;
+  reg s_aop_valid = 1'b0;
+  wire s_aop_ready;
+  reg [DOP_W-1:0] s_aop_kind = '0;
+  reg [TRK_W-1:0] s_aop_trk = '0;
+  reg [REQ_OP_W-1:0] s_aop_opcode = '0;
+  reg [LINE_W-1:0] s_aop_line = '0;
+  reg [AGENT_W-1:0] s_aop_agent = '0;
+  reg [TXN_W-1:0] s_aop_txn = '0;
+  wire [SET_W-1:0] bw_set;
+  wire [NUM_WAYS-1:0] bw_mask;
+  reg [NUM_VIC-1:0] vic_free = '1;
+  reg [NUM_VIC-1:0] vic_resv_valid = '0;
+  reg [NUM_VIC*TRK_W-1:0] vic_resv_trk = '0;
+  reg [NUM_VIC-1:0] vic_live = '0;
+  reg [NUM_VIC*LINE_W-1:0] vic_line = '0;
+  wire m_djob_valid;
+  wire [TRK_W-1:0] m_djob_trk;
+  wire [SNP_OP_W-1:0] m_djob_opcode;
+  wire [LINE_W-1:0] m_djob_line;
+  wire m_djob_mode;
+  wire [SHR_W-1:0] m_djob_list;
+  wire m_djob_excl_valid;
+  wire [AGENT_W-1:0] m_djob_excl;
+  wire [AGENT_W-1:0] m_djob_fwd_id;
+  wire [TXN_W-1:0] m_djob_fwd_txn;
+  wire m_mrd_valid;
+  wire [TRK_W-1:0] m_mrd_trk;
+  wire [LINE_W-1:0] m_mrd_line;
+  wire res_valid;
+  wire [TRK_W-1:0] res_trk;
+  wire [DOP_W-1:0] res_kind;
+  wire res_bounce;
+  wire [BNC_W-1:0] res_bounce_why;
+  wire [RPL_W-1:0] res_reply;
+  wire [LST_W-1:0] res_grant;
+  wire res_snoop;
+  wire res_mem_rd;
+  wire res_mem_wr;
+  wire res_way_valid;
+  wire [SET_W-1:0] res_set;
+  wire [WAY_W-1:0] res_way;
+  wire vc_valid;
+  wire [NUM_VIC-1:0] vc_sel;
+  wire [LINE_W-1:0] vc_line;
+  wire [STATE_W-1:0] vc_state;
+  wire [SHR_W-1:0] vc_shr;
+  wire m_ecomp_valid;
+  wire [AGENT_W-1:0] m_ecomp_tgt;
+  wire [TXN_W-1:0] m_ecomp_txn;
+  wire ecc_valid;
+  wire ecc_fatal;
+  wire [SET_W-1:0] ecc_set;
+  wire [WAY_W-1:0] ecc_way;
+  wire [ECC_W-1:0] ecc_syndrome;
+
+  mkh_dir #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .s_top_valid      (s_top_valid),
+      .s_top_ready      (s_top_ready),
+      .s_top_kind       (s_top_kind),
+      .s_top_trk        (s_top_trk),
+      .s_top_opcode     (s_top_opcode),
+      .s_top_line       (s_top_line),
+      .s_top_agent      (s_top_agent),
+      .s_top_txn        (s_top_txn),
+      .s_aop_valid      (s_aop_valid),
+      .s_aop_ready      (s_aop_ready),
+      .s_aop_kind       (s_aop_kind),
+      .s_aop_trk        (s_aop_trk),
+      .s_aop_opcode     (s_aop_opcode),
+      .s_aop_line       (s_aop_line),
+      .s_aop_agent      (s_aop_agent),
+      .s_aop_txn        (s_aop_txn),
+      .bw_set           (bw_set),
+      .bw_mask          (bw_mask),
+      .vic_free         (vic_free),
+      .vic_resv_valid   (vic_resv_valid),
+      .vic_resv_trk     (vic_resv_trk),
+      .vic_live         (vic_live),
+      .vic_line         (vic_line),
+      .m_djob_valid     (m_djob_valid),
+      .m_djob_trk       (m_djob_trk),
+      .m_djob_opcode    (m_djob_opcode),
+      .m_djob_line      (m_djob_line),
+      .m_djob_mode      (m_djob_mode),
+      .m_djob_list      (m_djob_list),
+      .m_djob_excl_valid(m_djob_excl_valid),
+      .m_djob_excl      (m_djob_excl),
+      .m_djob_fwd_id    (m_djob_fwd_id),
+      .m_djob_fwd_txn   (m_djob_fwd_txn),
+      .m_mrd_valid      (m_mrd_valid),
+      .m_mrd_trk        (m_mrd_trk),
+      .m_mrd_line       (m_mrd_line),
+      .res_valid        (res_valid),
+      .res_trk          (res_trk),
+      .res_kind         (res_kind),
+      .res_bounce       (res_bounce),
+      .res_bounce_why   (res_bounce_why),
+      .res_reply        (res_reply),
+      .res_grant        (res_grant),
+      .res_snoop        (res_snoop),
+      .res_mem_rd       (res_mem_rd),
+      .res_mem_wr       (res_mem_wr),
+      .res_way_valid    (res_way_valid),
+      .res_set          (res_set),
+      .res_way          (res_way),
+      .vc_valid         (vc_valid),
+      .vc_sel           (vc_sel),
+      .vc_line          (vc_line),
+      .vc_state         (vc_state),
+      .vc_shr           (vc_shr),
+      .m_ecomp_valid    (m_ecomp_valid),
+      .m_ecomp_tgt      (m_ecomp_tgt),
+      .m_ecomp_txn      (m_ecomp_txn),
+      .ecc_valid        (ecc_valid),
+      .ecc_fatal        (ecc_fatal),
+      .ecc_set          (ecc_set),
+      .ecc_way          (ecc_way),
+      .ecc_syndrome     (ecc_syndrome)
+  );
+
+  always #5 clk = ~clk;
+
+  // RANDOM NUMBERS
+  // A bench generator keeps runs equal in both simulators for one seed.
+  longint unsigned rng_state = 64'h9e3779b97f4a7c15;
+
+  function automatic int unsigned rnd(input int unsigned range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    rnd = (range == 0) ? 0 : int'(rng_state[47:16] % range);
+  endfunction
+
+  // OPS
+  typedef struct {
+    int id;
+    bit top;
+    logic [DOP_W-1:0] kind;
+    logic [TRK_W-1:0] trk;
+    logic [REQ_OP_W-1:0] opcode;
+    logic [LINE_W-1:0] line;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0] txn;
+    longint not_before;
+  } op_t;
+
+  typedef struct {
+    op_t op;
+    longint accepted;
+    logic [NUM_WAYS-1:0] bw;
+  } flight_t;
+
+  // outcome the model predicts for one op
+  typedef struct {
+    bit valid;
+    int id;
+    bit res;
+    logic [DOP_W-1:0] kind;
+    logic [TRK_W-1:0] trk;
+    bit bounce;
+    logic [BNC_W-1:0] why;
+    logic [RPL_W-1:0] reply;
+    logic [LST_W-1:0] grant;
+    bit snoop;
+    bit mem_rd;
+    bit mem_wr;
+    bit way_valid;
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+    bit vc;
+    logic [NUM_VIC-1:0] vc_sel;
+    logic [LINE_W-1:0] vc_line;
+    logic [STATE_W-1:0] vc_state;
+    logic [SHR_W-1:0] vc_shr;
+    bit ecomp;
+    logic [AGENT_W-1:0] ecomp_tgt;
+    logic [TXN_W-1:0] ecomp_txn;
+    bit ecc;
+    bit ecc_fatal;
+    logic [WAY_W-1:0] ecc_way;
+    logic [ECC_W-1:0] ecc_syndrome;
+    bit claim;
+    longint d4_cycle;
+  } expect_t;
+
+  op_t top_q[$];
+  op_t aop_q[$];
+  flight_t flight[$];
+  expect_t outcome[int];
+  expect_t d4_expect;
+  int next_id = 0;
+
+  longint cycle = 0;
+  int errors = 0;
+  int checked = 0;
+  int bounces[3] = '{0, 0, 0};
+  int victims = 0;
+  int jobs = 0;
+  int reads = 0;
+  int ecc_events = 0;
+  int counted_seen = 0;
+
+  // MODEL STATE, one entry per set and way
+  logic [STATE_W-1:0] m_state[NUM_SLOTS];
+  logic [TAG_W-1:0] m_tag[NUM_SLOTS];
+  logic [SHR_W-1:0] m_shr[NUM_SLOTS];
+  logic [PLRU_W-1:0] m_plru[NUM_SETS];
+  int m_err[NUM_SLOTS];  // 0 none, 1 single, 2 double
+  logic [ECC_W-1:0] m_err_syn[NUM_SLOTS];
+
+  // claims by recent ops, by the cycle their result left D4
+  typedef struct {
+    longint d4_cycle;
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+  } claim_t;
+  claim_t recent_claims[$];
+
+  // TRACKER SIDE
+  typedef struct {
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+    longint release_at;
+  } lock_t;
+  lock_t locks[$];
+  logic [NUM_WAYS-1:0] lock_mask[NUM_SETS];
+  assign bw_mask = lock_mask[bw_set];
+
+  int lock_min = 4;
+  int lock_span = 2;
+  int vic_min = 3;
+  int vic_span = 30;
+  bit vic_auto = 1'b1;
+  bit resv_random = 1'b0;
+  longint vic_release_at[NUM_VIC];
+
+  // tests change the victim trackers through the monitor, which owns them
+  bit vic_set_req = 1'b0;
+  logic [NUM_VIC-1:0] vic_set_live;
+  logic [NUM_VIC-1:0] vic_set_free;
+  logic [NUM_VIC-1:0] vic_set_resv;
+  logic [TRK_W-1:0] vic_set_resv_trk;
+  logic [SET_W-1:0] refresh_req[$];
+  longint resv_release_at[NUM_VIC];
+
+  // stimulus mix
+  int top_rate = 0;
+  int aop_rate = 0;
+  int num_hot_sets = 3;
+  int num_tags = 8;
+  int num_agents = 10;
+  bit read_heavy = 1'b0;
+  logic [SET_W-1:0] hot_sets[8];
+
+  // HELPERS
+  function automatic int slot_index(input logic [SET_W-1:0] set, input int way);
+    slot_index = int'(set) * NUM_WAYS + way;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] make_line(input int tag, input logic [SET_W-1:0] set);
+    logic [LINE_W-1:0] line;
+    line = '0;
+    line[LINE_TAG_LSB+:TAG_W] = TAG_W'(tag);
+    line[LINE_SET_LSB+:SET_W] = set;
+    line[LINE_SLICE_LSB+:SLICE_W] = SLICE;
+    make_line = line;
+  endfunction
+
+  function automatic logic [PTR_W-1:0] slot_ptr(input logic [SHR_W-1:0] shr, input int slot);
+    slot_ptr = shr[slot*SLOT_W+:PTR_W];
+  endfunction
+
+  function automatic bit slot_used(input logic [SHR_W-1:0] shr, input int slot);
+    slot_used = shr[slot*SLOT_W+SLOT_VALID_BIT];
+  endfunction
+
+  // agent listed by a pointer or owner entry
+  function automatic bit listed(input logic [STATE_W-1:0] state, input logic [SHR_W-1:0] shr,
+                                input logic [AGENT_W-1:0] agent);
+    listed = 1'b0;
+    if (int'(agent) < NUM_CA) begin
+      if (state == DIR_PTR) begin
+        for (int k = 0; k < NUM_PTRS; k++)
+        if (slot_used(shr, k) && slot_ptr(shr, k) == agent[PTR_W-1:0]) listed = 1'b1;
+      end else if (state == DIR_OWN) begin
+        listed = slot_used(shr, 0) && slot_ptr(shr, 0) == agent[PTR_W-1:0];
+      end
+    end
+  endfunction
+
+  // SHARER MODEL
+  task automatic model_add(inout logic [STATE_W-1:0] state, inout logic [SHR_W-1:0] shr,
+                           input logic [AGENT_W-1:0] agent);
+    int free_slot;
+    logic [CNT_W-1:0] count;
+    if (state == DIR_CNT) begin
+      count = shr[CNT_W-1:0];
+      if (int'(count) < NUM_CA) shr[CNT_W-1:0] = count + 1'b1;
+    end else if (!listed(state, shr, agent)) begin
+      if (state == DIR_OWN) shr = {{(SHR_W - SLOT_W) {1'b0}}, shr[SLOT_W-1:0]};
+      free_slot = -1;
+      for (int k = NUM_PTRS - 1; k >= 0; k--) if (!slot_used(shr, k)) free_slot = k;
+      if (free_slot < 0) begin
+        state = DIR_CNT;
+        shr = '0;
+        shr[CNT_W-1:0] = CNT_W'(NUM_PTRS + 1);
+      end else begin
+        state = DIR_PTR;
+        shr[free_slot*SLOT_W+:SLOT_W] = {1'b1, agent[PTR_W-1:0]};
+      end
+    end
+  endtask
+
+  task automatic model_remove(inout logic [STATE_W-1:0] state, inout logic [SHR_W-1:0] shr,
+                              input logic [AGENT_W-1:0] agent);
+    bit any_left;
+    if (state == DIR_CNT) begin
+      if (shr[CNT_W-1:0] <= 1) begin
+        state = DIR_INV;
+        shr   = '0;
+      end else begin
+        shr[CNT_W-1:0] = shr[CNT_W-1:0] - 1'b1;
+      end
+    end else if (state == DIR_OWN) begin
+      if (listed(state, shr, agent)) begin
+        state = DIR_INV;
+        shr   = '0;
+      end
+    end else if (state == DIR_PTR && listed(state, shr, agent)) begin
+      any_left = 1'b0;
+      for (int k = 0; k < NUM_PTRS; k++) begin
+        if (slot_used(shr, k) && slot_ptr(shr, k) == agent[PTR_W-1:0]) shr[k*SLOT_W+:SLOT_W] = '0;
+        else if (slot_used(shr, k)) any_left = 1'b1;
+      end
+      if (!any_left) begin
+        state = DIR_INV;
+        shr   = '0;
+      end
+    end
+  endtask
+
+  // snoop targets of an entry with the requester left out
+  function automatic logic [SHR_W-1:0] model_targets(input logic [STATE_W-1:0] state,
+                                                     input logic [SHR_W-1:0] shr,
+                                                     input logic [AGENT_W-1:0] agent);
+    logic [SHR_W-1:0] list;
+    list = '0;
+    if (state == DIR_PTR) begin
+      for (int k = 0; k < NUM_PTRS; k++)
+      if (slot_used(shr, k) && !(int'(agent) < NUM_CA && slot_ptr(shr, k) == agent[PTR_W-1:0]))
+        list[k*SLOT_W+:SLOT_W] = shr[k*SLOT_W+:SLOT_W];
+    end else if (state == DIR_OWN) begin
+      if (!(int'(agent) < NUM_CA && slot_ptr(shr, 0) == agent[PTR_W-1:0]))
+        list[SLOT_W-1:0] = shr[SLOT_W-1:0];
+    end
+    model_targets = list;
+  endfunction
+
+  // PLRU MODEL
+  function automatic int plru_pick(input logic [PLRU_W-1:0] bits, input logic [NUM_WAYS-1:0] avail);
+    int node;
+    int low;
+    int size;
+    bit left_avail;
+    bit right_avail;
+    node = 0;
+    low  = 0;
+    size = NUM_WAYS;
+    while (size > 1) begin
+      left_avail  = 1'b0;
+      right_avail = 1'b0;
+      for (int w = low; w < low + size / 2; w++) if (avail[w]) left_avail = 1'b1;
+      for (int w = low + size / 2; w < low + size; w++) if (avail[w]) right_avail = 1'b1;
+      if ((bits[node] && right_avail) || !left_avail) begin
+        low  = low + size / 2;
+        node = 2 * node + 2;
+      end else begin
+        node = 2 * node + 1;
+      end
+      size = size / 2;
+    end
+    plru_pick = low;
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] bits, input int way);
+    int node;
+    int low;
+    int size;
+    node = 0;
+    low  = 0;
+    size = NUM_WAYS;
+    while (size > 1) begin
+      if (way >= low + size / 2) begin
+        bits[node] = 1'b0;
+        low = low + size / 2;
+        node = 2 * node + 2;
+      end else begin
+        bits[node] = 1'b1;
+        node = 2 * node + 1;
+      end
+      size = size / 2;
+    end
+    plru_touch = bits;
+  endfunction
+
+  // ECC MODEL
+  // Hamming position of a codeword bit: data bits skip powers of two, check bit j sits at 2^j.
+  function automatic int code_pos(input int bit_index);
+    int seen;
+    code_pos = 0;
+    if (bit_index < ENTRY_W) begin
+      seen = 0;
+      for (int pos = 3; pos < 512; pos++) begin
+        if ((pos & (pos - 1)) != 0) begin
+          if (seen == bit_index) code_pos = pos;
+          seen++;
+        end
+      end
+    end else if (bit_index < ENTRY_W + ECC_R) begin
+      code_pos = 1 << (bit_index - ENTRY_W);
+    end
+  endfunction
+
+  // CHECKING
+  task automatic fail(input string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // the model applied to one op in its D3 cycle
+  task automatic model_step(input flight_t f, output expect_t e, output bit job,
+                            output logic [SNP_OP_W-1:0] job_op, output bit job_bcast,
+                            output logic [SHR_W-1:0] job_list, output bit job_excl, output bit mrd);
+    op_t op;
+    logic [SET_W-1:0] set;
+    logic [TAG_W-1:0] tag;
+    int hit_way;
+    int free_way;
+    int way;
+    int report_way;
+    bit report_fatal;
+    logic [NUM_WAYS-1:0] busy;
+    logic [NUM_VIC-1:0] usable;
+    bit victim_match;
+    bit need_alloc;
+    bit need_victim;
+    bit change;
+    bit is_rs, is_ru, is_up, is_wb, is_ro, is_wp;
+    bit member;
+    logic [STATE_W-1:0] state;
+    logic [SHR_W-1:0] shr;
+    logic [STATE_W-1:0] new_state;
+    logic [SHR_W-1:0] new_shr;
+    logic [SHR_W-1:0] targets;
+    int idx;
+
+    op = f.op;
+    e = '{default: 0};
+    e.valid = 1'b1;
+    e.id = op.id;
+    e.kind = op.kind;
+    e.trk = op.trk;
+    e.d4_cycle = f.accepted + 4;
+    job = 1'b0;
+    job_op = SNP_INV;
+    job_bcast = 1'b0;
+    job_list = '0;
+    job_excl = 1'b0;
+    mrd = 1'b0;
+    set = op.line[LINE_SET_LSB+:SET_W];
+    tag = op.line[LINE_TAG_LSB+:TAG_W];
+    e.set = set;
+
+    // uncorrectable ways read as invalid
+    report_way = -1;
+    report_fatal = 1'b0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      idx = slot_index(set, w);
+      if (m_err[idx] == 2) begin
+        m_state[idx] = DIR_INV;
+        m_tag[idx]   = '0;
+        m_shr[idx]   = '0;
+      end
+    end
+    for (int w = NUM_WAYS - 1; w >= 0; w--)
+      if (m_err[slot_index(set, w)] == 2) begin
+        report_way   = w;
+        report_fatal = 1'b1;
+      end
+    if (!report_fatal)
+      for (int w = NUM_WAYS - 1; w >= 0; w--) if (m_err[slot_index(set, w)] != 0) report_way = w;
+
+    // lookup and free ways
+    hit_way  = -1;
+    free_way = -1;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      idx = slot_index(set, w);
+      if (m_state[idx] != DIR_INV && m_tag[idx] == tag) begin
+        if (hit_way >= 0) fail($sformatf("model holds two entries for line %h", op.line));
+        hit_way = w;
+      end
+      if (m_state[idx] == DIR_INV) free_way = w;
+    end
+    state = (hit_way >= 0) ? m_state[slot_index(set, hit_way)] : DIR_INV;
+    shr   = (hit_way >= 0) ? m_shr[slot_index(set, hit_way)] : '0;
+
+    // ways held by trackers: the mask read in D1 and claims made since
+    busy  = f.bw;
+    foreach (recent_claims[i])
+      if (recent_claims[i].set == set && recent_claims[i].d4_cycle >= f.accepted + 1 &&
+        recent_claims[i].d4_cycle <= f.accepted + 3)
+        busy[recent_claims[i].way] = 1'b1;
+
+    // victim trackers as seen in D3, less the one the op in D4 takes
+    victim_match = 1'b0;
+    for (int v = 0; v < NUM_VIC; v++) begin
+      usable[v] = vic_free[v] && (!vic_resv_valid[v] || vic_resv_trk[v*TRK_W+:TRK_W] == op.trk);
+      if (d4_expect.valid && d4_expect.d4_cycle == f.accepted + 3 && d4_expect.vc &&
+          d4_expect.vc_sel[v])
+        usable[v] = 1'b0;
+      if (vic_live[v] && vic_line[v*LINE_W+:LINE_W] == op.line) victim_match = 1'b1;
+    end
+    if (d4_expect.valid && d4_expect.d4_cycle == f.accepted + 3 && d4_expect.vc &&
+        d4_expect.vc_line == op.line)
+      victim_match = 1'b1;
+
+    is_rs = op.opcode == REQ_READ_SHARED;
+    is_ru = op.opcode == REQ_READ_UNIQUE;
+    is_up = op.opcode == REQ_UPGRADE;
+    is_wb = op.opcode == REQ_WRITE_BACK;
+    is_ro = op.opcode == REQ_READ_ONCE;
+    is_wp = op.opcode == REQ_WRITE_PARTIAL;
+    member = listed(state, shr, op.agent);
+    targets = model_targets(state, shr, op.agent);
+
+    need_alloc = op.kind == DOP_LOOKUP && hit_way < 0 && (is_rs || is_ru || is_up);
+    need_victim = need_alloc && free_way < 0;
+    way = (hit_way >= 0) ? hit_way : (free_way >= 0) ? free_way : plru_pick(m_plru[set], ~busy);
+
+    // bounce
+    if (op.kind == DOP_LOOKUP) begin
+      if (victim_match) begin
+        e.bounce = 1'b1;
+        e.why = BNC_VICTIM_MATCH;
+      end else if (need_victim && busy == '1) begin
+        e.bounce = 1'b1;
+        e.why = BNC_SET_BUSY;
+      end else if (need_victim && usable == '0) begin
+        e.bounce = 1'b1;
+        e.why = BNC_NO_VICTIM;
+      end
+    end
+
+    // action table
+    new_state = state;
+    new_shr   = shr;
+    e.reply   = RPL_NONE;
+    e.grant   = LST_I;
+    if (op.kind == DOP_LOOKUP && !e.bounce) begin
+      if (is_rs) begin
+        if (state == DIR_INV) begin
+          new_state = DIR_OWN;
+          new_shr = '0;
+          new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+          e.grant = LST_E;
+        end else if (state == DIR_PTR || state == DIR_CNT) begin
+          model_add(new_state, new_shr, op.agent);
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+          e.grant = LST_S;
+        end else if (state == DIR_OWN && !member) begin
+          model_add(new_state, new_shr, op.agent);
+          job = 1'b1;
+          job_op = SNP_FWD_SHARED;
+          job_list = targets;
+          e.reply = RPL_FWD;
+          e.grant = LST_S;
+        end else begin
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+          e.grant = LST_S;
+        end
+      end else if (is_ru || is_up) begin
+        e.grant = LST_E;
+        if (state == DIR_PTR || state == DIR_CNT || state == DIR_INV ||
+            (state == DIR_OWN && !member)) begin
+          new_state = DIR_OWN;
+          new_shr = '0;
+          new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
+        end
+        if (state == DIR_INV) begin
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+        end else if (state == DIR_PTR) begin
+          job = targets != '0;
+          job_list = targets;
+          if (is_up && member) e.reply = RPL_COMP;
+          else begin
+            mrd = 1'b1;
+            e.reply = RPL_COMP_DATA;
+          end
+        end else if (state == DIR_CNT) begin
+          job = 1'b1;
+          job_bcast = 1'b1;
+          job_excl = int'(op.agent) < NUM_CA;
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+        end else if (state == DIR_OWN && !member) begin
+          job = 1'b1;
+          job_op = SNP_FWD_UNIQUE;
+          job_list = targets;
+          e.reply = RPL_FWD;
+        end else begin
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+        end
+      end else if (is_wb) begin
+        if (state == DIR_OWN && member) begin
+          new_state = DIR_INV;
+          new_shr   = '0;
+          e.mem_wr  = 1'b1;
+          e.reply   = RPL_COMP_DBID;
+        end else e.reply = RPL_COMP;
+      end else if (is_ro) begin
+        if (state == DIR_OWN && !member) begin
+          job = 1'b1;
+          job_op = SNP_FWD_ONCE;
+          job_list = targets;
+          e.reply = RPL_FWD;
+        end else begin
+          mrd = 1'b1;
+          e.reply = RPL_COMP_DATA;
+        end
+      end else if (is_wp) begin
+        e.mem_wr = 1'b1;
+        e.reply  = RPL_COMP;
+        if (state == DIR_PTR || state == DIR_CNT || state == DIR_OWN) begin
+          new_state = DIR_INV;
+          new_shr = '0;
+          job = (state == DIR_CNT) || targets != '0;
+          job_bcast = state == DIR_CNT;
+          job_list = targets;
+          if (state == DIR_OWN) job_op = SNP_INV_DATA;
+        end
+      end
+    end else if ((op.kind == DOP_EVICT && !victim_match) || op.kind == DOP_REMOVE) begin
+      if (hit_way >= 0) model_remove(new_state, new_shr, op.agent);
+    end else if (op.kind == DOP_CLEAR) begin
+      if (hit_way >= 0) begin
+        new_state = DIR_INV;
+        new_shr   = '0;
+      end
+    end
+    if (job_bcast) job_list = '0;
+
+    // results
+    e.res = op.kind == DOP_LOOKUP || op.kind == DOP_REMOVE || op.kind == DOP_CLEAR;
+    e.snoop = job;
+    e.mem_rd = mrd;
+    e.claim = op.kind == DOP_LOOKUP && !e.bounce && (hit_way >= 0 || need_alloc);
+    e.way_valid = e.claim || ((op.kind == DOP_REMOVE || op.kind == DOP_CLEAR) && hit_way >= 0);
+    e.way = WAY_W'(way);
+    e.ecomp = op.kind == DOP_EVICT;
+    e.ecomp_tgt = op.agent;
+    e.ecomp_txn = op.txn;
+
+    if (!e.bounce) begin
+      // victim out of the chosen way
+      if (need_victim) begin
+        idx = slot_index(set, way);
+        e.vc = 1'b1;
+        e.vc_sel = usable[0] ? 2'b01 : 2'b10;
+        e.vc_line = make_line(int'(m_tag[idx]), set);
+        e.vc_state = m_state[idx];
+        e.vc_shr = m_shr[idx];
+      end
+
+      // ECC report and repair of the whole row
+      if (report_way >= 0) begin
+        e.ecc = 1'b1;
+        e.ecc_fatal = report_fatal;
+        e.ecc_way = WAY_W'(report_way);
+        e.ecc_syndrome = m_err_syn[slot_index(set, report_way)];
+      end
+      for (int w = 0; w < NUM_WAYS; w++) m_err[slot_index(set, w)] = 0;
+
+      // new entry and PLRU
+      if (hit_way >= 0 || need_alloc) begin
+        idx = slot_index(set, way);
+        m_state[idx] = new_state;
+        m_shr[idx] = (new_state == DIR_INV) ? '0 : new_shr;
+        m_tag[idx] = (new_state == DIR_INV) ? '0 : tag;
+        if (new_state == DIR_CNT) counted_seen++;
+      end
+      if (e.claim) begin
+        m_plru[set] = plru_touch(m_plru[set], way);
+        recent_claims.push_back('{f.accepted + 4, set, WAY_W'(way)});
+      end
+    end
+    while (recent_claims.size() > 0 && recent_claims[0].d4_cycle + 8 < cycle)
+      void'(recent_claims.pop_front());
+  endtask
+
+  // MONITOR AND TRACKER SIDE
+  flight_t d3_flight;
+  bit d3_have;
+  expect_t e_now;
+  bit e_job;
+  logic [SNP_OP_W-1:0] e_job_op;
+  bit e_job_bcast;
+  logic [SHR_W-1:0] e_job_list;
+  bit e_job_excl;
+  bit e_mrd;
+
+  always @(posedge clk) begin
+    if (!rst && init_done) begin
+      // ACCEPT
+      if (s_top_valid && s_top_ready) begin
+        flight.push_back('{top_q[0], cycle, '0});
+        void'(top_q.pop_front());
+      end else if (s_aop_valid && s_aop_ready) begin
+        flight.push_back('{aop_q[0], cycle, '0});
+        void'(aop_q.pop_front());
+      end
+
+      // D1 busy query
+      foreach (flight[i]) begin
+        if (flight[i].accepted == cycle - 1) begin
+          if (bw_set !== flight[i].op.line[LINE_SET_LSB+:SET_W])
+            fail($sformatf(
+                 "bw_set %0d, op %0d is on set %0d",
+                 bw_set,
+                 flight[i].op.id,
+                 flight[i].op.line[LINE_SET_LSB+:SET_W]
+                 ));
+          flight[i].bw = bw_mask;
+        end
+      end
+
+      // D4 CHECKS
+      if (d4_expect.valid && d4_expect.d4_cycle == cycle) begin
+        check_d4(d4_expect);
+        outcome[d4_expect.id] = d4_expect;
+        apply_tracker_side(d4_expect);
+      end else begin
+        if (res_valid !== 1'b0) fail("res_valid with no op in D4");
+        if (vc_valid !== 1'b0) fail("vc_valid with no op in D4");
+        if (m_ecomp_valid !== 1'b0) fail("m_ecomp_valid with no op in D4");
+        if (ecc_valid !== 1'b0) fail("ecc_valid with no op in D4");
+      end
+
+      // D3 MODEL STEP AND CHECKS
+      d3_have = 1'b0;
+      while (flight.size() > 0 && flight[0].accepted <= cycle - 3) begin
+        if (flight[0].accepted == cycle - 3) begin
+          d3_flight = flight[0];
+          d3_have   = 1'b1;
+        end
+        void'(flight.pop_front());
+      end
+      if (d3_have) begin
+        model_step(d3_flight, e_now, e_job, e_job_op, e_job_bcast, e_job_list, e_job_excl, e_mrd);
+        check_d3(d3_flight.op, e_job, e_job_op, e_job_bcast, e_job_list, e_job_excl, e_mrd);
+        d4_expect <= e_now;
+      end else begin
+        if (m_djob_valid !== 1'b0) fail("m_djob_valid with no op in D3");
+        if (m_mrd_valid !== 1'b0) fail("m_mrd_valid with no op in D3");
+        d4_expect.valid <= 1'b0;
+      end
+
+      release_tracker_side();
+      if (vic_set_req) begin
+        vic_live <= vic_set_live;
+        vic_free <= vic_set_free;
+        vic_resv_valid <= vic_set_resv;
+        vic_resv_trk <= {NUM_VIC{vic_set_resv_trk}};
+        vic_set_req = 1'b0;
+      end
+      while (refresh_req.size() > 0) refresh_mask(refresh_req.pop_front());
+      drive();
+    end
+    cycle <= cycle + 1;
+  end
+
+  task automatic check_d3(input op_t op, input bit job, input logic [SNP_OP_W-1:0] job_op,
+                          input bit job_bcast, input logic [SHR_W-1:0] job_list, input bit job_excl,
+                          input bit mrd);
+    checked++;
+    if (m_djob_valid !== job)
+      fail($sformatf("op %0d: m_djob_valid %b, model %b", op.id, m_djob_valid, job));
+    else if (job) begin
+      jobs++;
+      if (m_djob_trk !== op.trk || m_djob_line !== op.line || m_djob_fwd_id !== op.agent ||
+          m_djob_fwd_txn !== op.txn)
+        fail($sformatf("op %0d: snoop job names the wrong op", op.id));
+      if (m_djob_opcode !== job_op)
+        fail($sformatf("op %0d: snoop opcode %0d, model %0d", op.id, m_djob_opcode, job_op));
+      if (m_djob_mode !== (job_bcast ? SJOB_BCAST : SJOB_LIST))
+        fail($sformatf("op %0d: snoop mode %b, model bcast %b", op.id, m_djob_mode, job_bcast));
+      if (!job_bcast && m_djob_list !== job_list)
+        fail($sformatf("op %0d: snoop list %h, model %h", op.id, m_djob_list, job_list));
+      if (m_djob_excl_valid !== job_excl)
+        fail($sformatf("op %0d: exclusion %b, model %b", op.id, m_djob_excl_valid, job_excl));
+      else if (job_excl && m_djob_excl !== op.agent)
+        fail($sformatf("op %0d: excluded agent %0d", op.id, m_djob_excl));
+    end
+    if (m_mrd_valid !== mrd)
+      fail($sformatf("op %0d: m_mrd_valid %b, model %b", op.id, m_mrd_valid, mrd));
+    else if (mrd) begin
+      reads++;
+      if (m_mrd_trk !== op.trk || m_mrd_line !== op.line)
+        fail($sformatf("op %0d: memory read names the wrong op", op.id));
+    end
+  endtask
+
+  task automatic check_d4(input expect_t e);
+    checked++;
+    if (res_valid !== e.res)
+      fail($sformatf("op %0d: res_valid %b, model %b", e.id, res_valid, e.res));
+    else if (e.res) begin
+      if (res_trk !== e.trk || res_kind !== e.kind)
+        fail($sformatf("op %0d: result for trk %0d kind %0d", e.id, res_trk, res_kind));
+      if (res_bounce !== e.bounce || (e.bounce && res_bounce_why !== e.why))
+        fail($sformatf(
+             "op %0d: bounce %b why %0d, model %b why %0d",
+             e.id,
+             res_bounce,
+             res_bounce_why,
+             e.bounce,
+             e.why
+             ));
+      if (res_reply !== e.reply || res_grant !== e.grant)
+        fail($sformatf(
+             "op %0d: reply %0d grant %0d, model %0d %0d",
+             e.id,
+             res_reply,
+             res_grant,
+             e.reply,
+             e.grant
+             ));
+      if (res_snoop !== e.snoop || res_mem_rd !== e.mem_rd || res_mem_wr !== e.mem_wr)
+        fail($sformatf(
+             "op %0d: snoop/rd/wr %b%b%b, model %b%b%b",
+             e.id,
+             res_snoop,
+             res_mem_rd,
+             res_mem_wr,
+             e.snoop,
+             e.mem_rd,
+             e.mem_wr
+             ));
+      if (res_set !== e.set) fail($sformatf("op %0d: res_set %0d", e.id, res_set));
+      if (res_way_valid !== e.way_valid || (e.way_valid && res_way !== e.way))
+        fail($sformatf(
+             "op %0d: way %b/%0d, model %b/%0d", e.id, res_way_valid, res_way, e.way_valid, e.way));
+      if (e.bounce) bounces[e.why]++;
+    end
+    if (vc_valid !== e.vc) fail($sformatf("op %0d: vc_valid %b, model %b", e.id, vc_valid, e.vc));
+    else if (e.vc) begin
+      victims++;
+      if (vc_sel !== e.vc_sel || vc_line !== e.vc_line || vc_state !== e.vc_state ||
+          vc_shr !== e.vc_shr)
+        fail($sformatf(
+             "op %0d: victim %b %h %0d %h, model %b %h %0d %h",
+             e.id,
+             vc_sel,
+             vc_line,
+             vc_state,
+             vc_shr,
+             e.vc_sel,
+             e.vc_line,
+             e.vc_state,
+             e.vc_shr
+             ));
+    end
+    if (m_ecomp_valid !== e.ecomp)
+      fail($sformatf("op %0d: m_ecomp_valid %b, model %b", e.id, m_ecomp_valid, e.ecomp));
+    else if (e.ecomp && (m_ecomp_tgt !== e.ecomp_tgt || m_ecomp_txn !== e.ecomp_txn))
+      fail($sformatf("op %0d: Comp to the wrong agent", e.id));
+    if (ecc_valid !== e.ecc)
+      fail($sformatf("op %0d: ecc_valid %b, model %b", e.id, ecc_valid, e.ecc));
+    else if (e.ecc) begin
+      ecc_events++;
+      if (ecc_fatal !== e.ecc_fatal || ecc_set !== e.set || ecc_way !== e.ecc_way ||
+          ecc_syndrome !== e.ecc_syndrome)
+        fail($sformatf(
+             "op %0d: ecc %b set %0d way %0d syn %h, model %b %0d %0d %h",
+             e.id,
+             ecc_fatal,
+             ecc_set,
+             ecc_way,
+             ecc_syndrome,
+             e.ecc_fatal,
+             e.set,
+             e.ecc_way,
+             e.ecc_syndrome
+             ));
+    end
+  endtask
+
+  // locks and victims follow the results, one cycle later as tracker registers would
+  task automatic refresh_mask(input logic [SET_W-1:0] set);
+    logic [NUM_WAYS-1:0] mask;
+    mask = '0;
+    foreach (locks[i]) if (locks[i].set == set) mask[locks[i].way] = 1'b1;
+    lock_mask[set] <= mask;
+  endtask
+
+  // a way held by a tracker the bench does not run
+  task automatic hold_way(input logic [SET_W-1:0] set, input int way);
+    locks.push_back('{set, WAY_W'(way), -1});
+    refresh_req.push_back(set);
+  endtask
+
+  task automatic drop_locks(input logic [SET_W-1:0] set);
+    for (int i = locks.size() - 1; i >= 0; i--) if (locks[i].set == set) locks.delete(i);
+    refresh_req.push_back(set);
+  endtask
+
+  task automatic set_victims(input logic [NUM_VIC-1:0] live, input logic [NUM_VIC-1:0] free,
+                             input logic [NUM_VIC-1:0] resv, input int resv_trk);
+    vic_set_live = live;
+    vic_set_free = free;
+    vic_set_resv = resv;
+    vic_set_resv_trk = TRK_W'(resv_trk);
+    vic_set_req = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic apply_tracker_side(input expect_t e);
+    int v;
+    if (e.res && e.kind == DOP_LOOKUP && e.way_valid) begin
+      locks.push_back('{e.set, e.way, cycle + longint'(lock_min) + longint'(rnd(lock_span))});
+      refresh_mask(e.set);
+    end
+    if (e.vc) begin
+      v = e.vc_sel[0] ? 0 : 1;
+      vic_live[v] <= 1'b1;
+      vic_free[v] <= 1'b0;
+      vic_line[v*LINE_W+:LINE_W] <= e.vc_line;
+      vic_release_at[v] = vic_auto ? cycle + longint'(vic_min) + longint'(rnd(vic_span)) : -1;
+      if (vic_resv_valid[v] && vic_resv_trk[v*TRK_W+:TRK_W] == e.trk) vic_resv_valid[v] <= 1'b0;
+    end
+  endtask
+
+  task automatic release_tracker_side();
+    logic [SET_W-1:0] touched[$];
+    for (int i = locks.size() - 1; i >= 0; i--) begin
+      if (locks[i].release_at == cycle) begin
+        touched.push_back(locks[i].set);
+        locks.delete(i);
+      end
+    end
+    foreach (touched[i]) refresh_mask(touched[i]);
+    for (int v = 0; v < NUM_VIC; v++) begin
+      if (vic_release_at[v] == cycle) begin
+        vic_live[v] <= 1'b0;
+        vic_free[v] <= 1'b1;
+        if (resv_random && rnd(3) == 0) begin
+          vic_resv_valid[v] <= 1'b1;
+          vic_resv_trk[v*TRK_W+:TRK_W] <= TRK_W'(rnd(NUM_TRK - 2));
+          resv_release_at[v] = cycle + 2 + longint'(rnd(12));
+        end
+      end
+      if (resv_release_at[v] == cycle) vic_resv_valid[v] <= 1'b0;
+    end
+  endtask
+
+  // DRIVER
+  // Runs after the accepted op left its queue, so the head is the next op to present.
+  task automatic drive();
+    if (!(s_top_valid && !s_top_ready)) begin
+      if (top_q.size() > 0 && top_q[0].not_before <= cycle + 1) begin
+        s_top_valid <= 1'b1;
+        s_top_kind <= top_q[0].kind;
+        s_top_trk <= top_q[0].trk;
+        s_top_opcode <= top_q[0].opcode;
+        s_top_line <= top_q[0].line;
+        s_top_agent <= top_q[0].agent;
+        s_top_txn <= top_q[0].txn;
+      end else begin
+        s_top_valid <= 1'b0;
+      end
+    end
+    if (!(s_aop_valid && !s_aop_ready)) begin
+      if (aop_q.size() > 0 && aop_q[0].not_before <= cycle + 1) begin
+        s_aop_valid <= 1'b1;
+        s_aop_kind <= aop_q[0].kind;
+        s_aop_trk <= aop_q[0].trk;
+        s_aop_opcode <= aop_q[0].opcode;
+        s_aop_line <= aop_q[0].line;
+        s_aop_agent <= aop_q[0].agent;
+        s_aop_txn <= aop_q[0].txn;
+      end else begin
+        s_aop_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  // STIMULUS HELPERS
+  function automatic op_t make_op(input bit top, input logic [DOP_W-1:0] kind,
+                                  input logic [REQ_OP_W-1:0] opcode, input logic [LINE_W-1:0] line,
+                                  input int agent, input int trk);
+    op_t op;
+    op.id = next_id;
+    next_id++;
+    op.top = top;
+    op.kind = kind;
+    op.trk = TRK_W'(trk);
+    op.opcode = opcode;
+    op.line = line;
+    op.agent = AGENT_W'(agent);
+    op.txn = TXN_W'(rnd(256));
+    op.not_before = 0;
+    make_op = op;
+  endfunction
+
+  // queue an op, at the earliest gap cycles after the one queued before it
+  longint last_issue = 0;
+  task automatic issue(input op_t op, input int gap, output int id);
+    op.not_before = (gap < 0) ? 0 : last_issue + longint'(gap);
+    if (gap >= 0) last_issue = op.not_before;
+    id = op.id;
+    if (op.top) top_q.push_back(op);
+    else aop_q.push_back(op);
+  endtask
+
+  // back-to-back ops on the tracker stream
+  task automatic lookup(input logic [REQ_OP_W-1:0] opcode, input logic [LINE_W-1:0] line,
+                        input int agent, input int gap, output int id);
+    issue(make_op(1'b1, DOP_LOOKUP, opcode, line, agent, rnd(NUM_TRK - 2)), gap, id);
+  endtask
+
+  task automatic evict(input logic [LINE_W-1:0] line, input int agent, input int gap,
+                       output int id);
+    issue(make_op(1'b1, DOP_EVICT, REQ_EVICT, line, agent, 0), gap, id);
+  endtask
+
+  task automatic drain();
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (top_q.size() == 0 && aop_q.size() == 0 && flight.size() == 0 && !s_top_valid &&
+          !s_aop_valid)
+        quiet++;
+      else quiet = 0;
+    end
+    last_issue = cycle;
+  endtask
+
+  task automatic sync();
+    @(posedge clk);
+    last_issue = cycle + 1;
+  endtask
+
+  // outcome of a finished op, checked by the directed tests themselves
+  task automatic expect_outcome(input int id, input bit bounce, input logic [BNC_W-1:0] why,
+                                input logic [RPL_W-1:0] reply, input string what);
+    expect_t e;
+    if (!outcome.exists(id)) begin
+      fail($sformatf("%s: op %0d never finished", what, id));
+      return;
+    end
+    e = outcome[id];
+    if (e.bounce !== bounce || (bounce && e.why !== why) || (!bounce && e.reply !== reply))
+      fail($sformatf("%s: op %0d bounce %b why %0d reply %0d", what, id, e.bounce, e.why, e.reply));
+  endtask
+
+  task automatic expect_entry(input logic [LINE_W-1:0] line, input logic [STATE_W-1:0] state,
+                              input int count, input string what);
+    logic [SET_W-1:0] set;
+    int found;
+    set   = line[LINE_SET_LSB+:SET_W];
+    found = -1;
+    for (int w = 0; w < NUM_WAYS; w++)
+      if (m_state[slot_index(
+              set, w
+          )] != DIR_INV && m_tag[slot_index(
+              set, w
+          )] == line[LINE_TAG_LSB+:TAG_W])
+        found = w;
+    if (state == DIR_INV) begin
+      if (found >= 0) fail($sformatf("%s: line %h still has an entry", what, line));
+    end else if (found < 0) begin
+      fail($sformatf("%s: line %h has no entry", what, line));
+    end else begin
+      if (m_state[slot_index(set, found)] !== state)
+        fail($sformatf(
+             "%s: line %h state %0d, wanted %0d", what, line, m_state[slot_index(set, found)], state
+             ));
+      if (state == DIR_CNT && int'(m_shr[slot_index(set, found)][CNT_W-1:0]) != count)
+        fail($sformatf(
+             "%s: count %0d, wanted %0d", what, m_shr[slot_index(set, found)][CNT_W-1:0], count));
+    end
+  endtask
+
+  // ECC INJECTION through the macro models of the RAM wrapper
+  localparam MACRO_DEPTH = (NUM_SETS <= 32) ? 32 : (NUM_SETS <= 64) ? 64 : 128;
+  localparam MACRO_WIDTH = (NUM_SETS <= 32) ? 46 : 64;
+  localparam COLUMNS = (ROW_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam BANKS = (NUM_SETS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+
+  event inject_event;
+  logic [SET_W-1:0] inject_set;
+  logic [COLUMNS*MACRO_WIDTH-1:0] inject_flip;
+
+  genvar bank;
+  genvar column;
+  generate
+    for (bank = 0; bank < BANKS; bank++) begin : gen_bank
+      for (column = 0; column < COLUMNS; column++) begin : gen_column
+        if (MACRO_DEPTH == 128) begin : gen_128
+          always @(inject_event) begin
+            if (int'(inject_set) / MACRO_DEPTH == bank)
+              dut.u_ram.g_macros.bank[bank].column[column].g_128x64.regfile.mem[int'(inject_set) % MACRO_DEPTH] ^=
+                  inject_flip[column*MACRO_WIDTH+:MACRO_WIDTH];
+          end
+        end else begin : gen_64
+          always @(inject_event) begin
+            if (int'(inject_set) / MACRO_DEPTH == bank)
+              dut.u_ram.g_macros.bank[bank].column[column].g_64x64.regfile.mem[int'(inject_set) % MACRO_DEPTH] ^=
+                  inject_flip[column*MACRO_WIDTH+:MACRO_WIDTH];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // flip one or two bits of one way, only while the pipeline is idle
+  task automatic inject(input logic [SET_W-1:0] set, input int way, input int first,
+                        input int second);
+    int idx;
+    inject_set = set;
+    inject_flip = '0;
+    inject_flip[way*CODE_W+first] = 1'b1;
+    if (second >= 0) inject_flip[way*CODE_W+second] = 1'b1;
+    @(negedge clk);
+    ->inject_event;
+    @(posedge clk);
+    idx = slot_index(set, way);
+    if (second < 0) begin
+      m_err[idx] = 1;
+      m_err_syn[idx] = {1'b1, ECC_R'(code_pos(first))};
+    end else begin
+      m_err[idx] = 2;
+      m_err_syn[idx] = {1'b0, ECC_R'(code_pos(first) ^ code_pos(second))};
+    end
+    sync();
+  endtask
+
+  // TESTS
+  string test_name;
+  int seed;
+  int ops_target;
+
+  // fill ways 0 .. count-1 of a set with lines of tags base .. base+count-1, owned by agent 1
+  task automatic fill_set(input logic [SET_W-1:0] set, input int base, input int count);
+    int id;
+    for (int t = 0; t < count; t++) lookup(REQ_READ_UNIQUE, make_line(base + t, set), 1, 1, id);
+    drain();
+  endtask
+
+  task automatic test_same_set_back_to_back();
+    int id;
+    logic [SET_W-1:0] set;
+    set = SET_W'(rnd(NUM_SETS));
+    // consecutive allocations on one set must take distinct ways
+    for (int gap = 0; gap < 6; gap++) begin
+      set = set + 1'b1;
+      for (int t = 0; t < 2; t++)
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2 + t, set), t + 1, gap, id);
+      drain();
+      // two trackers finishing on lines of the set in consecutive cycles
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2, set), 3, 0, id);
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2 + 1, set), 4, gap, id);
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2, set), 5, gap, id);
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2 + 1, set), 6, gap, id);
+      evict(make_line(100 + gap * 2, set), 3, gap, id);
+      evict(make_line(100 + gap * 2 + 1, set), 4, gap, id);
+      drain();
+      expect_entry(make_line(100 + gap * 2, set), NUM_PTRS >= 3 ? DIR_PTR : DIR_CNT, 2, "pair");
+      // each of the window slots: a pointer added then removed on one line
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2, set), 7, 0, id);
+      evict(make_line(100 + gap * 2, set), 7, gap, id);
+      lookup(REQ_READ_SHARED, make_line(100 + gap * 2, set), 7, gap, id);
+      drain();
+      // random pairs of ops on the set at this distance
+      for (int n = 0; n < 12; n++) begin
+        if (rnd(2) == 0)
+          lookup(REQ_READ_SHARED, make_line(100 + rnd(4), set), 1 + rnd(num_agents), gap, id);
+        else evict(make_line(100 + rnd(4), set), 1 + rnd(num_agents), gap, id);
+      end
+      drain();
+    end
+  endtask
+
+  task automatic test_alloc_free_race();
+    int id;
+    int first;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] line;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int gap = 0; gap < 6; gap++) begin
+      line = make_line(200 + gap, set + SET_W'(gap));
+      // allocate, then the owner's WriteBack frees, then a new reader allocates again
+      lookup(REQ_READ_SHARED, line, 2, 0, id);
+      lookup(REQ_WRITE_BACK, line, 2, gap, id);
+      expect_outcome_later(id, RPL_COMP_DBID);
+      lookup(REQ_READ_SHARED, line, 3, gap, id);
+      drain();
+      check_pending();
+      expect_entry(line, DIR_OWN, 0, "reallocated");
+      // a free racing an allocate of the same line
+      lookup(REQ_READ_SHARED, line, 4, 0, id);
+      evict(line, 4, gap, id);
+      evict(line, 3, gap, id);
+      lookup(REQ_READ_UNIQUE, line, 5, gap, id);
+      drain();
+      expect_entry(line, DIR_OWN, 0, "owner after race");
+      lookup(REQ_WRITE_PARTIAL, line, NUM_CA, 0, id);
+      lookup(REQ_READ_SHARED, line, 6, gap, id);
+      expect_outcome_later(id, RPL_COMP_DATA);
+      drain();
+      check_pending();
+    end
+  endtask
+
+  int pending_id[$];
+  logic [RPL_W-1:0] pending_reply[$];
+  task automatic expect_outcome_later(input int id, input logic [RPL_W-1:0] reply);
+    pending_id.push_back(id);
+    pending_reply.push_back(reply);
+  endtask
+  task automatic check_pending();
+    while (pending_id.size() > 0) begin
+      expect_outcome(pending_id[0], 1'b0, BNC_NO_VICTIM, pending_reply[0], "directed");
+      void'(pending_id.pop_front());
+      void'(pending_reply.pop_front());
+    end
+  endtask
+
+  task automatic test_overflow_return();
+    int id;
+    logic [LINE_W-1:0] line;
+    line = make_line(300, SET_W'(rnd(NUM_SETS)));
+    for (int a = 0; a <= NUM_PTRS; a++) lookup(REQ_READ_SHARED, line, a, 1, id);
+    drain();
+    expect_entry(line, DIR_CNT, NUM_PTRS + 1, "overflow");
+    lookup(REQ_READ_SHARED, line, NUM_PTRS + 1, 0, id);
+    lookup(REQ_READ_SHARED, line, NUM_PTRS + 2, 0, id);
+    evict(line, 0, 0, id);
+    drain();
+    expect_entry(line, DIR_CNT, NUM_PTRS + 2, "counted");
+    // an invalidation returns the entry to pointer mode with the requester as owner
+    lookup(REQ_UPGRADE, line, 1, 0, id);
+    expect_outcome_later(id, RPL_COMP_DATA);
+    drain();
+    check_pending();
+    expect_entry(line, DIR_OWN, 0, "returned");
+    lookup(REQ_READ_SHARED, line, 2, 0, id);
+    expect_outcome_later(id, RPL_FWD);
+    lookup(REQ_UPGRADE, line, 2, 0, id);
+    expect_outcome_later(id, (NUM_PTRS >= 2) ? RPL_COMP : RPL_COMP_DATA);
+    drain();
+    check_pending();
+    expect_entry(line, DIR_OWN, 0, "upgrade");
+    // overflow again, back to back, then a ReadUnique
+    for (int a = 0; a <= NUM_PTRS + 2; a++) lookup(REQ_READ_SHARED, line, a + 3, 0, id);
+    lookup(REQ_READ_UNIQUE, line, 0, 0, id);
+    drain();
+    expect_entry(line, DIR_OWN, 0, "returned twice");
+  endtask
+
+  task automatic test_count_zero();
+    int id;
+    logic [LINE_W-1:0] line;
+    line = make_line(400, SET_W'(rnd(NUM_SETS)));
+    for (int a = 0; a <= NUM_PTRS; a++) lookup(REQ_READ_SHARED, line, a, 0, id);
+    drain();
+    expect_entry(line, DIR_CNT, NUM_PTRS + 1, "overflow");
+    for (int a = 0; a < NUM_PTRS; a++) evict(line, a, 0, id);
+    drain();
+    expect_entry(line, DIR_CNT, 1, "one left");
+    issue(make_op(1'b1, DOP_REMOVE, REQ_EVICT, line, NUM_PTRS, 7), 0, id);
+    drain();
+    expect_entry(line, DIR_INV, 0, "freed at zero");
+    lookup(REQ_READ_SHARED, line, 3, 0, id);
+    expect_outcome_later(id, RPL_COMP_DATA);
+    drain();
+    check_pending();
+    expect_entry(line, DIR_OWN, 0, "allocated after free");
+    // counted entry emptied by Evicts back to back with a new reader right behind
+    for (int a = 0; a <= NUM_PTRS; a++) lookup(REQ_READ_SHARED, line, a + 4, 0, id);
+    for (int a = 0; a <= NUM_PTRS + 1; a++) evict(line, a + 3, 0, id);
+    lookup(REQ_READ_SHARED, line, 1, 0, id);
+    drain();
+    expect_entry(line, DIR_OWN, 0, "owner after count zero");
+    // a stale Evict on a freed line is answered and changes nothing
+    evict(line, 2, 0, id);
+    issue(make_op(1'b1, DOP_CLEAR, REQ_EVICT, line, 0, 3), 0, id);
+    evict(line, 1, 0, id);
+    drain();
+    expect_entry(line, DIR_INV, 0, "cleared");
+  endtask
+
+  task automatic test_dr3_victim_pending();
+    int id;
+    int victim_id;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] old_line;
+    set = SET_W'(rnd(NUM_SETS));
+    vic_auto = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      set = set + 1'b1;
+      fill_set(set, 500 + round * 40, NUM_WAYS);
+      // the PLRU victim is the way of the line used longest ago
+      old_line = make_line(500 + round * 40 + plru_pick(m_plru[set], '1), set);
+      lookup(REQ_READ_SHARED, make_line(500 + round * 40 + NUM_WAYS, set), 2, 0, victim_id);
+      case (round)
+        0: lookup(REQ_READ_SHARED, old_line, 3, 0, id);
+        1: lookup(REQ_READ_SHARED, old_line, 3, 1, id);
+        2: evict(old_line, 1, 0, id);
+        default: lookup(REQ_READ_SHARED, old_line, 3, 4, id);
+      endcase
+      drain();
+      if (!outcome[victim_id].vc) fail("replacing miss made no victim");
+      if (round != 2) expect_outcome(id, 1'b1, BNC_VICTIM_MATCH, RPL_NONE, "dr3 lookup");
+      // once the victim is done the line can be looked up again
+      set_victims('0, '1, '0, 0);
+      lookup(REQ_READ_SHARED, old_line, 3, 0, id);
+      drain();
+      expect_outcome(id, 1'b0, BNC_NO_VICTIM, RPL_COMP_DATA, "replay after victim");
+      set_victims('0, '1, '0, 0);
+    end
+    // both victim trackers busy or reserved for someone else
+    set = set + 1'b1;
+    fill_set(set, 700, NUM_WAYS);
+    set_victims('0, '0, '0, 0);
+    lookup(REQ_READ_SHARED, make_line(760, set), 2, 0, id);
+    drain();
+    expect_outcome(id, 1'b1, BNC_NO_VICTIM, RPL_NONE, "no victim");
+    set_victims('0, '1, '1, NUM_TRK - 3);
+    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(760, set), 2, 1), 0, id);
+    drain();
+    expect_outcome(id, 1'b1, BNC_NO_VICTIM, RPL_NONE, "reserved victim");
+    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(760, set), 2, NUM_TRK - 3), 0, id);
+    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(761, set), 2, NUM_TRK - 3), 0, id);
+    drain();
+    set_victims('0, '1, '0, 0);
+    vic_auto = 1'b1;
+  endtask
+
+  task automatic test_dr4_busy_way();
+    int id;
+    int a_id;
+    int b_id;
+    int c_id;
+    logic [SET_W-1:0] set;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int gap = 1; gap <= 4; gap++) begin
+      // lines in ways 0 .. NUM_WAYS-1, every way but 0 and 2 held by a tracker
+      set = set + 1'b1;
+      fill_set(set, 800, NUM_WAYS);
+      for (int w = 0; w < NUM_WAYS; w++) if (w != 0 && w != 2) hold_way(set, w);
+      lock_min = 1000;
+      @(posedge clk);
+      sync();
+      // A hits way 0, B hits way 2, miss C one cycle behind B
+      lookup(REQ_READ_SHARED, make_line(800, set), 4, 1, a_id);
+      lookup(REQ_READ_SHARED, make_line(802, set), 5, gap, b_id);
+      lookup(REQ_READ_SHARED, make_line(800 + NUM_WAYS, set), 6, 1, c_id);
+      drain();
+      expect_outcome(a_id, 1'b0, BNC_NO_VICTIM, RPL_FWD, "dr4 A");
+      expect_outcome(b_id, 1'b0, BNC_NO_VICTIM, RPL_FWD, "dr4 B");
+      expect_outcome(c_id, 1'b1, BNC_SET_BUSY, RPL_NONE, "dr4 C");
+      drop_locks(set);
+      lock_min = 4;
+      @(posedge clk);
+      // with the set free again the miss replaces a line
+      lookup(REQ_READ_SHARED, make_line(800 + NUM_WAYS, set), 6, 0, c_id);
+      drain();
+      if (!outcome[c_id].vc) fail("dr4 replay made no victim");
+    end
+  endtask
+
+  task automatic test_ecc();
+    int id;
+    int way;
+    int first;
+    int second;
+    int base;
+    logic [SET_W-1:0] set;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int round = 0; round < 24; round++) begin
+      set  = set + 1'b1;
+      base = 900 + round * 40;
+      fill_set(set, base, (round % 4 == 3) ? NUM_WAYS : 1 + rnd(NUM_WAYS));
+      way = rnd(NUM_WAYS);
+      first = rnd(CODE_W);
+      second = (round % 3 == 2) ? (first + 1 + rnd(CODE_W - 1)) % CODE_W : -1;
+      if (round % 4 == 3) set_victims('0, '0, '0, 0);
+      inject(set, way, first, second);
+      if (round % 5 == 1) inject(set, (way + 1) % NUM_WAYS, rnd(CODE_W), -1);
+      case (round % 4)
+        0: lookup(REQ_READ_SHARED, make_line(base + rnd(2), set), 7, 0, id);
+        1: issue(make_op(1'b0, DOP_SCRUB, REQ_EVICT, make_line(0, set), 0, 0), 0, id);
+        2: evict(make_line(base + rnd(4), set), 1, 0, id);
+        default: begin
+          // bounced ops write nothing, so the error waits for the next op
+          lookup(REQ_READ_SHARED, make_line(base + NUM_WAYS, set), 7, 0, id);
+          lookup(REQ_READ_SHARED, make_line(base + NUM_WAYS, set), 7, 1, id);
+          drain();
+          // a lost entry frees its way, so only a single error keeps the set full
+          if (second < 0) expect_outcome(id, 1'b1, BNC_NO_VICTIM, RPL_NONE, "ecc bounce");
+          set_victims('0, '1, '0, 0);
+          issue(make_op(1'b1, DOP_SCRUB, REQ_EVICT, make_line(0, set), 0, 0), 0, id);
+        end
+      endcase
+      // ops right behind the repair see the repaired row and report nothing more
+      lookup(REQ_READ_SHARED, make_line(base + rnd(4), set), 8, 1 + round % 4, id);
+      lookup(REQ_READ_SHARED, make_line(base + rnd(4), set), 9, 1, id);
+      drain();
+      issue(make_op(1'b1, DOP_SCRUB, REQ_EVICT, make_line(0, set), 0, 0), 0, id);
+      drain();
+    end
+    if (ecc_events == 0) fail("no ECC event seen");
+  endtask
+
+  task automatic random_op(input bit top);
+    int id;
+    int pick;
+    int agent;
+    logic [LINE_W-1:0] line;
+    logic [REQ_OP_W-1:0] opcode;
+    logic [DOP_W-1:0] kind;
+    line  = make_line(rnd(num_tags), hot_sets[rnd(num_hot_sets)]);
+    agent = rnd(num_agents);
+    if (rnd(8) == 0) agent = NUM_CA - 1 - rnd(2);
+    pick = rnd(100);
+    kind = DOP_LOOKUP;
+    if (read_heavy && pick < 70) pick = 0;
+    if (pick < 30) opcode = REQ_READ_SHARED;
+    else if (pick < 42) opcode = REQ_READ_UNIQUE;
+    else if (pick < 50) opcode = REQ_UPGRADE;
+    else if (pick < 58) opcode = REQ_WRITE_BACK;
+    else if (pick < 64) opcode = REQ_READ_ONCE;
+    else if (pick < 70) opcode = REQ_WRITE_PARTIAL;
+    else if (pick < 90) begin
+      kind   = DOP_EVICT;
+      opcode = REQ_EVICT;
+    end else if (pick < 96) begin
+      kind   = DOP_REMOVE;
+      opcode = REQ_EVICT;
+    end else if (pick < 98) begin
+      kind   = DOP_CLEAR;
+      opcode = REQ_EVICT;
+    end else begin
+      kind   = DOP_SCRUB;
+      opcode = REQ_EVICT;
+    end
+    if (opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL) agent = NUM_CA + rnd(NUM_IO);
+    if (!top && (kind == DOP_REMOVE || kind == DOP_CLEAR)) top = 1'b1;
+    issue(make_op(top, kind, opcode, line, agent, rnd(NUM_TRK - 2)), -1, id);
+  endtask
+
+  task automatic test_random();
+    int issued;
+    resv_random = 1'b1;
+    issued = 0;
+    for (int phase = 0; phase < 4; phase++) begin
+      num_hot_sets = 1 + rnd(3);
+      for (int i = 0; i < num_hot_sets; i++) hot_sets[i] = SET_W'(rnd(NUM_SETS));
+      num_tags   = NUM_WAYS + 2 + rnd(NUM_WAYS);
+      num_agents = (NUM_CA < 12) ? NUM_CA : 6 + rnd(10);
+      // one phase mostly reads, so pointer lists overflow at every size
+      read_heavy = phase == 2;
+      top_rate   = 20 + rnd(70);
+      aop_rate   = 20 + rnd(70);
+      lock_min   = 6;
+      lock_span  = 10 + rnd(60);
+      vic_span   = 5 + rnd(40);
+      while (issued < (phase + 1) * ops_target / 4) begin
+        @(posedge clk);
+        if (top_q.size() < 2 && rnd(100) < top_rate) begin
+          random_op(1'b1);
+          issued++;
+        end
+        if (aop_q.size() < 2 && rnd(100) < aop_rate) begin
+          random_op(1'b0);
+          issued++;
+        end
+      end
+      drain();
+    end
+  endtask
+
+  // RUN
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "dir_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ops=%d", ops_target)) ops_target = 4000;
+    rng_state = rng_state ^ (64'(seed) * 64'h2545f4914f6cdd1d);
+    void'(rnd(1));
+    for (int s = 0; s < NUM_SETS; s++) begin
+      m_plru[s] = '0;
+      lock_mask[s] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        m_state[slot_index(SET_W'(s), w)] = DIR_INV;
+        m_tag[slot_index(SET_W'(s), w)]   = '0;
+        m_shr[slot_index(SET_W'(s), w)]   = '0;
+        m_err[slot_index(SET_W'(s), w)]   = 0;
+      end
+    end
+    for (int v = 0; v < NUM_VIC; v++) begin
+      vic_release_at[v]  = -1;
+      resv_release_at[v] = -1;
+    end
+    d4_expect.valid = 1'b0;
+
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    if (s_top_ready !== 1'b0 || s_aop_ready !== 1'b0) fail("ready during the init sweep");
+    wait (init_done === 1'b1);
+    if (cycle < longint'(NUM_SETS)) fail($sformatf("init_done after %0d cycles", cycle));
+    @(posedge clk);
+    last_issue = cycle;
+
+    case (test_name)
+      "dir_same_set_back_to_back": test_same_set_back_to_back();
+      "dir_alloc_free_race": test_alloc_free_race();
+      "dir_overflow_return": test_overflow_return();
+      "dir_count_zero": test_count_zero();
+      "dir_dr3_victim_pending": test_dr3_victim_pending();
+      "dir_dr4_busy_way": test_dr4_busy_way();
+      "dir_ecc": test_ecc();
+      "dir_random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    drain();
+    check_pending();
+
+    if (checked < 20) fail($sformatf("only %0d checks made", checked));
+    $display(
+        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries",
+        test_name, seed, next_id, checked, jobs, reads, victims, bounces[0], bounces[1],
+        bounces[2], ecc_events, counted_seen);
+    if (errors != 0) begin
+      $display("TEST %s FAILED (%0d errors)", test_name, errors);
+      $fatal(1, "%s: %0d errors", test_name, errors);
+    end
+    $display("TEST %s PASSED", test_name);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(64'd10 * (64'(NUM_SETS) + 64'd400000));
+    $display("TEST %s FAILED (watchdog)", test_name);
+    $fatal(1, "%s: time-out", test_name);
+  end
+
+endmodule
