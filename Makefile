@@ -45,7 +45,14 @@ test:
 elab: $(addprefix elab-,$(CONFIGS))
 
 elab-%:
-	$(call step,elab-$*,$(ELAB) $(ELAB_OPTS) -f $(RTL_F) $(addprefix -G,$(CFG_$*)))
+	$(call step,elab-$*,$(ELAB) $(ELAB_OPTS) $(addprefix --ours ,$(MACROS)) -f $(RTL_F) \
+	  $(addprefix -G,$(CFG_$*)))
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/table.tsv, for the units listed in dv/mutants/units.txt.
+mutants:
+	@SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
+	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt

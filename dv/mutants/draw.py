@@ -24,8 +24,10 @@ OPERATORS = [
     ("ge-to-gt", r">=", ">"),
     ("lt-to-le", r"(?<=[\w)\]]) < (?=[\w(])", " <= "),
 ]
-CONTROL = re.compile(r"\bif \(|valid|ready|state|busy|lock|credit|grant|done|pending|bounce|free|_next")
-SKIP = re.compile(r"^\s*(//|input|output|localparam|parameter|wire|reg|`|assert|\.)")
+CONTROL = re.compile(
+    r"\bif \(|valid|ready|state|busy|lock|credit|grant|done|pend|bounce|free|seen|hold|sel|"
+    r"push|pop|load|turn|claim|live|resv|release|_en\b|err")
+SKIP = re.compile(r"^\s*(//|input|output|localparam|parameter|wire|reg|`|assert|\.)|\bfor \(|genvar")
 
 
 def candidates(files):
@@ -53,6 +55,13 @@ def mutate(line, key):
     return name, new_body + ("//" + comment if comment else "")
 
 
+def random_source(seed, path):
+    # shuf reads its randomness from a file, so expand the seed word into one
+    with open(path, "wb") as out:
+        for block in range(4096):
+            out.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+
+
 def draw(pool, count, seed_file):
     if not pool or count <= 0:
         return []
@@ -63,8 +72,10 @@ def draw(pool, count, seed_file):
 
 
 def main():
-    table, seed_file, total, test_map = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
+    table, seed, total, test_map = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
     files = sys.argv[5:]
+    seed_file = table + ".random"
+    random_source(seed, seed_file)
     rows = []
     if os.path.exists(table):
         with open(table) as handle:
@@ -90,6 +101,7 @@ def main():
             test = tests.get(unit, tests["*"])
             out.write(f"M{next_id:02d}\t{place}\t{kind}\t{name}\t{old.strip()}\t{new.strip()}\t{test.strip()}\n")
             next_id += 1
+    os.remove(seed_file)
 
 
 if __name__ == "__main__":

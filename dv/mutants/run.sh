@@ -23,9 +23,14 @@ while IFS=$'\t' read -r id place kind op old new test; do
   cp -r rtl dv "$work/"
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "FAIL mutant $id: line $place no longer holds its text"
-    skipped=$((skipped + 1))
-    continue
+    # the line may have moved; take it only where its text is unique
+    matches=$(awk -v want="$old" '{ text = $0; sub(/^[ \t]+/, "", text); if (text == want) print NR }' "$work/$file")
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "FAIL mutant $id: line $place no longer holds its text"
+      skipped=$((skipped + 1))
+      continue
+    fi
+    line=$matches
   fi
   indent=$(sed -n "${line}p" "$work/$file" | sed 's/[^[:space:]].*//')
   NEWLINE="$indent$new" LINE=$line python3 -c '
