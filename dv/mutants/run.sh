@@ -10,6 +10,7 @@ mkdir -p "$build"
 killed=0
 survived=0
 skipped=0
+waived=0
 
 while IFS=$'\t' read -r id place kind op old new test; do
   case $id in ''|'#'*) continue ;; esac
@@ -42,8 +43,14 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   set -- $test
   echo "$1 $2 $3 $4" >"$work/list"
   if (cd "$work" && BUILD=out timeout 1800 ./dv/regress.sh list >run.log 2>&1); then
-    echo "FAIL mutant $id survived ($op at $place, test $2 $3)"
-    survived=$((survived + 1))
+    reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$(dirname "$table")/waived.tsv")
+    if [ -n "$reason" ]; then
+      echo "WAIVED mutant $id survived ($op at $place): $reason"
+      waived=$((waived + 1))
+    else
+      echo "FAIL mutant $id survived ($op at $place, test $2 $3)"
+      survived=$((survived + 1))
+    fi
   elif grep -q "^TEST $2 " "$work"/out/regress/*.log 2>/dev/null; then
     echo "PASS mutant $id killed by $2 $3"
     killed=$((killed + 1))
@@ -53,5 +60,5 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   fi
 done <"$table"
 
-echo "mutants: $killed killed, $survived survived, $skipped without a result"
+echo "mutants: $killed killed, $survived survived, $waived waived, $skipped without a result"
 [ $survived -eq 0 ] && [ $skipped -eq 0 ]
