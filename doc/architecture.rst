@@ -195,9 +195,8 @@ We use exactly these:
   cause clears.
 - An Evict is never bounced and never dropped. On a victim match or a miss it
   gets Comp and changes nothing, which is right because the victim already
-  holds the removed sharers. An Evict that has to wait for an ECC correction
-  goes back to the head of admission and is issued again after the correction
-  pass.
+  holds the removed sharers. ECC correction is done in D2 on the way through,
+  so no op, Evict or otherwise, is ever replayed for it.
 - Nothing else stalls the pipeline. D4 results go to sinks that always accept.
 
 A victim tracker *v* is usable by tracker *t* when it is free and either

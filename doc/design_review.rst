@@ -37,8 +37,8 @@ planned do not exist yet.
        bounces for ever.
      - high
      - An Evict is never bounced or dropped. On a victim match or a miss it
-       gets Comp and changes nothing. An Evict that must wait for an ECC
-       correction goes back to the head of admission.
+       gets Comp and changes nothing. ECC correction happens in D2 on the
+       way through, so no Evict ever waits for it.
      - ``top_evict_behind_replacing_miss`` (planned), and the assertion
        ``a_evict_comp`` of the directory checker (every Evict issued at D0
        gives exactly one Comp)

@@ -903,7 +903,8 @@ Response flit, home to agent
      - 15 + A + T
      - 1
      - [28]
-     - Class of the request, or of the grant in CreditGrant
+     - Class of the retried request in RetryAck, class of the grant in
+       CreditGrant, zero in Comp, DBIDResp and CompDBIDResp
 
 Data flit, agent to home
 ------------------------
@@ -1062,10 +1063,10 @@ message need not be in consecutive cycles.
      - src, htxn
    * - Comp
      - response out
-     - tgt, txn, htxn (Upgrade), state, status, qos
+     - tgt, txn, htxn (Upgrade), state, status
    * - DBIDResp, CompDBIDResp
      - response out
-     - tgt, txn, htxn, status ``STS_OK``, qos
+     - tgt, txn, htxn, status ``STS_OK``
    * - RetryAck
      - response out
      - tgt, txn, qos

@@ -543,7 +543,7 @@ module mkh_admit #(
     s_areq_src,
     s_areq_txn,
     take_error ? STS_REQ_ERR : STS_OK,
-    s_areq_qos
+    s_areq_qos & ~take_error
   };
 
   assign arsp_push_valid = grant_valid_reg || take_error || take_retry;

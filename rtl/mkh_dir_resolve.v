@@ -470,14 +470,18 @@ module mkh_dir_resolve #(
   // SNOOP JOB AND MEMORY READ
   wire job_bcast = tgt_bcast;
   assign m_djob_valid = live & snoop;
-  assign m_djob_trk = d3_trk;
+  assign m_djob_trk   = d3_trk;
+  wire job_forward;
+
   assign m_djob_line = d3_line;
   assign m_djob_mode = job_bcast ? SJOB_BCAST : SJOB_LIST;
   assign m_djob_list = job_bcast ? {SHR_W{1'b0}} : tgt_list;
   assign m_djob_excl_valid = job_bcast & tgt_excl_valid & ~snoop_no_excl;
   assign m_djob_excl = m_djob_excl_valid ? {{(AGENT_W - PTR_W) {1'b0}}, tgt_excl} : {AGENT_W{1'b0}};
-  assign m_djob_fwd_id = d3_agent;
-  assign m_djob_fwd_txn = d3_txn;
+  assign job_forward = (m_djob_opcode == SNP_FWD_SHARED) || (m_djob_opcode == SNP_FWD_UNIQUE) ||
+      (m_djob_opcode == SNP_FWD_ONCE);
+  assign m_djob_fwd_id = job_forward ? d3_agent : {AGENT_W{1'b0}};
+  assign m_djob_fwd_txn = job_forward ? d3_txn : {TXN_W{1'b0}};
 
   assign m_mrd_valid = live & mem_rd;
   assign m_mrd_trk = d3_trk;

@@ -905,8 +905,8 @@ module mkh_home #(
     end
   end
 
-  assign s_apb_pready = apb_ready_reg;
-  assign s_apb_pslverr = apb_ready_reg;
+  assign s_apb_pready = apb_ready_reg && !rst;
+  assign s_apb_pslverr = apb_ready_reg && !rst;
   assign s_apb_prdata = {APB_DATA_W{1'b0}};
   assign irq = 1'b0;
 

@@ -407,7 +407,7 @@ module mkh_mesh_port #(
     end
   end
 
-  assign m_snp_valid = snp_valid_reg;
+  assign m_snp_valid = snp_valid_reg && !rst;
   assign m_snp_flit  = snp_flit_reg;
 
   // RESPONSE OUT SOURCES
@@ -555,7 +555,7 @@ module mkh_mesh_port #(
     end
   end
 
-  assign m_rsp_valid   = rsp_out_valid_reg;
+  assign m_rsp_valid   = rsp_out_valid_reg && !rst;
   assign m_rsp_flit    = rsp_out_flit_reg;
   assign ecomp_release = ecomp_release_reg;
 
@@ -600,7 +600,7 @@ module mkh_mesh_port #(
     end
   end
 
-  assign m_dat_valid = dat_out_valid_reg;
+  assign m_dat_valid = dat_out_valid_reg && !rst;
   assign m_dat_flit  = dat_out_flit_reg;
 
 endmodule

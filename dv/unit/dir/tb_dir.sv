@@ -829,9 +829,14 @@ module tb_dir;
       fail($sformatf("op %0d: m_djob_valid %b, model %b", op.id, m_djob_valid, job));
     else if (job) begin
       jobs++;
-      if (m_djob_trk !== op.trk || m_djob_line !== op.line || m_djob_fwd_id !== op.agent ||
-          m_djob_fwd_txn !== op.txn)
+      if (m_djob_trk !== op.trk || m_djob_line !== op.line)
         fail($sformatf("op %0d: snoop job names the wrong op", op.id));
+      // only forward snoops name the requester; the others carry zero
+      if (job_op == SNP_FWD_SHARED || job_op == SNP_FWD_UNIQUE || job_op == SNP_FWD_ONCE) begin
+        if (m_djob_fwd_id !== op.agent || m_djob_fwd_txn !== op.txn)
+          fail($sformatf("op %0d: forward snoop names the wrong requester", op.id));
+      end else if (m_djob_fwd_id !== '0 || m_djob_fwd_txn !== '0)
+        fail($sformatf("op %0d: non-forward snoop carries requester fields", op.id));
       if (m_djob_opcode !== job_op)
         fail($sformatf("op %0d: snoop opcode %0d, model %0d", op.id, m_djob_opcode, job_op));
       if (m_djob_mode !== (job_bcast ? SJOB_BCAST : SJOB_LIST))
