@@ -8,7 +8,7 @@ SIM_PARAM = -G
 SIM_RANDOM_STATE_FMT = --two-state=random:SEED --two-state-module mkh_home
 
 ELAB := gatesyn lint
-ELAB_OPTS := --top mkh_home --rules chip --no-latches --ours
+ELAB_OPTS := --top mkh_home --rules chip --no-latches
 
 SYNTH := gatesyn
 PNR_EXE := /usr/local/bin/laypnr
