@@ -619,8 +619,19 @@ module mkh_trk #(
   end
 
   assign resv_ready = resv_ready_all;
-  assign vic_resv_valid = resv_valid_reg;
-  assign vic_resv_trk = resv_trk_reg;
+
+  // A reservation taken this cycle must already bind the op now in D3, or that op
+  // could claim the victim tracker the oldest waiter was promised.
+  reg [NUM_VIC*TRK_W-1:0] resv_trk_shown;
+
+  always @(*) begin
+    for (v = 0; v < NUM_VIC; v = v + 1) begin
+      resv_trk_shown[v*TRK_W+:TRK_W] = resv_take[v] ? wait_trk : resv_trk_reg[v*TRK_W+:TRK_W];
+    end
+  end
+
+  assign vic_resv_valid = resv_valid_reg | resv_take;
+  assign vic_resv_trk   = resv_trk_shown;
 
   // WAY RELEASE BUS
   // One released way per cycle is announced with its set, to replay the
