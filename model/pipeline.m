@@ -1,0 +1,752 @@
+-- SIZES
+
+const
+  AGENT_COUNT: 2;
+  LINE_COUNT: 3;       -- all in one set
+  WAY_COUNT: 2;
+  REQ_TRK_COUNT: 2;
+  VIC_TRK_COUNT: 2;
+
+type
+  Agent: scalarset(AGENT_COUNT);
+  Line: scalarset(LINE_COUNT);
+  Way: 0 .. WAY_COUNT - 1;
+  WaySel: -1 .. WAY_COUNT - 1;
+  ReqTrk: scalarset(REQ_TRK_COUNT);
+  VicTrk: scalarset(VIC_TRK_COUNT);
+  Count: 1 .. AGENT_COUNT;
+
+  -- a request tracker or a victim tracker
+  TrkId: record
+    victim: boolean;
+    req: ReqTrk;
+    vic: VicTrk;
+  end;
+
+  VicSel: record
+    valid: boolean;
+    vic: VicTrk;
+  end;
+
+  -- One pointer slot, so the second sharer turns the entry to counted mode.
+  EntryState: enum { E_INV, E_PTR, E_CNT };
+  Entry: record
+    state: EntryState;
+    tag: Line;
+    ptr: Agent;
+    count: Count;
+  end;
+  Row: array [Way] of Entry;
+  Mask: array [Way] of boolean;
+  Sharers: array [Agent] of boolean;
+
+  WayWrite: record
+    valid: boolean;
+    way: Way;
+    entry: Entry;
+    claim: boolean;      -- a lookup result locks the way for its tracker
+  end;
+
+  Bounce: enum { B_NONE, B_NO_VICTIM, B_SET_BUSY, B_VICTIM_MATCH };
+  OpKind: enum { K_LOOKUP, K_EVICT };
+
+  NewVictim: record
+    valid: boolean;
+    vic: VicTrk;
+    line: Line;
+    sharers: Sharers;
+  end;
+
+  Stage: record
+    valid: boolean;
+    kind: OpKind;
+    trk: ReqTrk;
+    line: Line;
+    agent: Agent;
+    row: Row;            -- D1 to D3
+    mask: Mask;          -- D2 and D3
+    write: WayWrite;     -- D4
+    bounce: Bounce;      -- D4
+    victim: NewVictim;   -- D4
+  end;
+
+  TrkState: enum { T_FREE, T_WAIT, T_PEND, T_PIPE, T_LOCK };
+  Tracker: record
+    state: TrkState;
+    line: Line;
+    agent: Agent;
+    way: Way;
+    pred: TrkId;         -- waits for this tracker or victim to release the line
+  end;
+
+  Victim: record
+    live: boolean;
+    line: Line;
+    sharers: Sharers;
+  end;
+
+  AgentState: enum { A_NONE, A_REQ, A_HELD, A_EVICT };
+
+  Truth: record
+    present: boolean;
+    sharers: Sharers;
+  end;
+
+var
+  ram: Row;
+  hist: array [1 .. 2] of WayWrite;   -- ways written one and two cycles ago
+  d1: Stage;
+  d2: Stage;
+  d3: Stage;
+  d4: Stage;
+  trk: array [ReqTrk] of Tracker;
+  vic: array [VicTrk] of Victim;
+  agent: array [Line] of array [Agent] of AgentState;
+  truth: array [Line] of Truth;
+
+-- ENTRY HELPERS
+
+procedure clear_entry(var e: Entry);
+begin
+  undefine e;
+  e.state := E_INV;
+end;
+
+procedure clear_stage(var s: Stage);
+begin
+  undefine s;
+  s.valid := false;
+end;
+
+procedure clear_write(var w: WayWrite);
+begin
+  undefine w;
+  w.valid := false;
+end;
+
+procedure patch(var row: Row; var mask: Mask; w: WayWrite);
+begin
+  if w.valid then
+    row[w.way] := w.entry;
+    if w.claim then
+      mask[w.way] := true;
+    end;
+  end;
+end;
+
+function find_way(row: Row; l: Line): WaySel;
+begin
+  for w: Way do
+    if row[w].state != E_INV then
+      if row[w].tag = l then
+        return w;
+      end;
+    end;
+  end;
+  return -1;
+end;
+
+function sharer_count(s: Sharers): 0 .. AGENT_COUNT;
+var
+  n: 0 .. AGENT_COUNT;
+begin
+  n := 0;
+  for a: Agent do
+    if s[a] then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- The row seen in D3 must hold every line of the set exactly as the
+-- sequential truth does, with no line in two ways.
+function row_is_true(row: Row): boolean;
+var
+  w: WaySel;
+begin
+  for l: Line do
+    w := find_way(row, l);
+    if w < 0 then
+      if truth[l].present then
+        return false;
+      end;
+    else
+      if !truth[l].present then
+        return false;
+      end;
+      for x: Way do
+        if x != w & row[x].state != E_INV then
+          if row[x].tag = l then
+            return false;
+          end;
+        end;
+      end;
+      if row[w].state = E_PTR then
+        if sharer_count(truth[l].sharers) != 1 | !truth[l].sharers[row[w].ptr] then
+          return false;
+        end;
+      elsif row[w].count != sharer_count(truth[l].sharers) then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+procedure add_sharer(var e: Entry; a: Agent);
+begin
+  if e.state = E_PTR then
+    if e.ptr != a then
+      undefine e.ptr;
+      e.state := E_CNT;
+      e.count := 2;
+    end;
+  else
+    if e.count = AGENT_COUNT then
+      error "sharer count overflow";
+    end;
+    e.count := e.count + 1;
+  end;
+end;
+
+procedure remove_sharer(var e: Entry; a: Agent);
+begin
+  if e.state = E_PTR then
+    if e.ptr = a then
+      clear_entry(e);
+    end;
+  else
+    if e.count = 1 then
+      clear_entry(e);
+    else
+      e.count := e.count - 1;
+    end;
+  end;
+end;
+
+-- D3 RESOLVE
+
+function victim_match(l: Line): boolean;
+begin
+  for v: VicTrk do
+    if vic[v].live then
+      if vic[v].line = l then
+        return true;
+      end;
+    end;
+  end;
+  if d4.valid then
+    if d4.victim.valid then
+      if d4.victim.line = l then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function free_victim(): VicSel;
+var
+  taken: boolean;
+  r: VicSel;
+begin
+  for v: VicTrk do
+    taken := vic[v].live;
+    if d4.valid then
+      if d4.victim.valid then
+        if d4.victim.vic = v then
+          taken := true;
+        end;
+      end;
+    end;
+    if !taken then
+      r.valid := true;
+      r.vic := v;
+      return r;
+    end;
+  end;
+  undefine r;
+  r.valid := false;
+  return r;
+end;
+
+-- Takes the D3 register, patched with the op one stage ahead, and builds the
+-- next D4 register. The truth advances here, in issue order.
+procedure resolve(var out: Stage);
+var
+  row: Row;
+  mask: Mask;
+  w: WaySel;
+  v: VicSel;
+  l: Line;
+  a: Agent;
+begin
+  clear_stage(out);
+  if !d3.valid then
+    return;
+  end;
+  row := d3.row;
+  mask := d3.mask;
+  if d4.valid then
+    patch(row, mask, d4.write);
+  end;
+  if !row_is_true(row) then
+    error "D3 sees a stale or corrupt row";
+  end;
+
+  l := d3.line;
+  a := d3.agent;
+  out.valid := true;
+  out.kind := d3.kind;
+  out.line := l;
+  out.agent := a;
+  out.bounce := B_NONE;
+  out.write.valid := false;
+  out.victim.valid := false;
+  if d3.kind = K_LOOKUP then
+    out.trk := d3.trk;
+  end;
+  w := find_way(row, l);
+
+  -- Evicts never bounce. On a victim match or a miss they change nothing.
+  if d3.kind = K_EVICT then
+    if w >= 0 & !victim_match(l) then
+      remove_sharer(row[w], a);
+      out.write.valid := true;
+      out.write.way := w;
+      out.write.entry := row[w];
+      out.write.claim := false;
+      truth[l].sharers[a] := false;
+      truth[l].present := sharer_count(truth[l].sharers) > 0;
+      if !truth[l].present then
+        undefine truth[l].sharers;
+      end;
+    end;
+    return;
+  end;
+
+  if victim_match(l) then
+    out.bounce := B_VICTIM_MATCH;
+    return;
+  end;
+
+  if w >= 0 then
+    add_sharer(row[w], a);
+  else
+    for x: Way do
+      if w < 0 & row[x].state = E_INV then
+        w := x;
+      end;
+    end;
+    if w < 0 then
+      for x: Way do
+        if w < 0 & !mask[x] then
+          w := x;
+        end;
+      end;
+      if w < 0 then
+        out.bounce := B_SET_BUSY;
+        return;
+      end;
+      v := free_victim();
+      if !v.valid then
+        out.bounce := B_NO_VICTIM;
+        return;
+      end;
+      out.victim.valid := true;
+      out.victim.vic := v.vic;
+      out.victim.line := row[w].tag;
+      out.victim.sharers := truth[row[w].tag].sharers;
+      truth[row[w].tag].present := false;
+      undefine truth[row[w].tag].sharers;
+    end;
+    undefine row[w];
+    row[w].state := E_PTR;
+    row[w].tag := l;
+    row[w].ptr := a;
+    truth[l].present := true;
+    for b: Agent do
+      truth[l].sharers[b] := false;
+    end;
+  end;
+  truth[l].sharers[a] := true;
+  out.write.valid := true;
+  out.write.way := w;
+  out.write.entry := row[w];
+  out.write.claim := true;
+end;
+
+-- D4 COMMIT
+
+function waits_for(t: ReqTrk; holder: TrkId): boolean;
+begin
+  if trk[t].pred.victim != holder.victim then
+    return false;
+  elsif holder.victim then
+    return trk[t].pred.vic = holder.vic;
+  else
+    return trk[t].pred.req = holder.req;
+  end;
+end;
+
+procedure wake(holder: TrkId; l: Line);
+begin
+  for t: ReqTrk do
+    if trk[t].state = T_WAIT then
+      if trk[t].line = l & waits_for(t, holder) then
+        trk[t].state := T_PEND;
+        undefine trk[t].pred;
+      end;
+    end;
+  end;
+end;
+
+function live_victim_on(l: Line): VicSel;
+var
+  r: VicSel;
+begin
+  for v: VicTrk do
+    if vic[v].live then
+      if vic[v].line = l then
+        r.valid := true;
+        r.vic := v;
+        return r;
+      end;
+    end;
+  end;
+  undefine r;
+  r.valid := false;
+  return r;
+end;
+
+procedure wait_for_victim(t: ReqTrk; v: VicTrk);
+begin
+  trk[t].state := T_WAIT;
+  undefine trk[t].pred;
+  trk[t].pred.victim := true;
+  trk[t].pred.vic := v;
+end;
+
+procedure wait_for_tracker(t: ReqTrk; u: ReqTrk);
+begin
+  trk[t].state := T_WAIT;
+  undefine trk[t].pred;
+  trk[t].pred.victim := false;
+  trk[t].pred.req := u;
+end;
+
+procedure commit();
+var
+  t: ReqTrk;
+  v: VicSel;
+begin
+  if !d4.valid then
+    return;
+  end;
+  if d4.write.valid then
+    ram[d4.write.way] := d4.write.entry;
+  end;
+
+  if d4.kind = K_EVICT then
+    if agent[d4.line][d4.agent] != A_EVICT then
+      error "Comp for an Evict that is not outstanding";
+    end;
+    agent[d4.line][d4.agent] := A_NONE;
+  else
+    t := d4.trk;
+    if trk[t].state != T_PIPE then
+      error "lookup result for a tracker with no op in the pipeline";
+    end;
+    if d4.bounce = B_NONE then
+      trk[t].state := T_LOCK;
+      trk[t].way := d4.write.way;
+    else
+      v := live_victim_on(d4.line);
+      if d4.bounce = B_VICTIM_MATCH & v.valid then
+        wait_for_victim(t, v.vic);
+      else
+        trk[t].state := T_PEND;
+      end;
+    end;
+  end;
+
+  -- A victim goes ahead of any tracker on its line that has still to look up.
+  if d4.victim.valid then
+    alias nv: d4.victim do
+      vic[nv.vic].live := true;
+      vic[nv.vic].line := nv.line;
+      vic[nv.vic].sharers := nv.sharers;
+      for u: ReqTrk do
+        if trk[u].state = T_PEND then
+          if trk[u].line = nv.line then
+            wait_for_victim(u, nv.vic);
+          end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- CLOCK
+
+-- Issue is a D0 choice: a bubble, a tracker lookup or an Evict from
+-- admission. Stages are evaluated from the registers of the cycle.
+procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; l: Line; a: Agent);
+var
+  n1: Stage;
+  n2: Stage;
+  n3: Stage;
+  n4: Stage;
+begin
+  -- D3 resolve
+  resolve(n4);
+
+  -- D2 patch, oldest first so that the youngest write wins
+  clear_stage(n3);
+  if d2.valid then
+    n3 := d2;
+    patch(n3.row, n3.mask, hist[2]);
+    patch(n3.row, n3.mask, hist[1]);
+    if d4.valid then
+      patch(n3.row, n3.mask, d4.write);
+    end;
+  end;
+
+  -- D1 data out and busy-way mask from the tracker registers
+  clear_stage(n2);
+  if d1.valid then
+    n2 := d1;
+    for w: Way do
+      n2.mask[w] := false;
+    end;
+    for u: ReqTrk do
+      if trk[u].state = T_LOCK then
+        n2.mask[trk[u].way] := true;
+      end;
+    end;
+  end;
+
+  -- D0 issue, the RAM read sees the row before this cycle's write
+  clear_stage(n1);
+  if issue then
+    n1.valid := true;
+    n1.kind := kind;
+    if kind = K_LOOKUP then
+      n1.trk := t;
+      n1.line := trk[t].line;
+      n1.agent := trk[t].agent;
+      trk[t].state := T_PIPE;
+    else
+      n1.line := l;
+      n1.agent := a;
+      agent[l][a] := A_EVICT;
+    end;
+    n1.row := ram;
+  end;
+
+  -- D4 commit
+  commit();
+
+  hist[2] := hist[1];
+  if d4.valid then
+    hist[1] := d4.write;
+  else
+    clear_write(hist[1]);
+  end;
+  d4 := n4;
+  d3 := n3;
+  d2 := n2;
+  d1 := n1;
+end;
+
+rule "clock, bubble"
+  true
+==>
+var
+  t: ReqTrk;
+  l: Line;
+  a: Agent;
+begin
+  clock(K_LOOKUP, false, t, l, a);
+end;
+
+ruleset t: ReqTrk do
+  rule "clock, tracker lookup"
+    trk[t].state = T_PEND
+  ==>
+  var
+    l: Line;
+    a: Agent;
+  begin
+    clock(K_LOOKUP, true, t, l, a);
+  end;
+end;
+
+ruleset l: Line; a: Agent do
+  rule "clock, Evict"
+    agent[l][a] = A_HELD
+  ==>
+  var
+    t: ReqTrk;
+  begin
+    clock(K_EVICT, true, t, l, a);
+  end;
+end;
+
+-- ADMISSION, TRACKERS AND VICTIMS
+
+-- A new request joins the tail of its line's chain, which is the other
+-- request tracker on the line if there is one, else a live victim.
+ruleset t: ReqTrk; l: Line; a: Agent do
+  rule "request admitted"
+    trk[t].state = T_FREE & agent[l][a] = A_NONE
+  ==>
+  var
+    v: VicSel;
+  begin
+    undefine trk[t];
+    trk[t].line := l;
+    trk[t].agent := a;
+    trk[t].state := T_PEND;
+    v := live_victim_on(l);
+    if v.valid then
+      wait_for_victim(t, v.vic);
+    end;
+    for u: ReqTrk do
+      if u != t & trk[u].state != T_FREE then
+        if trk[u].line = l then
+          wait_for_tracker(t, u);
+        end;
+      end;
+    end;
+    agent[l][a] := A_REQ;
+  end;
+end;
+
+ruleset t: ReqTrk do
+  rule "tracker completes"
+    trk[t].state = T_LOCK
+  ==>
+  var
+    me: TrkId;
+  begin
+    agent[trk[t].line][trk[t].agent] := A_HELD;
+    undefine me;
+    me.victim := false;
+    me.req := t;
+    wake(me, trk[t].line);
+    undefine trk[t];
+    trk[t].state := T_FREE;
+  end;
+end;
+
+-- A sharer with an Evict outstanding holds its snoop response until the
+-- Evict's Comp, so a victim cannot finish before those Evicts pass D4.
+ruleset v: VicTrk do
+  rule "victim completes"
+    vic[v].live
+    & forall a: Agent do
+        !(vic[v].sharers[a] & agent[vic[v].line][a] = A_EVICT)
+      end
+  ==>
+  var
+    me: TrkId;
+  begin
+    for a: Agent do
+      if vic[v].sharers[a] & agent[vic[v].line][a] = A_HELD then
+        agent[vic[v].line][a] := A_NONE;
+      end;
+    end;
+    undefine me;
+    me.victim := true;
+    me.vic := v;
+    wake(me, vic[v].line);
+    undefine vic[v];
+    vic[v].live := false;
+  end;
+end;
+
+-- START
+
+startstate
+  for w: Way do
+    clear_entry(ram[w]);
+  end;
+  clear_write(hist[1]);
+  clear_write(hist[2]);
+  clear_stage(d1);
+  clear_stage(d2);
+  clear_stage(d3);
+  clear_stage(d4);
+  for t: ReqTrk do
+    undefine trk[t];
+    trk[t].state := T_FREE;
+  end;
+  for v: VicTrk do
+    undefine vic[v];
+    vic[v].live := false;
+  end;
+  for l: Line do
+    for a: Agent do
+      agent[l][a] := A_NONE;
+    end;
+    undefine truth[l];
+    truth[l].present := false;
+  end;
+end;
+
+-- INVARIANTS
+
+invariant "no line locked by two trackers"
+  forall t: ReqTrk do
+    forall u: ReqTrk do
+      (t != u & trk[t].state = T_LOCK & trk[u].state = T_LOCK) -> trk[t].line != trk[u].line
+    end
+  end;
+
+invariant "victim line never matches a locked tracker"
+  forall v: VicTrk do
+    forall t: ReqTrk do
+      (vic[v].live & trk[t].state = T_LOCK) -> vic[v].line != trk[t].line
+    end
+  end;
+
+invariant "a locked line keeps its entry"
+  forall t: ReqTrk do
+    trk[t].state = T_LOCK -> truth[trk[t].line].present
+  end;
+
+invariant "one live victim per line"
+  forall v: VicTrk do
+    forall x: VicTrk do
+      (v != x & vic[v].live & vic[x].live) -> vic[v].line != vic[x].line
+    end
+  end;
+
+-- An Evict leaves the pipeline only through its Comp in D4.
+function evict_in_flight(s: Stage; l: Line; a: Agent): boolean;
+begin
+  if s.valid then
+    if s.kind = K_EVICT then
+      return s.line = l & s.agent = a;
+    end;
+  end;
+  return false;
+end;
+
+invariant "every outstanding Evict is in the pipeline"
+  forall l: Line do
+    forall a: Agent do
+      agent[l][a] = A_EVICT ->
+        (evict_in_flight(d1, l, a) | evict_in_flight(d2, l, a)
+         | evict_in_flight(d3, l, a) | evict_in_flight(d4, l, a))
+    end
+  end;
+
+liveness "requests and Evicts drain"
+  forall l: Line do
+    forall a: Agent do
+      agent[l][a] != A_REQ & agent[l][a] != A_EVICT
+    end
+  end;

@@ -1,0 +1,1255 @@
+-- SIZES
+
+const
+  CA_COUNT: 3;
+  PTR_COUNT: 2;
+  LINE_COUNT: 1;       -- lines modelled in full, a second line only takes and frees ways
+  WAY_COUNT: 1;
+
+type
+  Ca: scalarset(CA_COUNT);
+  Line: 0 .. LINE_COUNT - 1;
+  Way: 0 .. WAY_COUNT - 1;
+  WaySel: -1 .. WAY_COUNT - 1;
+  Slot: 0 .. PTR_COUNT - 1;
+  Count: 0 .. CA_COUNT;
+  Bit: 0 .. 1;
+
+  -- A line has two lanes. Caching agents store into the high lane and the I/O
+  -- agent writes the low lane, so every partial-write merge is visible.
+  Data: record
+    lo: Bit;
+    hi: Bit;
+  end;
+
+  CaState: enum {
+    CA_I, CA_S, CA_E, CA_M,
+    CA_ISD,            -- ReadShared outstanding
+    CA_IMD,            -- ReadUnique outstanding
+    CA_SMA,            -- Upgrade outstanding, copy held
+    CA_IMA,            -- Upgrade outstanding, copy lost to a snoop
+    CA_SEV,            -- Evict outstanding from S
+    CA_EEV,            -- Evict outstanding from E
+    CA_EVF,            -- Evict outstanding, forwarded, response held
+    CA_MWB,            -- WriteBack outstanding, buffer not yet snooped
+    CA_WBI             -- WriteBack outstanding, snooped to I
+  };
+  IoState: enum { IO_IDLE, IO_RO, IO_WP, IO_WPD };
+  Grant: enum { G_I, G_S, G_E, G_M };
+
+  Op: enum { OP_NONE, OP_RS, OP_RU, OP_UPG, OP_WB, OP_EVICT, OP_RO, OP_WP };
+  SnpOp: enum { SNP_NONE, SNP_INV, SNP_INVD, SNP_FWDS, SNP_FWDU, SNP_FWDO };
+  HomeMsg: enum { H_NONE, H_COMP, H_DBID, H_COMPDBID, H_COMPDATA, H_FWDDATA };
+  DirState: enum { D_INV, D_PTR, D_CNT, D_OWN, D_OTHER };  -- D_OTHER: way held by the second line
+  Phase: enum { T_SNOOP, T_ACK, T_DATA };
+
+  Pointer: record
+    valid: boolean;
+    id: Ca;
+  end;
+
+  Entry: record
+    state: DirState;
+    tag: Line;
+    ptr: array [Slot] of Pointer;
+    count: Count;
+    owner: Ca;
+  end;
+
+  Snoop: record
+    op: SnpOp;
+    fwd_io: boolean;
+    fwd_to: Ca;
+  end;
+
+  SnoopResp: record
+    valid: boolean;
+    forwarded: boolean;
+    evicting: boolean;
+    has_data: boolean;
+    data: Data;
+  end;
+
+  ToAgent: record
+    msg: HomeMsg;
+    grant: Grant;
+    data: Data;
+  end;
+
+  ToHome: record
+    valid: boolean;
+    data: Data;
+  end;
+
+  -- requester of a tracker, a caching agent or the I/O agent
+  Requester: record
+    io: boolean;
+    id: Ca;
+  end;
+
+  CaLine: record
+    state: CaState;
+    data: Data;
+  end;
+
+  Tracker: record
+    active: boolean;
+    requester: Requester;
+    op: Op;
+    phase: Phase;
+    pending: Count;
+    fwd: boolean;
+    owner: Ca;
+    mem_read: boolean;
+    grant: Grant;
+    dirty: boolean;
+    buf: Data;
+    not_fwd: boolean;
+    evicting: boolean;
+    acked: boolean;
+  end;
+
+  Victim: record
+    active: boolean;
+    pending: Count;
+    dirty: boolean;
+    buf: Data;
+  end;
+
+var
+  dir: array [Way] of Entry;
+  trk: array [Line] of Tracker;
+  vic: array [Line] of Victim;
+  mem: array [Line] of Data;
+  latest: array [Line] of Data;
+
+  ca: array [Ca] of array [Line] of CaLine;
+  io: array [Line] of IoState;
+
+  -- channels, one slot per agent and line
+  req: array [Ca] of array [Line] of Op;
+  snp: array [Ca] of array [Line] of Snoop;
+  srsp: array [Ca] of array [Line] of SnoopResp;
+  ack: array [Ca] of array [Line] of boolean;
+  dhome: array [Ca] of array [Line] of ToHome;
+  toag: array [Ca] of array [Line] of ToAgent;
+  io_req: array [Line] of Op;
+  io_dhome: array [Line] of ToHome;
+  io_toag: array [Line] of ToAgent;
+
+-- DIRECTORY HELPERS
+
+function find_way(l: Line): WaySel;
+begin
+  for w: Way do
+    if dir[w].state != D_INV & dir[w].state != D_OTHER then
+      if dir[w].tag = l then
+        return w;
+      end;
+    end;
+  end;
+  return -1;
+end;
+
+-- Victim choice takes an invalid way first, else a way whose line is not locked.
+function place_way(l: Line): WaySel;
+begin
+  for w: Way do
+    if dir[w].state = D_INV then
+      return w;
+    end;
+  end;
+  for w: Way do
+    if dir[w].state = D_OTHER then
+      return w;
+    end;
+    if !trk[dir[w].tag].active then
+      return w;
+    end;
+  end;
+  return -1;
+end;
+
+function needs_way(op: Op): boolean;
+begin
+  return op = OP_RS | op = OP_RU | op = OP_UPG;
+end;
+
+function listed(w: Way; a: Ca): boolean;
+begin
+  for s: Slot do
+    if dir[w].ptr[s].valid then
+      if dir[w].ptr[s].id = a then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+procedure clear_entry(w: Way);
+begin
+  undefine dir[w];
+  dir[w].state := D_INV;
+end;
+
+procedure set_owner(w: Way; l: Line; a: Ca);
+begin
+  undefine dir[w];
+  dir[w].state := D_OWN;
+  dir[w].tag := l;
+  dir[w].owner := a;
+end;
+
+procedure add_sharer(w: Way; a: Ca);
+var
+  placed: boolean;
+begin
+  if dir[w].state = D_CNT then
+    if dir[w].count = CA_COUNT then
+      error "sharer count overflow";
+    end;
+    dir[w].count := dir[w].count + 1;
+  elsif !listed(w, a) then
+    placed := false;
+    for s: Slot do
+      if !placed & !dir[w].ptr[s].valid then
+        dir[w].ptr[s].valid := true;
+        dir[w].ptr[s].id := a;
+        placed := true;
+      end;
+    end;
+    if !placed then
+      undefine dir[w].ptr;
+      dir[w].state := D_CNT;
+      dir[w].count := PTR_COUNT + 1;
+    end;
+  end;
+end;
+
+procedure remove_sharer(w: Way; a: Ca);
+var
+  left: boolean;
+begin
+  switch dir[w].state
+  case D_PTR:
+    left := false;
+    for s: Slot do
+      if dir[w].ptr[s].valid then
+        if dir[w].ptr[s].id = a then
+          dir[w].ptr[s].valid := false;
+          undefine dir[w].ptr[s].id;
+        else
+          left := true;
+        end;
+      end;
+    end;
+    if !left then
+      clear_entry(w);
+    end;
+  case D_CNT:
+    if dir[w].count = 0 then
+      error "sharer count underflow";
+    end;
+    dir[w].count := dir[w].count - 1;
+    if dir[w].count = 0 then
+      clear_entry(w);
+    end;
+  case D_OWN:
+    if dir[w].owner = a then
+      clear_entry(w);
+    end;
+  else
+  end;
+end;
+
+-- MESSAGE HELPERS
+
+procedure send_snoop(t: Ca; l: Line; op: SnpOp);
+begin
+  if snp[t][l].op != SNP_NONE then
+    error "second snoop to one agent and line";
+  end;
+  snp[t][l].op := op;
+end;
+
+procedure send_forward(t: Ca; l: Line; op: SnpOp; r: Requester);
+begin
+  send_snoop(t, l, op);
+  snp[t][l].fwd_io := r.io;
+  if !r.io then
+    snp[t][l].fwd_to := r.id;
+  end;
+end;
+
+procedure send_ca(a: Ca; l: Line; msg: HomeMsg; grant: Grant);
+begin
+  if toag[a][l].msg != H_NONE then
+    error "second response to one agent and line";
+  end;
+  toag[a][l].msg := msg;
+  toag[a][l].grant := grant;
+end;
+
+procedure send_io(l: Line; msg: HomeMsg);
+begin
+  if io_toag[l].msg != H_NONE then
+    error "second response to the I/O agent on one line";
+  end;
+  io_toag[l].msg := msg;
+  io_toag[l].grant := G_I;
+end;
+
+procedure send_data(r: Requester; l: Line; msg: HomeMsg; grant: Grant; data: Data);
+begin
+  if r.io then
+    send_io(l, msg);
+    io_toag[l].data := data;
+  else
+    send_ca(r.id, l, msg, grant);
+    toag[r.id][l].data := data;
+  end;
+end;
+
+procedure send_resp(a: Ca; l: Line; forwarded: boolean; evicting: boolean);
+begin
+  if srsp[a][l].valid then
+    error "second snoop response from one agent and line";
+  end;
+  srsp[a][l].valid := true;
+  srsp[a][l].forwarded := forwarded;
+  srsp[a][l].evicting := evicting;
+  srsp[a][l].has_data := false;
+end;
+
+procedure send_resp_data(a: Ca; l: Line; forwarded: boolean; evicting: boolean; data: Data);
+begin
+  send_resp(a, l, forwarded, evicting);
+  srsp[a][l].has_data := true;
+  srsp[a][l].data := data;
+end;
+
+procedure send_ack(a: Ca; l: Line);
+begin
+  if ack[a][l] then
+    error "second CompAck from one agent and line";
+  end;
+  ack[a][l] := true;
+end;
+
+procedure release(l: Line);
+begin
+  undefine trk[l];
+  trk[l].active := false;
+end;
+
+procedure reply_from_memory(l: Line);
+begin
+  if mem[l] != latest[l] then
+    error "memory read returns stale data";
+  end;
+  send_data(trk[l].requester, l, H_COMPDATA, trk[l].grant, mem[l]);
+end;
+
+-- Pointer-mode snoops go to the listed slots, counted mode to every caching
+-- agent but the excluded one.
+procedure snoop_sharers(w: Way; l: Line; exclude: Requester; var pending: Count);
+begin
+  if dir[w].state = D_PTR then
+    for s: Slot do
+      if dir[w].ptr[s].valid then
+        if exclude.io | dir[w].ptr[s].id != exclude.id then
+          send_snoop(dir[w].ptr[s].id, l, SNP_INV);
+          pending := pending + 1;
+        end;
+      end;
+    end;
+  else
+    for c: Ca do
+      if exclude.io | c != exclude.id then
+        send_snoop(c, l, SNP_INV);
+        pending := pending + 1;
+      end;
+    end;
+  end;
+end;
+
+procedure create_victim(w: Way);
+var
+  old: Line;
+  nobody: Requester;
+begin
+  old := dir[w].tag;
+  if vic[old].active then
+    error "victim created on a line with a live victim";
+  end;
+  vic[old].active := true;
+  vic[old].pending := 0;
+  vic[old].dirty := false;
+  switch dir[w].state
+  case D_PTR, D_CNT:
+    nobody.io := true;
+    snoop_sharers(w, old, nobody, vic[old].pending);
+  case D_OWN:
+    send_snoop(dir[w].owner, old, SNP_INVD);
+    vic[old].pending := 1;
+  else
+  end;
+  clear_entry(w);
+end;
+
+-- TRACKER COMPLETION
+
+function ready(l: Line): boolean;
+begin
+  return trk[l].active & trk[l].phase = T_SNOOP & trk[l].pending = 0
+         & (trk[l].op != OP_WP | io_dhome[l].valid);
+end;
+
+procedure finish(l: Line);
+var
+  merged: Data;
+  w: WaySel;
+begin
+  switch trk[l].op
+  case OP_RS, OP_RU, OP_UPG:
+    if trk[l].fwd & !trk[l].not_fwd then
+      if trk[l].dirty then
+        mem[l] := trk[l].buf;
+      end;
+      if trk[l].evicting & trk[l].op = OP_RS then
+        w := find_way(l);
+        if w >= 0 then
+          remove_sharer(w, trk[l].owner);
+        end;
+      end;
+    elsif trk[l].mem_read | trk[l].fwd then
+      reply_from_memory(l);
+    else
+      send_ca(trk[l].requester.id, l, H_COMP, G_E);
+    end;
+    trk[l].phase := T_ACK;
+    if trk[l].acked then
+      release(l);
+    end;
+
+  case OP_RO:
+    if !(trk[l].fwd & !trk[l].not_fwd) then
+      reply_from_memory(l);
+    end;
+    release(l);
+
+  case OP_WP:
+    if trk[l].dirty then
+      merged := trk[l].buf;
+    else
+      merged := mem[l];
+    end;
+    merged.lo := io_dhome[l].data.lo;
+    undefine io_dhome[l];
+    io_dhome[l].valid := false;
+    mem[l] := merged;
+    latest[l].lo := merged.lo;
+    send_io(l, H_COMP);
+    release(l);
+
+  else
+    error "tracker finishing an unknown op";
+  end;
+end;
+
+-- LOOKUP
+
+-- One atomic pass of the request through the directory pipeline. It writes
+-- the final entry at once and starts the snoops, as D3 and D4 do.
+procedure lookup(r: Requester; op: Op; l: Line);
+var
+  w: WaySel;
+  a: Ca;
+begin
+  undefine trk[l];
+  trk[l].active := true;
+  trk[l].requester := r;
+  trk[l].op := op;
+  trk[l].phase := T_SNOOP;
+  trk[l].pending := 0;
+  trk[l].fwd := false;
+  trk[l].mem_read := false;
+  trk[l].dirty := false;
+  trk[l].not_fwd := false;
+  trk[l].evicting := false;
+  trk[l].acked := false;
+  if !r.io then
+    a := r.id;
+  end;
+
+  w := find_way(l);
+  if w < 0 & needs_way(op) then
+    w := place_way(l);
+    if dir[w].state != D_INV & dir[w].state != D_OTHER then
+      create_victim(w);
+    end;
+    set_owner(w, l, a);
+    trk[l].mem_read := true;
+    trk[l].grant := G_E;
+    return;
+  end;
+
+  switch op
+  case OP_RS:
+    switch dir[w].state
+    case D_PTR, D_CNT:
+      add_sharer(w, a);
+      trk[l].mem_read := true;
+      trk[l].grant := G_S;
+    case D_OWN:
+      if dir[w].owner = a then
+        trk[l].mem_read := true;
+        trk[l].grant := G_E;
+      else
+        trk[l].owner := dir[w].owner;
+        trk[l].fwd := true;
+        trk[l].grant := G_S;
+        trk[l].pending := 1;
+        send_forward(dir[w].owner, l, SNP_FWDS, r);
+        undefine dir[w].owner;
+        dir[w].state := D_PTR;
+        dir[w].ptr[0].valid := true;
+        dir[w].ptr[0].id := trk[l].owner;
+        dir[w].ptr[1].valid := true;
+        dir[w].ptr[1].id := a;
+      end;
+    else
+      error "lookup on an invalid way";
+    end;
+
+  case OP_RU, OP_UPG:
+    trk[l].grant := G_E;
+    switch dir[w].state
+    case D_PTR:
+      trk[l].mem_read := !(op = OP_UPG & listed(w, a));
+      snoop_sharers(w, l, r, trk[l].pending);
+      set_owner(w, l, a);
+    case D_CNT:
+      trk[l].mem_read := true;
+      snoop_sharers(w, l, r, trk[l].pending);
+      set_owner(w, l, a);
+    case D_OWN:
+      if dir[w].owner = a then
+        trk[l].mem_read := true;
+      else
+        trk[l].owner := dir[w].owner;
+        trk[l].fwd := true;
+        trk[l].pending := 1;
+        send_forward(dir[w].owner, l, SNP_FWDU, r);
+        set_owner(w, l, a);
+      end;
+    else
+      error "lookup on an invalid way";
+    end;
+
+  case OP_WB:
+    if w >= 0 then
+      if dir[w].state = D_OWN then
+        if dir[w].owner = a then
+          clear_entry(w);
+          trk[l].phase := T_DATA;
+          send_ca(a, l, H_COMPDBID, G_I);
+          return;
+        end;
+      end;
+    end;
+    send_ca(a, l, H_COMP, G_I);
+    release(l);
+
+  case OP_RO:
+    trk[l].grant := G_I;
+    if w >= 0 then
+      if dir[w].state = D_OWN then
+        trk[l].owner := dir[w].owner;
+        trk[l].fwd := true;
+        trk[l].pending := 1;
+        send_forward(dir[w].owner, l, SNP_FWDO, r);
+        return;
+      end;
+    end;
+    trk[l].mem_read := true;
+
+  case OP_WP:
+    if w >= 0 then
+      switch dir[w].state
+      case D_PTR, D_CNT:
+        snoop_sharers(w, l, r, trk[l].pending);
+      case D_OWN:
+        send_snoop(dir[w].owner, l, SNP_INVD);
+        trk[l].pending := 1;
+      else
+      end;
+      clear_entry(w);
+    end;
+
+  else
+    error "lookup of an op without a tracker";
+  end;
+end;
+
+function can_look_up(op: Op; l: Line): boolean;
+begin
+  return !trk[l].active & !vic[l].active
+         & (find_way(l) >= 0 | !needs_way(op) | place_way(l) >= 0);
+end;
+
+procedure ca_lookup(a: Ca; l: Line);
+var
+  r: Requester;
+  op: Op;
+begin
+  r.io := false;
+  r.id := a;
+  op := req[a][l];
+  req[a][l] := OP_NONE;
+  lookup(r, op, l);
+  if ready(l) then
+    finish(l);
+  end;
+end;
+
+procedure io_lookup(l: Line);
+var
+  r: Requester;
+  op: Op;
+begin
+  r.io := true;
+  op := io_req[l];
+  io_req[l] := OP_NONE;
+  lookup(r, op, l);
+  if ready(l) then
+    finish(l);
+  end;
+end;
+
+-- Evicts take no tracker. They act on the current entry, locked or not.
+procedure apply_evict(a: Ca; l: Line);
+var
+  w: WaySel;
+begin
+  req[a][l] := OP_NONE;
+  w := find_way(l);
+  if w >= 0 & !vic[l].active then
+    remove_sharer(w, a);
+  end;
+  send_ca(a, l, H_COMP, G_I);
+end;
+
+-- SECOND LINE
+
+-- The second line of the set is reduced to the ways it takes and frees. Its
+-- miss replaces an unlocked entry of a modelled line exactly as a modelled
+-- miss would, and its own victims never touch the modelled lines.
+ruleset w: Way do
+
+  rule "second line takes a way"
+    dir[w].state = D_INV
+    | (dir[w].state != D_OTHER & !trk[dir[w].tag].active)
+  ==>
+    if dir[w].state != D_INV then
+      create_victim(w);
+    end;
+    undefine dir[w];
+    dir[w].state := D_OTHER;
+  end;
+
+  rule "second line frees its way"
+    dir[w].state = D_OTHER
+  ==>
+    clear_entry(w);
+  end;
+
+end;
+
+-- CACHING AGENT REQUESTS
+
+ruleset a: Ca; l: Line do
+
+  rule "read shared"
+    ca[a][l].state = CA_I
+  ==>
+    ca[a][l].state := CA_ISD;
+    req[a][l] := OP_RS;
+  end;
+
+  rule "read unique"
+    ca[a][l].state = CA_I
+  ==>
+    ca[a][l].state := CA_IMD;
+    req[a][l] := OP_RU;
+  end;
+
+  rule "upgrade"
+    ca[a][l].state = CA_S
+  ==>
+    ca[a][l].state := CA_SMA;
+    req[a][l] := OP_UPG;
+  end;
+
+  rule "evict"
+    ca[a][l].state = CA_S | ca[a][l].state = CA_E
+  ==>
+    if ca[a][l].state = CA_S then
+      ca[a][l].state := CA_SEV;
+    else
+      ca[a][l].state := CA_EEV;
+    end;
+    req[a][l] := OP_EVICT;
+  end;
+
+  rule "store"
+    ca[a][l].state = CA_E | ca[a][l].state = CA_M
+  ==>
+    ca[a][l].state := CA_M;
+    ca[a][l].data.hi := 1 - ca[a][l].data.hi;
+    latest[l].hi := ca[a][l].data.hi;
+  end;
+
+  rule "write back"
+    ca[a][l].state = CA_M
+  ==>
+    ca[a][l].state := CA_MWB;
+    req[a][l] := OP_WB;
+  end;
+
+end;
+
+-- I/O AGENT
+
+-- Admission is folded into the request, so a WritePartial gets its tracker
+-- and DBIDResp at once and may then wait for the line.
+ruleset l: Line do
+
+  rule "read once"
+    io[l] = IO_IDLE
+  ==>
+    io[l] := IO_RO;
+    io_req[l] := OP_RO;
+  end;
+
+  rule "write partial"
+    io[l] = IO_IDLE
+  ==>
+    io[l] := IO_WP;
+    io_req[l] := OP_WP;
+    send_io(l, H_DBID);
+  end;
+
+  rule "I/O agent receives"
+    io_toag[l].msg != H_NONE
+  ==>
+  var
+    msg: HomeMsg;
+  begin
+    msg := io_toag[l].msg;
+    undefine io_toag[l];
+    io_toag[l].msg := H_NONE;
+    switch io[l]
+    case IO_RO:
+      if msg != H_COMPDATA & msg != H_FWDDATA then
+        error "ReadOnce got an unexpected response";
+      end;
+      io[l] := IO_IDLE;
+    case IO_WP:
+      if msg != H_DBID then
+        error "WritePartial got an unexpected response before DBIDResp";
+      end;
+      io[l] := IO_WPD;
+      io_dhome[l].valid := true;
+      io_dhome[l].data.lo := 1 - latest[l].lo;
+      if ready(l) then
+        finish(l);
+      end;
+    case IO_WPD:
+      if msg != H_COMP then
+        error "WritePartial got an unexpected response after its data";
+      end;
+      io[l] := IO_IDLE;
+    else
+      error "I/O agent got a response with no request";
+    end;
+  end;
+
+  rule "I/O lookup"
+    io_req[l] != OP_NONE & can_look_up(io_req[l], l)
+  ==>
+    io_lookup(l);
+  end;
+
+end;
+
+-- HOME
+
+ruleset a: Ca; l: Line do
+
+  rule "lookup"
+    req[a][l] != OP_NONE & req[a][l] != OP_EVICT & can_look_up(req[a][l], l)
+  ==>
+    ca_lookup(a, l);
+  end;
+
+  rule "evict applied"
+    req[a][l] = OP_EVICT
+  ==>
+    apply_evict(a, l);
+  end;
+
+  rule "snoop response at home"
+    srsp[a][l].valid
+  ==>
+    if trk[l].active then
+      if trk[l].pending = 0 then
+        error "snoop response beyond the expected count";
+      end;
+      trk[l].pending := trk[l].pending - 1;
+      if srsp[a][l].has_data then
+        trk[l].dirty := true;
+        trk[l].buf := srsp[a][l].data;
+      end;
+      if trk[l].fwd & !srsp[a][l].forwarded then
+        trk[l].not_fwd := true;
+      end;
+      if srsp[a][l].evicting then
+        trk[l].evicting := true;
+      end;
+      undefine srsp[a][l];
+      srsp[a][l].valid := false;
+      if ready(l) then
+        finish(l);
+      end;
+    elsif vic[l].active then
+      if vic[l].pending = 0 then
+        error "victim snoop response beyond the expected count";
+      end;
+      vic[l].pending := vic[l].pending - 1;
+      if srsp[a][l].has_data then
+        vic[l].dirty := true;
+        vic[l].buf := srsp[a][l].data;
+      end;
+      undefine srsp[a][l];
+      srsp[a][l].valid := false;
+      if vic[l].pending = 0 then
+        if vic[l].dirty then
+          mem[l] := vic[l].buf;
+        end;
+        undefine vic[l];
+        vic[l].active := false;
+      end;
+    else
+      error "snoop response with no tracker on the line";
+    end;
+  end;
+
+  rule "CompAck at home"
+    ack[a][l]
+  ==>
+    if !trk[l].active then
+      error "CompAck with no tracker";
+    end;
+    if trk[l].requester.io | trk[l].acked then
+      error "CompAck from the wrong agent";
+    end;
+    if trk[l].requester.id != a then
+      error "CompAck from the wrong agent";
+    end;
+    ack[a][l] := false;
+    trk[l].acked := true;
+    if trk[l].phase = T_ACK then
+      release(l);
+    end;
+  end;
+
+  rule "write-back data at home"
+    dhome[a][l].valid
+  ==>
+    if !trk[l].active then
+      error "write-back data with no tracker";
+    end;
+    if trk[l].op != OP_WB | trk[l].phase != T_DATA then
+      error "write-back data for the wrong tracker";
+    end;
+    if trk[l].requester.id != a then
+      error "write-back data from the wrong agent";
+    end;
+    mem[l] := dhome[a][l].data;
+    undefine dhome[a][l];
+    dhome[a][l].valid := false;
+    release(l);
+  end;
+
+end;
+
+-- CACHING AGENT SNOOPS AND RESPONSES
+
+procedure forward(a: Ca; l: Line; grant: Grant);
+var
+  r: Requester;
+begin
+  r.io := snp[a][l].fwd_io;
+  if !r.io then
+    r.id := snp[a][l].fwd_to;
+  elsif ca[a][l].data != latest[l] then
+    error "ReadOnce forwarded stale data";
+  end;
+  send_data(r, l, H_FWDDATA, grant, ca[a][l].data);
+end;
+
+procedure drop(a: Ca; l: Line; state: CaState);
+begin
+  undefine ca[a][l].data;
+  ca[a][l].state := state;
+end;
+
+ruleset a: Ca; l: Line do
+
+  -- An agent with an Evict outstanding holds the snoop until the Evict's
+  -- Comp, then answers from I. Only the forward below can happen earlier.
+  rule "snoop at agent"
+    snp[a][l].op != SNP_NONE
+    & ca[a][l].state != CA_SEV & ca[a][l].state != CA_EEV & ca[a][l].state != CA_EVF
+  ==>
+    switch ca[a][l].state
+    case CA_I, CA_ISD, CA_IMD, CA_IMA:
+      send_resp(a, l, false, false);
+
+    case CA_S:
+      if snp[a][l].op != SNP_INV then
+        error "forward or recall snoop to a sharer";
+      end;
+      drop(a, l, CA_I);
+      send_resp(a, l, false, false);
+
+    case CA_SMA:
+      if snp[a][l].op != SNP_INV then
+        error "forward or recall snoop to an upgrading sharer";
+      end;
+      drop(a, l, CA_IMA);
+      send_resp(a, l, false, false);
+
+    case CA_E:
+      switch snp[a][l].op
+      case SNP_FWDS:
+        forward(a, l, G_S);
+        ca[a][l].state := CA_S;
+        send_resp(a, l, true, false);
+      case SNP_FWDU:
+        forward(a, l, G_E);
+        drop(a, l, CA_I);
+        send_resp(a, l, true, false);
+      case SNP_FWDO:
+        forward(a, l, G_I);
+        send_resp(a, l, true, false);
+      case SNP_INVD:
+        drop(a, l, CA_I);
+        send_resp(a, l, false, false);
+      else
+        error "SnpInv to an exclusive owner";
+      end;
+
+    case CA_M:
+      switch snp[a][l].op
+      case SNP_FWDS:
+        forward(a, l, G_S);
+        ca[a][l].state := CA_S;
+        send_resp_data(a, l, true, false, ca[a][l].data);
+      case SNP_FWDU:
+        forward(a, l, G_M);
+        drop(a, l, CA_I);
+        send_resp(a, l, true, false);
+      case SNP_FWDO:
+        forward(a, l, G_I);
+        send_resp(a, l, true, false);
+      case SNP_INVD:
+        send_resp_data(a, l, false, false, ca[a][l].data);
+        drop(a, l, CA_I);
+      else
+        error "SnpInv to a dirty owner";
+      end;
+
+    -- The write-back buffer answers every snoop and keeps its data until
+    -- the WriteBack's own response.
+    case CA_MWB, CA_WBI:
+      switch snp[a][l].op
+      case SNP_FWDS:
+        forward(a, l, G_S);
+        send_resp_data(a, l, true, true, ca[a][l].data);
+      case SNP_FWDU:
+        forward(a, l, G_M);
+        send_resp(a, l, true, true);
+      case SNP_FWDO:
+        forward(a, l, G_I);
+        send_resp(a, l, true, true);
+      case SNP_INVD:
+        send_resp_data(a, l, false, true, ca[a][l].data);
+      else
+        error "SnpInv to an agent with a WriteBack outstanding";
+      end;
+      ca[a][l].state := CA_WBI;
+
+    else
+      error "snoop in an unknown state";
+    end;
+    undefine snp[a][l];
+    snp[a][l].op := SNP_NONE;
+  end;
+
+  rule "snoop unexpected while evicting"
+    (ca[a][l].state = CA_SEV & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_INV)
+    | (ca[a][l].state = CA_EEV & snp[a][l].op = SNP_INV)
+    | (ca[a][l].state = CA_EVF & snp[a][l].op != SNP_NONE)
+  ==>
+    error "unexpected snoop to an evicting agent";
+  end;
+
+  rule "forward while evicting"
+    ca[a][l].state = CA_EEV
+    & (snp[a][l].op = SNP_FWDS | snp[a][l].op = SNP_FWDU | snp[a][l].op = SNP_FWDO)
+  ==>
+    switch snp[a][l].op
+    case SNP_FWDS:
+      forward(a, l, G_S);
+    case SNP_FWDU:
+      forward(a, l, G_E);
+    else
+      forward(a, l, G_I);
+    end;
+    drop(a, l, CA_EVF);
+    undefine snp[a][l];
+    snp[a][l].op := SNP_NONE;
+  end;
+
+  rule "response at agent"
+    toag[a][l].msg != H_NONE
+  ==>
+    alias m: toag[a][l] do
+    switch ca[a][l].state
+    case CA_ISD:
+      if m.msg = H_COMPDATA | m.msg = H_FWDDATA then
+        if m.grant = G_S then
+          ca[a][l].state := CA_S;
+        elsif m.grant = G_E then
+          ca[a][l].state := CA_E;
+        else
+          error "ReadShared granted I or M";
+        end;
+        ca[a][l].data := m.data;
+        send_ack(a, l);
+      else
+        error "ReadShared got a response without data";
+      end;
+
+    case CA_IMD, CA_IMA, CA_SMA:
+      if m.msg = H_COMPDATA | m.msg = H_FWDDATA then
+        if m.grant = G_E then
+          ca[a][l].state := CA_E;
+        elsif m.grant = G_M then
+          ca[a][l].state := CA_M;
+        else
+          error "unique request granted S or I";
+        end;
+        ca[a][l].data := m.data;
+        send_ack(a, l);
+      elsif m.msg = H_COMP & ca[a][l].state = CA_SMA & m.grant = G_E then
+        ca[a][l].state := CA_E;
+        send_ack(a, l);
+      else
+        error "unique request got an unexpected response";
+      end;
+
+    case CA_SEV, CA_EEV:
+      if m.msg != H_COMP then
+        error "Evict got an unexpected response";
+      end;
+      drop(a, l, CA_I);
+
+    case CA_EVF:
+      if m.msg != H_COMP then
+        error "Evict got an unexpected response";
+      end;
+      drop(a, l, CA_I);
+      send_resp(a, l, true, false);
+
+    case CA_MWB, CA_WBI:
+      if m.msg = H_COMPDBID then
+        dhome[a][l].valid := true;
+        dhome[a][l].data := ca[a][l].data;
+      elsif m.msg != H_COMP then
+        error "WriteBack got an unexpected response";
+      end;
+      drop(a, l, CA_I);
+
+    else
+      error "response with no request outstanding";
+    end;
+    end;
+    undefine toag[a][l];
+    toag[a][l].msg := H_NONE;
+  end;
+
+end;
+
+-- START
+
+startstate
+  for w: Way do
+    clear_entry(w);
+  end;
+  for l: Line do
+    undefine trk[l];
+    trk[l].active := false;
+    undefine vic[l];
+    vic[l].active := false;
+    mem[l].lo := 0;
+    mem[l].hi := 0;
+    latest[l] := mem[l];
+    io[l] := IO_IDLE;
+    io_req[l] := OP_NONE;
+    undefine io_dhome[l];
+    io_dhome[l].valid := false;
+    undefine io_toag[l];
+    io_toag[l].msg := H_NONE;
+    for c: Ca do
+      undefine ca[c][l];
+      ca[c][l].state := CA_I;
+      req[c][l] := OP_NONE;
+      undefine snp[c][l];
+      snp[c][l].op := SNP_NONE;
+      undefine srsp[c][l];
+      srsp[c][l].valid := false;
+      ack[c][l] := false;
+      undefine dhome[c][l];
+      dhome[c][l].valid := false;
+      undefine toag[c][l];
+      toag[c][l].msg := H_NONE;
+    end;
+  end;
+end;
+
+-- INVARIANTS
+
+-- An evicting copy is dead once its Evict is applied, so it is left out.
+-- Data it forwards before then is checked where it is installed.
+function holds_copy(s: CaState): boolean;
+begin
+  return s = CA_S | s = CA_SMA | s = CA_E | s = CA_M | s = CA_MWB;
+end;
+
+function writer(s: CaState): boolean;
+begin
+  return s = CA_E | s = CA_M;
+end;
+
+function sharer(s: CaState): boolean;
+begin
+  return s = CA_S | s = CA_SMA;
+end;
+
+-- A line is quiet when no transaction, victim or message is in flight on it
+-- and no agent has an Evict or WriteBack outstanding. Queued reads may wait.
+function quiet(l: Line): boolean;
+begin
+  if trk[l].active | vic[l].active | io[l] = IO_WP | io[l] = IO_WPD
+     | io_toag[l].msg != H_NONE | io_dhome[l].valid then
+    return false;
+  end;
+  for c: Ca do
+    if snp[c][l].op != SNP_NONE | srsp[c][l].valid | ack[c][l]
+       | dhome[c][l].valid | toag[c][l].msg != H_NONE then
+      return false;
+    end;
+    switch ca[c][l].state
+    case CA_SEV, CA_EEV, CA_EVF, CA_MWB, CA_WBI:
+      return false;
+    else
+    end;
+  end;
+  return true;
+end;
+
+function directory_exact(l: Line): boolean;
+var
+  w: WaySel;
+  holders: Count;
+begin
+  w := find_way(l);
+  holders := 0;
+  for c: Ca do
+    if holds_copy(ca[c][l].state) then
+      holders := holders + 1;
+    end;
+  end;
+  if w < 0 then
+    return holders = 0;
+  end;
+  switch dir[w].state
+  case D_PTR:
+    for c: Ca do
+      if listed(w, c) != sharer(ca[c][l].state) | writer(ca[c][l].state) then
+        return false;
+      end;
+    end;
+    return true;
+  case D_CNT:
+    for c: Ca do
+      if writer(ca[c][l].state) then
+        return false;
+      end;
+    end;
+    return dir[w].count = holders;
+  case D_OWN:
+    return holders = 1 & writer(ca[dir[w].owner][l].state);
+  else
+    return false;
+  end;
+end;
+
+invariant "single writer or multiple readers"
+  forall l: Line do
+    forall a: Ca do
+      writer(ca[a][l].state) ->
+        forall b: Ca do
+          b = a | !holds_copy(ca[b][l].state)
+        end
+    end
+  end;
+
+invariant "every copy holds the latest data"
+  forall l: Line do
+    forall a: Ca do
+      holds_copy(ca[a][l].state) -> ca[a][l].data = latest[l]
+    end
+  end;
+
+invariant "directory exact on a quiet line"
+  forall l: Line do
+    quiet(l) -> directory_exact(l)
+  end;
+
+invariant "victim and tracker never share a line"
+  forall l: Line do
+    !(trk[l].active & vic[l].active)
+  end;
+
+invariant "a victim line has no directory entry"
+  forall l: Line do
+    vic[l].active -> find_way(l) < 0
+  end;
+
+invariant "counted entry never empty"
+  forall w: Way do
+    dir[w].state = D_CNT -> dir[w].count > 0
+  end;
+
+liveness "every line drains"
+  forall l: Line do
+    !trk[l].active & !vic[l].active & io_req[l] = OP_NONE
+    & forall a: Ca do
+        req[a][l] = OP_NONE
+      end
+  end;
