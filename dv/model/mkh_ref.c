@@ -1,0 +1,763 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mkh_ref.h"
+
+#define LINE_BYTES 64
+#define HISTORY 32
+#define MAX_SUBSET_WRITES 12
+
+/* TYPES */
+typedef struct {
+  int agent;
+  int txn;
+  uint8_t mask[LINE_BYTES];
+  uint8_t data[LINE_BYTES];
+  int done; /* its Comp has arrived */
+  long long done_cycle;
+} pending_write;
+
+typedef struct {
+  long long line;
+  int used;
+  uint8_t base[LINE_BYTES];
+  long long seq; /* versions committed so far, the newest is seq */
+  uint8_t history[HISTORY][LINE_BYTES];
+  uint8_t *state;
+  int writers;
+  int readers;
+  int counted;
+  pending_write *pending;
+  int pending_count;
+  int pending_capacity;
+  int lost;
+  int errors;
+} line_record;
+
+/* MODEL STATE */
+static int num_ca = 64;
+static int num_ptrs = 4;
+static int verbose = 0;
+static line_record *table = NULL;
+static long long table_capacity = 0;
+static long long table_used = 0;
+static long long *line_list = NULL;
+static long long line_list_capacity = 0;
+
+static const char *state_name[4] = {"I", "S", "E", "M"};
+
+/* BYTE PACKING */
+static void unpack_line(const svBitVecVal *words, uint8_t *bytes) {
+  for (int i = 0; i < LINE_BYTES; i++) bytes[i] = (uint8_t)(words[i / 4] >> (8 * (i % 4)));
+}
+
+static void pack_line(const uint8_t *bytes, svBitVecVal *words) {
+  for (int w = 0; w < LINE_BYTES / 4; w++) {
+    words[w] = (svBitVecVal)bytes[4 * w] | ((svBitVecVal)bytes[4 * w + 1] << 8) |
+               ((svBitVecVal)bytes[4 * w + 2] << 16) | ((svBitVecVal)bytes[4 * w + 3] << 24);
+  }
+}
+
+static void unpack_mask(const svBitVecVal *words, uint8_t *mask) {
+  for (int i = 0; i < LINE_BYTES; i++) mask[i] = (words[i / 32] >> (i % 32)) & 1u;
+}
+
+static void print_line(const char *label, const uint8_t *bytes) {
+  printf("REF   %-9s ", label);
+  for (int i = LINE_BYTES - 1; i >= 0; i--) printf("%02x", bytes[i]);
+  printf("\n");
+}
+
+/* INITIAL MEMORY */
+static uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ull;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
+  return x ^ (x >> 31);
+}
+
+static void initial_bytes(long long line, uint8_t *bytes) {
+  for (int w = 0; w < LINE_BYTES / 8; w++) {
+    uint64_t v = mix64(((uint64_t)line << 3) | (uint64_t)w);
+    for (int b = 0; b < 8; b++) bytes[8 * w + b] = (uint8_t)(v >> (8 * b));
+  }
+}
+
+/* LINE TABLE */
+static uint64_t hash_line(long long line) { return mix64((uint64_t)line); }
+
+static void table_grow(void);
+
+static line_record *find_line(long long line, int create) {
+  if (table_capacity == 0) {
+    if (!create) return NULL;
+    table_grow();
+  }
+  uint64_t slot = hash_line(line) & (uint64_t)(table_capacity - 1);
+  while (table[slot].used) {
+    if (table[slot].line == line) return &table[slot];
+    slot = (slot + 1) & (uint64_t)(table_capacity - 1);
+  }
+  if (!create) return NULL;
+  if (2 * (table_used + 1) > table_capacity) {
+    table_grow();
+    return find_line(line, create);
+  }
+  line_record *rec = &table[slot];
+  memset(rec, 0, sizeof(*rec));
+  rec->used = 1;
+  rec->line = line;
+  initial_bytes(line, rec->base);
+  memcpy(rec->history[0], rec->base, LINE_BYTES);
+  rec->state = (uint8_t *)calloc((size_t)num_ca, 1);
+  if (table_used == line_list_capacity) {
+    line_list_capacity = line_list_capacity ? 2 * line_list_capacity : 1024;
+    line_list = (long long *)realloc(line_list, (size_t)line_list_capacity * sizeof(long long));
+  }
+  line_list[table_used] = line;
+  table_used++;
+  return rec;
+}
+
+static void table_grow(void) {
+  line_record *old = table;
+  long long old_capacity = table_capacity;
+  table_capacity = table_capacity ? 2 * table_capacity : 4096;
+  table = (line_record *)calloc((size_t)table_capacity, sizeof(line_record));
+  for (long long i = 0; i < old_capacity; i++) {
+    if (!old[i].used) continue;
+    uint64_t slot = hash_line(old[i].line) & (uint64_t)(table_capacity - 1);
+    while (table[slot].used) slot = (slot + 1) & (uint64_t)(table_capacity - 1);
+    table[slot] = old[i];
+  }
+  free(old);
+}
+
+static void table_free(void) {
+  for (long long i = 0; i < table_capacity; i++) {
+    if (!table[i].used) continue;
+    free(table[i].state);
+    free(table[i].pending);
+  }
+  free(table);
+  free(line_list);
+  table = NULL;
+  line_list = NULL;
+  table_capacity = 0;
+  table_used = 0;
+  line_list_capacity = 0;
+}
+
+static void commit_version(line_record *rec) {
+  rec->seq++;
+  memcpy(rec->history[rec->seq % HISTORY], rec->base, LINE_BYTES);
+}
+
+/* SET-UP */
+void ref_init(int ca, int ptrs, int seed) {
+  (void)seed;
+  table_free();
+  num_ca = ca;
+  num_ptrs = ptrs;
+}
+
+void ref_set_verbose(int level) { verbose = level; }
+
+/* MEMORY IMAGE AND VALUES */
+void ref_mem_initial(long long line, svBitVecVal *data) {
+  uint8_t bytes[LINE_BYTES];
+  initial_bytes(line, bytes);
+  pack_line(bytes, data);
+}
+
+void ref_latest(long long line, svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  pack_line(rec->base, data);
+}
+
+int ref_store(long long line, int agent, const svBitVecVal *mask, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  uint8_t m[LINE_BYTES], d[LINE_BYTES];
+  unpack_mask(mask, m);
+  unpack_line(data, d);
+  int bad = rec->state[agent] != REF_LST_E && rec->state[agent] != REF_LST_M;
+  if (bad) printf("REF   store by agent %d to line %llx held in %s\n", agent, line, state_name[rec->state[agent]]);
+  for (int i = 0; i < LINE_BYTES; i++)
+    if (m[i]) rec->base[i] = d[i];
+  commit_version(rec);
+  return bad;
+}
+
+void ref_wp_request(long long line, int agent, int txn, const svBitVecVal *mask, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  if (rec->pending_count == rec->pending_capacity) {
+    rec->pending_capacity = rec->pending_capacity ? 2 * rec->pending_capacity : 4;
+    rec->pending = (pending_write *)realloc(rec->pending, (size_t)rec->pending_capacity * sizeof(pending_write));
+  }
+  pending_write *w = &rec->pending[rec->pending_count++];
+  w->agent = agent;
+  w->txn = txn;
+  w->done = 0;
+  if (verbose) printf("REF   line %llx: partial write of agent %d txn %d pending, %d now\n", line, agent, txn, rec->pending_count);
+  unpack_mask(mask, w->mask);
+  unpack_line(data, w->data);
+}
+
+static int find_pending(line_record *rec, int agent, int txn) {
+  for (int i = 0; i < rec->pending_count; i++)
+    if (rec->pending[i].agent == agent && rec->pending[i].txn == txn) return i;
+  return -1;
+}
+
+static void remove_pending(line_record *rec, int index) {
+  for (int i = index; i + 1 < rec->pending_count; i++) rec->pending[i] = rec->pending[i + 1];
+  rec->pending_count--;
+}
+
+/* A write that no read has shown yet commits at its Comp at the latest. When another pending
+   write overlaps it, their order is not known, so it stays pending until a read shows the
+   order or the test ends. */
+int ref_wp_comp(long long line, int agent, int txn, long long cycle) {
+  line_record *rec = find_line(line, 1);
+  int index = find_pending(rec, agent, txn);
+  if (index < 0) return 0;
+  pending_write *w = &rec->pending[index];
+  w->done = 1;
+  w->done_cycle = cycle;
+  if (verbose) printf("REF   line %llx: Comp of partial write of agent %d txn %d\n", line, agent, txn);
+  for (int i = 0; i < rec->pending_count; i++) {
+    if (i == index) continue;
+    for (int b = 0; b < LINE_BYTES; b++)
+      if (w->mask[b] && rec->pending[i].mask[b]) return 0;
+  }
+  for (int i = 0; i < LINE_BYTES; i++)
+    if (w->mask[i]) rec->base[i] = w->data[i];
+  commit_version(rec);
+  remove_pending(rec, index);
+  return 1;
+}
+
+void ref_wp_drop(long long line, int agent, int txn) {
+  line_record *rec = find_line(line, 1);
+  int index = find_pending(rec, agent, txn);
+  if (index >= 0) remove_pending(rec, index);
+}
+
+int ref_pending_writes(long long line) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->pending_count : 0;
+}
+
+long long ref_once_start(long long line) { return find_line(line, 1)->seq; }
+
+/* Byte b of a read agrees with version plus the pending writes in subset when it equals the
+   version's byte where no write of the subset covers b, or else the byte of a covering write.
+   Covering writes are accepted in any order because retries can reorder their serialization. */
+static int subset_matches(line_record *rec, const uint8_t *version, unsigned long long subset, const uint8_t *seen) {
+  for (int b = 0; b < LINE_BYTES; b++) {
+    int covered = 0, match = 0;
+    for (int i = 0; i < rec->pending_count && i < 64; i++) {
+      if (!((subset >> i) & 1ull) || !rec->pending[i].mask[b]) continue;
+      covered = 1;
+      if (rec->pending[i].data[b] == seen[b]) match = 1;
+    }
+    if (!covered) match = version[b] == seen[b];
+    if (!match) return 0;
+  }
+  return 1;
+}
+
+static int popcount64(unsigned long long v) {
+  int n = 0;
+  while (v) {
+    n += (int)(v & 1ull);
+    v >>= 1;
+  }
+  return n;
+}
+
+/* Returns the smallest matching subset that holds every write in forced, or -1 when none
+   matches. A write whose bytes a later write of the subset covers is not shown by the read,
+   so it stays pending unless it is forced. */
+static long long best_subset(line_record *rec, const uint8_t *version, const uint8_t *seen, unsigned long long forced) {
+  int n = rec->pending_count;
+  int optional[64];
+  int count = 0;
+  long long best = -1;
+  for (int i = 0; i < n && i < 64; i++)
+    if (!((forced >> i) & 1ull)) optional[count++] = i;
+  if (count > MAX_SUBSET_WRITES) count = MAX_SUBSET_WRITES;
+  for (unsigned long long s = 0; s < (1ull << count); s++) {
+    unsigned long long subset = forced;
+    for (int j = 0; j < count; j++)
+      if ((s >> j) & 1ull) subset |= 1ull << optional[j];
+    if ((best < 0 || popcount64(subset) < popcount64((unsigned long long)best)) &&
+        subset_matches(rec, version, subset, seen))
+      best = (long long)subset;
+  }
+  return best;
+}
+
+static void report_read(const char *kind, line_record *rec, int agent, const uint8_t *seen) {
+  printf("REF   %s of line %llx by agent %d does not match, %d writes pending\n", kind, rec->line, agent,
+         rec->pending_count);
+  print_line("seen", seen);
+  print_line("expected", rec->base);
+  for (int i = 0; i < rec->pending_count; i++) {
+    uint8_t merged[LINE_BYTES];
+    for (int b = 0; b < LINE_BYTES; b++) merged[b] = rec->pending[i].mask[b] ? rec->pending[i].data[b] : rec->base[b];
+    print_line("or", merged);
+  }
+}
+
+/* A caching agent's data must be the newest committed value. Pending partial writes that it
+   shows are committed now. */
+int ref_check_read(long long line, int agent, long long issued, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  uint8_t seen[LINE_BYTES];
+  unsigned long long forced = 0;
+  if (rec->lost) return 0;
+  unpack_line(data, seen);
+
+  /* a write whose Comp came before the read was issued is serialized before the read */
+  for (int i = 0; i < rec->pending_count && i < 64; i++)
+    if (rec->pending[i].done && rec->pending[i].done_cycle < issued) forced |= 1ull << i;
+  long long subset = best_subset(rec, rec->base, seen, forced);
+  if (subset < 0) {
+    report_read("read", rec, agent, seen);
+    return 1;
+  }
+  if (subset == 0) return 0;
+  if (verbose) printf("REF   line %llx: read by agent %d shows writes %llx\n", line, agent, subset);
+  memcpy(rec->base, seen, LINE_BYTES);
+
+  /* A completed write whose bytes the writes shown here all cover, and that completed before
+     them, is overwritten for good. Comps of writes to one line leave in serialization order,
+     which retries can make differ from the request order. */
+  unsigned long long covered_old = 0;
+  for (int i = 0; i < rec->pending_count && i < 64; i++) {
+    pending_write *p = &rec->pending[i];
+    if (((subset >> i) & 1ull) || !p->done) continue;
+    int covered = 1;
+    for (int b = 0; b < LINE_BYTES && covered; b++) {
+      if (!p->mask[b]) continue;
+      covered = 0;
+      for (int j = 0; j < rec->pending_count && j < 64; j++) {
+        pending_write *q = &rec->pending[j];
+        if (((subset >> j) & 1ull) && q->mask[b] && (!q->done || p->done_cycle < q->done_cycle)) covered = 1;
+      }
+    }
+    if (covered) covered_old |= 1ull << i;
+  }
+  for (int i = rec->pending_count - 1; i >= 0; i--)
+    if (((((unsigned long long)subset) | covered_old) >> i) & 1ull) remove_pending(rec, i);
+  commit_version(rec);
+  return 0;
+}
+
+/* A ReadOnce may return any version committed since its request, with any pending writes. */
+int ref_check_once(long long line, int agent, long long start, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  uint8_t seen[LINE_BYTES];
+  if (rec->lost) return 0;
+  unpack_line(data, seen);
+  long long first = start;
+  if (first < rec->seq - HISTORY + 1) first = rec->seq - HISTORY + 1;
+  if (first < 0) first = 0;
+  unsigned long long all = rec->pending_count >= 64 ? ~0ull : ((1ull << rec->pending_count) - 1);
+  for (long long v = first; v <= rec->seq; v++) {
+    const uint8_t *version = rec->history[v % HISTORY];
+    int ok = 1;
+    for (int b = 0; b < LINE_BYTES && ok; b++) {
+      int match = version[b] == seen[b];
+      for (int i = 0; i < rec->pending_count && !match; i++)
+        if (((all >> i) & 1ull) && rec->pending[i].mask[b] && rec->pending[i].data[b] == seen[b]) match = 1;
+      ok = match;
+    }
+    if (ok) return 0;
+  }
+  report_read("ReadOnce", rec, agent, seen);
+  return 1;
+}
+
+/* A copy held in S, E or M always equals the newest value, because pending writes commit
+   only after every copy is gone. */
+int ref_check_copy(long long line, int agent, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  uint8_t seen[LINE_BYTES];
+  if (rec->lost) return 0;
+  unpack_line(data, seen);
+  if (memcmp(seen, rec->base, LINE_BYTES) == 0) return 0;
+  report_read("copy", rec, agent, seen);
+  return 1;
+}
+
+int ref_check_memory(long long line, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 0);
+  uint8_t seen[LINE_BYTES], expected[LINE_BYTES];
+  unpack_line(data, seen);
+  if (rec == NULL) {
+    initial_bytes(line, expected);
+    if (memcmp(seen, expected, LINE_BYTES) == 0) return 0;
+    printf("REF   memory of line %llx changed, but no agent wrote it\n", line);
+    print_line("memory", seen);
+    print_line("expected", expected);
+    return 1;
+  }
+  if (rec->lost) return 0;
+  for (int a = 0; a < num_ca; a++)
+    if (rec->state[a] == REF_LST_M) return 0;
+  if (rec->pending_count) {
+    for (int i = 0; i < rec->pending_count; i++)
+      if (!rec->pending[i].done) {
+        printf("REF   line %llx still has a partial write without Comp at the end\n", line);
+        return 1;
+      }
+    if (subset_matches(rec, rec->base, (1ull << (rec->pending_count < 63 ? rec->pending_count : 63)) - 1, seen) ||
+        best_subset(rec, rec->base, seen, 0) >= 0)
+      return 0;
+  }
+  if (memcmp(seen, rec->base, LINE_BYTES) == 0) return 0;
+  printf("REF   memory of line %llx does not match\n", line);
+  print_line("memory", seen);
+  print_line("expected", rec->base);
+  return 1;
+}
+
+/* HOLDERS */
+int ref_holder(long long line, int agent, int state) {
+  line_record *rec = find_line(line, 1);
+  int old = rec->state[agent];
+  if (old == REF_LST_S) rec->readers--;
+  if (old == REF_LST_E || old == REF_LST_M) rec->writers--;
+  rec->state[agent] = (uint8_t)state;
+  if (state == REF_LST_S) rec->readers++;
+  if (state == REF_LST_E || state == REF_LST_M) rec->writers++;
+
+  /* counted mode starts past the pointer slots and ends with a single owner or no holder */
+  if (rec->writers > 0 || rec->readers + rec->writers == 0) rec->counted = 0;
+  else if (rec->readers > num_ptrs) rec->counted = 1;
+
+  if (verbose) printf("REF   line %llx agent %d %s -> %s\n", line, agent, state_name[old], state_name[state]);
+  if (rec->writers > 1 || (rec->writers == 1 && rec->readers > 0)) {
+    printf("REF   line %llx has %d writers and %d readers after agent %d went %s -> %s\n", line, rec->writers,
+           rec->readers, agent, state_name[old], state_name[state]);
+    return 1;
+  }
+  return 0;
+}
+
+int ref_holder_state(long long line, int agent) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->state[agent] : REF_LST_I;
+}
+
+int ref_holder_count(long long line) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->readers + rec->writers : 0;
+}
+
+int ref_counted(long long line) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->counted : 0;
+}
+
+void ref_drop_all_holders(void) {
+  for (long long i = 0; i < table_capacity; i++) {
+    if (!table[i].used) continue;
+    memset(table[i].state, 0, (size_t)num_ca);
+    table[i].readers = 0;
+    table[i].writers = 0;
+    table[i].counted = 0;
+    table[i].pending_count = 0;
+  }
+}
+
+/* MEMORY ERRORS */
+void ref_set_error(long long line, int flags) { find_line(line, 1)->errors = flags; }
+
+int ref_error(long long line) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->errors : 0;
+}
+
+void ref_mark_lost(long long line) { find_line(line, 1)->lost = 1; }
+
+int ref_lost(long long line) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->lost : 0;
+}
+
+/* LINE LIST */
+int ref_line_count(void) { return (int)table_used; }
+
+long long ref_line_at(int index) { return index < table_used ? line_list[index] : -1; }
+
+/* DIRECTORY OUTCOME */
+void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int *snoop_count, int *reply) {
+  line_record *rec = find_line(line, 1);
+  int owner = -1, others = 0, dirty = 0;
+  for (int a = 0; a < num_ca; a++) {
+    if (a == agent) continue;
+    if (rec->state[a] == REF_LST_S) others++;
+    if (rec->state[a] == REF_LST_E || rec->state[a] == REF_LST_M) {
+      owner = a;
+      dirty = rec->state[a] == REF_LST_M;
+    }
+  }
+  int mine = agent < num_ca ? rec->state[agent] : REF_LST_I;
+  *grant = -1;
+  *snoop = REF_SNP_NONE;
+  *snoop_count = 0;
+  *reply = REF_REPLY_MEMORY;
+
+  switch (op) {
+    case REF_READ_SHARED:
+      if (owner >= 0) {
+        *snoop = REF_SNP_FWD_SHARED;
+        *snoop_count = 1;
+        *reply = REF_REPLY_FORWARD;
+        *grant = REF_LST_S;
+      } else {
+        *grant = others ? REF_LST_S : REF_LST_E;
+      }
+      break;
+    case REF_UPGRADE:
+      if (mine == REF_LST_S && !rec->counted) {
+        *reply = REF_REPLY_COMP;
+        *grant = REF_LST_E;
+        if (others) {
+          *snoop = REF_SNP_INV;
+          *snoop_count = others;
+        }
+        break;
+      }
+      /* fall through: served as ReadUnique */
+    case REF_READ_UNIQUE:
+      *grant = REF_LST_E;
+      if (owner >= 0) {
+        *snoop = REF_SNP_FWD_UNIQUE;
+        *snoop_count = 1;
+        *reply = REF_REPLY_FORWARD;
+        *grant = dirty ? REF_LST_M : REF_LST_E;
+      } else if (rec->counted) {
+        *snoop = REF_SNP_INV;
+        *snoop_count = num_ca - 1;
+      } else if (others) {
+        *snoop = REF_SNP_INV;
+        *snoop_count = others;
+      }
+      break;
+    case REF_READ_ONCE:
+      *grant = REF_LST_I;
+      if (owner >= 0) {
+        *snoop = REF_SNP_FWD_ONCE;
+        *snoop_count = 1;
+        *reply = REF_REPLY_FORWARD;
+      }
+      break;
+    case REF_WRITE_PARTIAL:
+      *reply = REF_REPLY_COMP;
+      if (owner >= 0) {
+        *snoop = REF_SNP_INV_DATA;
+        *snoop_count = 1;
+      } else if (rec->counted) {
+        *snoop = REF_SNP_INV;
+        *snoop_count = num_ca;
+      } else if (others) {
+        *snoop = REF_SNP_INV;
+        *snoop_count = others;
+      }
+      break;
+    case REF_WRITE_BACK:
+      *reply = mine == REF_LST_M ? REF_REPLY_COMP_DBID : REF_REPLY_COMP;
+      break;
+    default:
+      *reply = REF_REPLY_COMP;
+      break;
+  }
+}
+
+/* ATOMICS */
+static int size_bytes(int size) {
+  return size == REF_AMO_SIZE_32 ? 4 : size == REF_AMO_SIZE_64 ? 8 : size == REF_AMO_SIZE_128 ? 16 : 0;
+}
+
+static void get_word(const uint8_t *bytes, int n, uint64_t *low, uint64_t *high) {
+  *low = 0;
+  *high = 0;
+  for (int i = 0; i < n && i < 8; i++) *low |= (uint64_t)bytes[i] << (8 * i);
+  for (int i = 8; i < n; i++) *high |= (uint64_t)bytes[i] << (8 * (i - 8));
+}
+
+static void put_word(uint8_t *bytes, int n, uint64_t low, uint64_t high) {
+  for (int i = 0; i < n && i < 8; i++) bytes[i] = (uint8_t)(low >> (8 * i));
+  for (int i = 8; i < n; i++) bytes[i] = (uint8_t)(high >> (8 * (i - 8)));
+}
+
+/* old and operand hold the low n bytes of their word; returns 1 for an unsupported op */
+static int amo_bytes(int op, int size, int is_cas, const uint8_t *old, const uint8_t *operand, const uint8_t *compare,
+                     uint8_t *result) {
+  int n = size_bytes(size);
+  if (n == 0) return 1;
+  if (is_cas) {
+    memcpy(result, memcmp(old, compare, (size_t)n) == 0 ? operand : old, (size_t)n);
+    return 0;
+  }
+  if (n == 16) return 1;
+  uint64_t a, b, unused;
+  get_word(old, n, &a, &unused);
+  get_word(operand, n, &b, &unused);
+  uint64_t value_mask = n == 4 ? 0xffffffffull : ~0ull;
+  int64_t sa = n == 4 ? (int64_t)(int32_t)(uint32_t)a : (int64_t)a;
+  int64_t sb = n == 4 ? (int64_t)(int32_t)(uint32_t)b : (int64_t)b;
+  uint64_t r;
+  switch (op) {
+    case REF_AMO_SWAP: r = b; break;
+    case REF_AMO_ADD: r = a + b; break;
+    case REF_AMO_AND: r = a & b; break;
+    case REF_AMO_OR: r = a | b; break;
+    case REF_AMO_XOR: r = a ^ b; break;
+    case REF_AMO_MIN: r = sa < sb ? a : b; break;
+    case REF_AMO_MAX: r = sa > sb ? a : b; break;
+    case REF_AMO_MINU: r = a < b ? a : b; break;
+    case REF_AMO_MAXU: r = a > b ? a : b; break;
+    default: return 1;
+  }
+  put_word(result, n, r & value_mask, 0);
+  return 0;
+}
+
+static void unpack_word(const svBitVecVal *words, uint8_t *bytes) {
+  for (int i = 0; i < 16; i++) bytes[i] = (uint8_t)(words[i / 4] >> (8 * (i % 4)));
+}
+
+static void pack_word(const uint8_t *bytes, svBitVecVal *words) {
+  for (int w = 0; w < 4; w++)
+    words[w] = (svBitVecVal)bytes[4 * w] | ((svBitVecVal)bytes[4 * w + 1] << 8) |
+               ((svBitVecVal)bytes[4 * w + 2] << 16) | ((svBitVecVal)bytes[4 * w + 3] << 24);
+}
+
+int ref_amo_compute(int op, int size, int is_cas, const svBitVecVal *old, const svBitVecVal *operand,
+                    const svBitVecVal *compare, svBitVecVal *result) {
+  uint8_t o[16], p[16], c[16], r[16];
+  unpack_word(old, o);
+  unpack_word(operand, p);
+  unpack_word(compare, c);
+  memset(r, 0, sizeof(r));
+  int bad = amo_bytes(op, size, is_cas, o, p, c, r);
+  pack_word(r, result);
+  return bad;
+}
+
+static int atomic_on_line(uint8_t *line_bytes, int offset, int op, int size, int is_cas, const uint8_t *operand,
+                          const uint8_t *compare, uint8_t *old) {
+  int n = size_bytes(size);
+  if (n == 0 || offset < 0 || offset % n != 0 || offset + n > LINE_BYTES) return 1;
+  uint8_t result[16];
+  memset(old, 0, 16);
+  memcpy(old, line_bytes + offset, (size_t)n);
+  if (amo_bytes(op, size, is_cas, old, operand, compare, result)) return 1;
+  memcpy(line_bytes + offset, result, (size_t)n);
+  return 0;
+}
+
+int ref_atomic(long long line, int offset, int op, int size, int is_cas, const svBitVecVal *operand,
+               const svBitVecVal *compare, svBitVecVal *old) {
+  line_record *rec = find_line(line, 1);
+  uint8_t p[16], c[16], o[16];
+  unpack_word(operand, p);
+  unpack_word(compare, c);
+  int bad = atomic_on_line(rec->base, offset, op, size, is_cas, p, c, o);
+  if (!bad) commit_version(rec);
+  pack_word(o, old);
+  return bad;
+}
+
+/* SELF-TEST */
+typedef struct {
+  int op, size, is_cas;
+  uint64_t old_low, old_high, operand_low, operand_high, compare_low, compare_high;
+  uint64_t result_low, result_high;
+  int bad;
+} amo_vector;
+
+static const amo_vector amo_vectors[] = {
+    {REF_AMO_ADD, REF_AMO_SIZE_32, 0, 0xffffffffull, 0, 1, 0, 0, 0, 0, 0, 0},
+    {REF_AMO_ADD, REF_AMO_SIZE_64, 0, 0xffffffffull, 0, 1, 0, 0, 0, 0x100000000ull, 0, 0},
+    {REF_AMO_SWAP, REF_AMO_SIZE_32, 0, 0x11111111ull, 0, 0xcafef00dull, 0, 0, 0, 0xcafef00dull, 0, 0},
+    {REF_AMO_AND, REF_AMO_SIZE_64, 0, 0xff00ff00ff00ff00ull, 0, 0x0ff00ff00ff00ff0ull, 0, 0, 0, 0x0f000f000f000f00ull, 0, 0},
+    {REF_AMO_OR, REF_AMO_SIZE_32, 0, 0x0000f0f0ull, 0, 0x0f0f0000ull, 0, 0, 0, 0x0f0ff0f0ull, 0, 0},
+    {REF_AMO_XOR, REF_AMO_SIZE_64, 0, 0xaaaaaaaaaaaaaaaaull, 0, 0xffffffff00000000ull, 0, 0, 0, 0x55555555aaaaaaaaull, 0, 0},
+    {REF_AMO_MIN, REF_AMO_SIZE_32, 0, 0x80000000ull, 0, 5, 0, 0, 0, 0x80000000ull, 0, 0},
+    {REF_AMO_MAX, REF_AMO_SIZE_32, 0, 0xffffffffull, 0, 1, 0, 0, 0, 1, 0, 0},
+    {REF_AMO_MINU, REF_AMO_SIZE_32, 0, 0xffffffffull, 0, 1, 0, 0, 0, 1, 0, 0},
+    {REF_AMO_MAXU, REF_AMO_SIZE_32, 0, 0xffffffffull, 0, 1, 0, 0, 0, 0xffffffffull, 0, 0},
+    {REF_AMO_MIN, REF_AMO_SIZE_64, 0, 0xfffffffffffffffeull, 0, 3, 0, 0, 0, 0xfffffffffffffffeull, 0, 0},
+    {REF_AMO_MAX, REF_AMO_SIZE_64, 0, 0x8000000000000000ull, 0, 0x7fffffffffffffffull, 0, 0, 0, 0x7fffffffffffffffull, 0, 0},
+    {REF_AMO_MAXU, REF_AMO_SIZE_64, 0, 0x8000000000000000ull, 0, 1, 0, 0, 0, 0x8000000000000000ull, 0, 0},
+    {REF_AMO_MINU, REF_AMO_SIZE_64, 0, 0x8000000000000000ull, 0, 1, 0, 0, 0, 1, 0, 0},
+    {0, REF_AMO_SIZE_32, 1, 0x1234ull, 0, 0x5678ull, 0, 0x1234ull, 0, 0x5678ull, 0, 0},
+    {0, REF_AMO_SIZE_32, 1, 0x1234ull, 0, 0x5678ull, 0, 0x1235ull, 0, 0x1234ull, 0, 0},
+    {0, REF_AMO_SIZE_64, 1, 0x0123456789abcdefull, 0, 7, 0, 0x0123456789abcdefull, 0, 7, 0, 0},
+    {0, REF_AMO_SIZE_128, 1, 1, 2, 3, 4, 1, 2, 3, 4, 0},
+    {0, REF_AMO_SIZE_128, 1, 1, 2, 3, 4, 1, 3, 1, 2, 0},
+    {REF_AMO_ADD, REF_AMO_SIZE_128, 0, 1, 0, 1, 0, 0, 0, 0, 0, 1},
+    {9, REF_AMO_SIZE_32, 0, 1, 0, 1, 0, 0, 0, 0, 0, 1},
+};
+
+int ref_selftest(void) {
+  int failures = 0;
+  int count = (int)(sizeof(amo_vectors) / sizeof(amo_vectors[0]));
+  for (int i = 0; i < count; i++) {
+    const amo_vector *v = &amo_vectors[i];
+    uint8_t o[16], p[16], c[16], r[16];
+    put_word(o, 16, v->old_low, v->old_high);
+    put_word(p, 16, v->operand_low, v->operand_high);
+    put_word(c, 16, v->compare_low, v->compare_high);
+    memset(r, 0, sizeof(r));
+    int bad = amo_bytes(v->op, v->size, v->is_cas, o, p, c, r);
+    uint64_t low, high;
+    get_word(r, size_bytes(v->size), &low, &high);
+    if (bad != v->bad || (!bad && (low != v->result_low || high != v->result_high))) {
+      printf("REF   atomic vector %d: result %016llx%016llx bad %d, expected %016llx%016llx bad %d\n", i,
+             (unsigned long long)high, (unsigned long long)low, bad, (unsigned long long)v->result_high,
+             (unsigned long long)v->result_low, v->bad);
+      failures++;
+    }
+  }
+
+  /* lane placement and alignment on a line */
+  uint8_t line_bytes[LINE_BYTES], before[LINE_BYTES], p[16], c[16], old[16];
+  initial_bytes(0x123, line_bytes);
+  memcpy(before, line_bytes, LINE_BYTES);
+  memset(p, 0, sizeof(p));
+  memset(c, 0, sizeof(c));
+  p[0] = 1;
+  if (atomic_on_line(line_bytes, 4, REF_AMO_ADD, REF_AMO_SIZE_32, 0, p, c, old)) failures++;
+  uint32_t was = (uint32_t)before[4] | (uint32_t)before[5] << 8 | (uint32_t)before[6] << 16 | (uint32_t)before[7] << 24;
+  uint32_t now = (uint32_t)line_bytes[4] | (uint32_t)line_bytes[5] << 8 | (uint32_t)line_bytes[6] << 16 |
+                 (uint32_t)line_bytes[7] << 24;
+  if (now != was + 1u || memcmp(old, before + 4, 4) != 0) failures++;
+  if (memcmp(line_bytes, before, 4) != 0 || memcmp(line_bytes + 8, before + 8, LINE_BYTES - 8) != 0) failures++;
+  if (!atomic_on_line(line_bytes, 2, REF_AMO_ADD, REF_AMO_SIZE_32, 0, p, c, old)) failures++;
+  if (!atomic_on_line(line_bytes, 8, 0, REF_AMO_SIZE_128, 1, p, c, old)) failures++;
+  if (atomic_on_line(line_bytes, 48, 0, REF_AMO_SIZE_128, 1, p, line_bytes + 48, old)) failures++;
+  if (memcmp(line_bytes + 48, p, 16) != 0) failures++;
+  if (failures) printf("REF   atomic self-test: %d failures\n", failures);
+  return failures;
+}
+
+/* After a reset in mid-traffic the memory contents become the model's values. */
+void ref_resync(long long line, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  unpack_line(data, rec->base);
+  commit_version(rec);
+}
+
+/* The directory lists listed agents for the line, so it counts once they pass the slots. */
+void ref_dir_listed(long long line, int listed) {
+  line_record *rec = find_line(line, 1);
+  if (listed > num_ptrs) rec->counted = 1;
+}

@@ -1,0 +1,112 @@
+#ifndef MKH_REF_H
+#define MKH_REF_H
+
+#include <stdint.h>
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* line states, as in the flits */
+#define REF_LST_I 0
+#define REF_LST_S 1
+#define REF_LST_E 2
+#define REF_LST_M 3
+
+/* memory error flags of a line */
+#define REF_ERR_RD_SLVERR 1
+#define REF_ERR_RD_DECERR 2
+#define REF_ERR_WR_SLVERR 4
+#define REF_ERR_WR_DECERR 8
+
+/* request opcodes, as in the request flit */
+#define REF_READ_SHARED 0
+#define REF_READ_UNIQUE 1
+#define REF_UPGRADE 2
+#define REF_WRITE_BACK 3
+#define REF_EVICT 4
+#define REF_READ_ONCE 5
+#define REF_WRITE_PARTIAL 6
+
+/* snoop types, as in the snoop flit */
+#define REF_SNP_NONE (-1)
+#define REF_SNP_INV 0
+#define REF_SNP_INV_DATA 1
+#define REF_SNP_FWD_SHARED 2
+#define REF_SNP_FWD_UNIQUE 3
+#define REF_SNP_FWD_ONCE 4
+
+/* how the requester gets its answer */
+#define REF_REPLY_MEMORY 0
+#define REF_REPLY_FORWARD 1
+#define REF_REPLY_COMP 2
+#define REF_REPLY_COMP_DBID 3
+
+/* atomic operations and sizes */
+#define REF_AMO_SWAP 0
+#define REF_AMO_ADD 1
+#define REF_AMO_AND 2
+#define REF_AMO_OR 3
+#define REF_AMO_XOR 4
+#define REF_AMO_MIN 5
+#define REF_AMO_MAX 6
+#define REF_AMO_MINU 7
+#define REF_AMO_MAXU 8
+#define REF_AMO_SIZE_32 0
+#define REF_AMO_SIZE_64 1
+#define REF_AMO_SIZE_128 2
+
+/* SET-UP */
+void ref_init(int num_ca, int num_ptrs, int seed);
+void ref_set_verbose(int level);
+
+/* MEMORY IMAGE AND VALUES */
+void ref_mem_initial(long long line, svBitVecVal *data);
+void ref_latest(long long line, svBitVecVal *data);
+int ref_store(long long line, int agent, const svBitVecVal *mask, const svBitVecVal *data);
+void ref_wp_request(long long line, int agent, int txn, const svBitVecVal *mask, const svBitVecVal *data);
+int ref_wp_comp(long long line, int agent, int txn, long long cycle);
+void ref_wp_drop(long long line, int agent, int txn);
+long long ref_once_start(long long line);
+int ref_check_read(long long line, int agent, long long issued, const svBitVecVal *data);
+int ref_check_once(long long line, int agent, long long start, const svBitVecVal *data);
+int ref_check_copy(long long line, int agent, const svBitVecVal *data);
+int ref_check_memory(long long line, const svBitVecVal *data);
+int ref_pending_writes(long long line);
+
+/* HOLDERS */
+int ref_holder(long long line, int agent, int state);
+int ref_holder_state(long long line, int agent);
+int ref_holder_count(long long line);
+int ref_counted(long long line);
+void ref_drop_all_holders(void);
+void ref_resync(long long line, const svBitVecVal *data);
+void ref_dir_listed(long long line, int listed);
+
+/* MEMORY ERRORS */
+void ref_set_error(long long line, int flags);
+int ref_error(long long line);
+void ref_mark_lost(long long line);
+int ref_lost(long long line);
+
+/* LINE LIST */
+int ref_line_count(void);
+long long ref_line_at(int index);
+
+/* DIRECTORY OUTCOME */
+void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int *snoop_count,
+                 int *reply);
+
+/* ATOMICS */
+int ref_amo_compute(int op, int size, int is_cas, const svBitVecVal *old, const svBitVecVal *operand,
+                    const svBitVecVal *compare, svBitVecVal *result);
+int ref_atomic(long long line, int offset, int op, int size, int is_cas, const svBitVecVal *operand,
+               const svBitVecVal *compare, svBitVecVal *old);
+int ref_selftest(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

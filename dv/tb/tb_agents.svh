@@ -1,0 +1,818 @@
+// TRAFFIC KNOBS
+int traffic_on;
+int traffic_rate;  // per mille of cycles in which one more request is tried, may exceed 1000
+int first_agent;
+int last_agent;  // caching agents used by random traffic
+int io_traffic;  // I/O agents take part
+int max_outstanding;  // requests per agent
+int weight_load;
+int weight_store;
+int weight_read_shared;
+int weight_read_unique;
+int weight_upgrade;
+int weight_evict;
+int weight_write_back;
+int weight_atomic;
+int io_write_rate;  // per mille of I/O requests that are WritePartial
+int full_mask_rate;  // per mille of WritePartials with every byte enabled
+int high_qos_rate;  // per mille of requests in the high class
+int decline_rate;  // per mille of forward snoops an evicting agent does not forward
+int answer_delay;  // extra cycles before any snoop answer
+int data_delay_max;  // cycles between DBIDResp and WriteData
+int data_delay_min;
+longint pool[$];  // lines random traffic uses
+
+longint watched_line = -1;  // +watch=LINE prints the life of one line
+
+function automatic void note(longint line, string text);
+  if (line == watched_line) $display("  watch cycle %0d line %h: %s", now - reset_end, line, text);
+endfunction
+
+// AGENT STATE
+cline_t lines[bit [63:0]];
+req_t reqs[int];
+int next_txn[NUM_AGENTS_TB];
+int outstanding[NUM_AGENTS_TB];
+int retried[NUM_AGENTS_TB*2][$];  // keys of retried requests per agent and class
+int data_wait[$];  // keys whose write data waits for its delay
+longint data_due[$];
+int requests_issued;
+int requests_done;
+int loads_checked;
+
+localparam bit [31:0] ALL_BYTES = 32'hffff_ffff;
+
+function automatic bit [63:0] line_key(int agent, longint line);
+  return {agent[15:0], line[47:0]};
+endfunction
+
+function automatic int req_key(int agent, int txn);
+  return agent * 256 + txn;
+endfunction
+
+function automatic longint make_line(longint tag, int set);
+  longint line;
+  line = tag << (SLICE_W + SET_W);
+  line = line | (longint'(set) << SLICE_W) | longint'(slice_id);
+  return line & ((64'd1 << LINE_W) - 1);
+endfunction
+
+function automatic int line_set(longint line);
+  return int'((line >> SLICE_W) & (NUM_SETS - 1));
+endfunction
+
+function automatic bit [511:0] random_line();
+  bit [511:0] v;
+  for (int i = 0; i < 16; i++) v[32*i+:32] = $urandom();
+  return v;
+endfunction
+
+function automatic bit [63:0] random_mask();
+  bit [63:0] v;
+  v = {$urandom(), $urandom()};
+  case ($urandom_range(3, 0))
+    0: v = v & {$urandom(), $urandom()};
+    1: v = v | {$urandom(), $urandom()};
+    2: v = 64'd1 << $urandom_range(63, 0);
+    default: ;
+  endcase
+  return v;
+endfunction
+
+function automatic cline_t get_line(int agent, longint line);
+  cline_t c;
+  bit [63:0] key;
+  key = line_key(agent, line);
+  if (lines.exists(key)) return lines[key];
+  c = '{default: 0};
+  c.busy_txn = -1;
+  c.state = LST_I;
+  return c;
+endfunction
+
+function automatic void put_line(int agent, longint line, cline_t c);
+  lines[line_key(agent, line)] = c;
+endfunction
+
+function automatic void set_state(int agent, longint line, int state);
+  cline_t c;
+  c = get_line(agent, line);
+  c.state = state;
+  put_line(agent, line, c);
+  if (ref_holder(line, agent, state) != 0)
+    fail($sformatf("single writer or multiple readers broken on line %h by agent %0d", line, agent));
+endfunction
+
+// RESET
+function automatic void agents_reset();
+  lines.delete();
+  reqs.delete();
+  data_wait.delete();
+  data_due.delete();
+  for (int a = 0; a < NUM_AGENTS_TB; a++) begin
+    outstanding[a] = 0;
+    retried[2*a].delete();
+    retried[2*a+1].delete();
+  end
+endfunction
+
+function automatic void traffic_defaults();
+  traffic_on = 0;
+  traffic_rate = 300;
+  first_agent = 0;
+  last_agent = NUM_CA - 1;
+  io_traffic = 1;
+  max_outstanding = 4;
+  weight_load = 10;
+  weight_store = 20;
+  weight_read_shared = 30;
+  weight_read_unique = 20;
+  weight_upgrade = 15;
+  weight_evict = 15;
+  weight_write_back = 15;
+  weight_atomic = 0;
+  io_write_rate = 500;
+  full_mask_rate = 200;
+  high_qos_rate = 300;
+  decline_rate = 500;
+  answer_delay = 0;
+  data_delay_max = 4;
+  data_delay_min = 0;
+endfunction
+
+// ISSUE
+function automatic int issue(int agent, int op, longint line, int qos = -1, bit [63:0] wmask = '1,
+                             bit [511:0] wdata = '0, int expect_error = 0);
+  req_t r;
+  cline_t c;
+  int txn;
+  msg_t m;
+  c = get_line(agent, line);
+  if (c.busy_txn >= 0 || c.evict_out || c.wb_out)
+    fail($sformatf("testbench issued a second request from agent %0d on line %h", agent, line));
+  txn = next_txn[agent];
+  for (int tries = 0; reqs.exists(req_key(agent, txn)) && reqs[req_key(agent, txn)].phase != RQ_DONE; tries++) begin
+    if (tries == 256) begin
+      fail($sformatf("testbench issued a request from agent %0d, which has 256 open", agent));
+      end_test();
+    end
+    txn = (txn + 1) % 256;
+  end
+  next_txn[agent] = (txn + 1) % 256;
+
+  r = '{default: 0};
+  r.agent = agent;
+  r.txn = txn;
+  r.op = op;
+  r.line = line;
+  r.addr = (line << OFFSET_W) | longint'($urandom_range(63, 0));
+  r.qos = qos >= 0 ? qos : ($urandom_range(999, 0) < high_qos_rate);
+  r.phase = RQ_QUEUED;
+  r.wmask = wmask;
+  r.wdata = wdata;
+  r.issue_cycle = now;
+  r.expect_error = expect_error;
+  r.data_delay = data_delay_max > data_delay_min ? $urandom_range(data_delay_max, data_delay_min) : data_delay_min;
+
+  // the agent's own side of the request
+  if (!expect_error) begin
+    if (op == REQ_EVICT) c.evict_out = 1;
+    if (op == REQ_WRITE_BACK) begin
+      c.wb_out = 1;
+      c.wb_snooped = 0;
+      c.wb_data = c.data;
+    end
+    if (op == REQ_WRITE_PARTIAL) ref_wp_request(line, agent, txn, wmask, wdata);
+    if (op == REQ_READ_ONCE) r.once_start = ref_once_start(line);
+  end
+  c.busy_txn = txn;
+  c.held = 0;
+  put_line(agent, line, c);
+  reqs[req_key(agent, txn)] = r;
+  outstanding[agent]++;
+  requests_issued++;
+
+  m = '{default: 0};
+  m.op = op;
+  m.src = agent;
+  m.txn = txn;
+  m.addr = r.addr;
+  m.line = line;
+  m.qos = r.qos;
+  send_to_home(OUT_REQ, m);
+  note(line, $sformatf("agent %0d issues %0d txn %0d mask %h data %h", agent, op, txn, wmask, wdata));
+  return req_key(agent, txn);
+endfunction
+
+// an atomic with its address, operation and size
+function automatic int issue_atomic(int agent, int cas, longint addr, int amo_op, int amo_size, int qos = 0);
+  int key;
+  key = issue(agent, cas ? REQ_ATOMIC_CAS : REQ_ATOMIC_ALU, addr >> OFFSET_W, qos, '1, '0, 1);
+  reqs[key].addr = addr;
+  reqs[key].amo_op = amo_op;
+  reqs[key].amo_size = amo_size;
+  // the request flit queued by issue() carries the line address, so fix its fields
+  for (int i = 0; i < out_queue[agent*3+OUT_REQ].size(); i++)
+    if (out_queue[agent*3+OUT_REQ][i].txn == reqs[key].txn) begin
+      out_queue[agent*3+OUT_REQ][i].addr = addr;
+      out_queue[agent*3+OUT_REQ][i].amo_op = amo_op;
+      out_queue[agent*3+OUT_REQ][i].amo_size = amo_size;
+    end
+  return key;
+endfunction
+
+function automatic void request_sent(msg_t m);
+  int key;
+  key = req_key(m.src, m.txn);
+  if (!reqs.exists(key)) return;
+  reqs[key].send_cycle = m.stamp;
+  if (reqs[key].first_send == 0) reqs[key].first_send = m.stamp;
+  reqs[key].phase = RQ_SENT;
+  if (reqs[key].retries == 0) reqs[key].snoop_base = snoops_of(reqs[key].line);
+  last_req_stamp = m.stamp;
+endfunction
+
+function automatic void data_sent(msg_t m);
+endfunction
+
+function automatic void finish_request(int key);
+  cline_t c;
+  req_t r;
+  r = reqs[key];
+  r.phase = RQ_DONE;
+  r.done_cycle = now;
+  r.snoops = snoops_of(r.line) - r.snoop_base;
+  reqs[key] = r;
+  c = get_line(r.agent, r.line);
+  if (c.busy_txn == r.txn) c.busy_txn = -1;
+  put_line(r.agent, r.line, c);
+  outstanding[r.agent]--;
+  requests_done++;
+  note(r.line, $sformatf("agent %0d request %0d txn %0d done, data %0d forwarded %0d state %0d status %0d wb %0d",
+                         r.agent, r.op, r.txn, r.got_data, r.rforwarded, r.rstate, r.rstatus, r.wb_reply));
+  sample_request(r);
+endfunction
+
+// MESSAGES TO THE HOME
+function automatic void send_response(int agent, int op, int htxn, int state = 0, int fwd = 0, int evicting = 0);
+  msg_t m;
+  m = '{default: 0};
+  m.op = op;
+  m.src = agent;
+  m.htxn = htxn;
+  m.state = state;
+  m.fwd = fwd;
+  m.evicting = evicting;
+  send_to_home(OUT_RSP, m);
+endfunction
+
+function automatic void send_data(int agent, int op, int htxn, bit [511:0] data, bit [63:0] mask, int state = 0,
+                                  int fwd = 0, int evicting = 0);
+  msg_t m;
+  for (int beat = 0; beat < 2; beat++) begin
+    m = '{default: 0};
+    m.op = op;
+    m.src = agent;
+    m.htxn = htxn;
+    m.beat = beat;
+    m.state = state;
+    m.fwd = fwd;
+    m.evicting = evicting;
+    m.be = mask[32*beat+:32];
+    m.data = data[256*beat+:256];
+    send_to_home(OUT_DAT, m);
+  end
+endfunction
+
+// snoop answers go out after answer_delay extra cycles
+function automatic void answer_snoop(int agent, msg_t snoop, int state, int fwd, int evicting, int with_data,
+                                     bit [511:0] data);
+  int saved;
+  saved = send_delay_max[OUT_RSP];
+  if (answer_delay > 0) begin
+    send_delay_max[OUT_RSP] = answer_delay;
+    send_delay_max[OUT_DAT] = answer_delay;
+  end
+  if (with_data) send_data(agent, DATI_SNP_RESP, snoop.htxn, data, '1, state, fwd, evicting);
+  else send_response(agent, RSPI_SNP_RESP, snoop.htxn, state, fwd, evicting);
+  if (answer_delay > 0) begin
+    send_delay_max[OUT_RSP] = saved;
+    send_delay_max[OUT_DAT] = saved;
+  end
+endfunction
+
+function automatic void forward_data(int owner, msg_t snoop, int state, bit [511:0] data);
+  msg_t m;
+  if (snoop.fwd_id >= NUM_AGENTS_TB || snoop.fwd_id == owner) begin
+    fail($sformatf("forward snoop to agent %0d names requester %0d", owner, snoop.fwd_id));
+    return;
+  end
+  for (int beat = 0; beat < 2; beat++) begin
+    m = '{default: 0};
+    m.tgt = snoop.fwd_id;
+    m.src = owner;
+    m.txn = snoop.fwd_txn;
+    m.htxn = snoop.htxn;
+    m.beat = beat;
+    m.state = state;
+    m.status = STS_OK;
+    m.be = ALL_BYTES;
+    m.data = data[256*beat+:256];
+    m.forwarded = 1;
+    deliver_later(IN_FWD, snoop.fwd_id, m);
+  end
+endfunction
+
+// RECEIVE
+function automatic void agent_receive(int kind, int agent, msg_t m);
+  case (kind)
+    IN_SNP: agent_snoop(agent, m);
+    IN_RSP: agent_response(agent, m);
+    default: agent_data(agent, m);
+  endcase
+endfunction
+
+function automatic int snoop_view(cline_t c);
+  if (c.wb_out) return VIEW_WB;
+  if (c.evict_out) return VIEW_EVICT;
+  if (c.busy_txn >= 0 && c.state == LST_S) return VIEW_UPGRADE;
+  return c.state;
+endfunction
+
+function automatic void agent_snoop(int agent, msg_t m);
+  cline_t c;
+  int is_forward;
+  int forward;
+  int view;
+  c = get_line(agent, m.line);
+  view = snoop_view(c);
+  note(m.line, $sformatf("agent %0d gets snoop %0d htxn %0d in view %0d, fwd to %0d", agent, m.op, m.htxn, view,
+                         m.fwd_id));
+  is_forward = m.op == SNP_FWD_SHARED || m.op == SNP_FWD_UNIQUE || m.op == SNP_FWD_ONCE;
+  sample_snoop(m.op, view);
+  if (m.op > SNP_FWD_ONCE) begin
+    fail($sformatf("agent %0d got snoop type %0d for line %h", agent, m.op, m.line));
+    return;
+  end
+  if (is_forward) begin
+    if (m.op == SNP_FWD_ONCE && m.fwd_id < NUM_CA)
+      fail($sformatf("SnpFwdOnce for line %h names caching agent %0d as requester", m.line, m.fwd_id));
+    if (m.op != SNP_FWD_ONCE && m.fwd_id >= NUM_CA)
+      fail($sformatf("snoop %0d for line %h names I/O agent %0d as requester", m.op, m.line, m.fwd_id));
+  end
+
+  // write-back buffer answers every snoop
+  if (c.wb_out) begin
+    c.wb_snooped = 1;
+    c.wb_snoop_op = m.op;
+    put_line(agent, m.line, c);
+    if (c.state != LST_I) set_state(agent, m.line, LST_I);
+    case (m.op)
+      SNP_INV: answer_snoop(agent, m, LST_I, 0, 1, 0, '0);
+      SNP_INV_DATA: answer_snoop(agent, m, LST_I, 0, 1, 1, c.wb_data);
+      SNP_FWD_SHARED: begin
+        forward_data(agent, m, LST_S, c.wb_data);
+        answer_snoop(agent, m, LST_I, 1, 1, 1, c.wb_data);
+      end
+      SNP_FWD_UNIQUE: begin
+        forward_data(agent, m, LST_M, c.wb_data);
+        answer_snoop(agent, m, LST_I, 1, 1, 0, '0);
+      end
+      default: begin
+        forward_data(agent, m, LST_I, c.wb_data);
+        answer_snoop(agent, m, LST_I, 1, 1, 0, '0);
+      end
+    endcase
+    return;
+  end
+
+  // an Evict outstanding holds the answer until its Comp
+  if (c.evict_out) begin
+    if (c.held) fail($sformatf("agent %0d got a second snoop for line %h while one waits for its Evict", agent,
+                               m.line));
+    forward = 0;
+    if (is_forward) begin
+      if (c.state == LST_E && $urandom_range(999, 0) >= decline_rate) forward = 1;
+      if (c.state == LST_S) fail($sformatf("forward snoop %0d to agent %0d, which evicts a shared copy of %h",
+                                           m.op, agent, m.line));
+    end
+    if (m.op == SNP_INV && c.state == LST_E)
+      fail($sformatf("SnpInv to agent %0d, which owns line %h in E", agent, m.line));
+    if (forward)
+      forward_data(agent, m, m.op == SNP_FWD_SHARED ? LST_S : m.op == SNP_FWD_UNIQUE ? LST_E : LST_I, c.data);
+    c.held = 1;
+    c.held_snoop = m;
+    c.held_fwd = forward;
+    put_line(agent, m.line, c);
+    if (c.state != LST_I) set_state(agent, m.line, LST_I);
+    sample_evict_cross(1, forward);
+    return;
+  end
+
+  case (c.state)
+    LST_I: begin
+      if (is_forward || m.op == SNP_INV_DATA) begin
+        if (!c.comp_stamp) fail($sformatf("snoop %0d to agent %0d, which holds line %h in I and released nothing",
+                                           m.op, agent, m.line));
+        else if (is_forward) sample_evict_cross(0, 0);
+      end
+      answer_snoop(agent, m, LST_I, 0, 0, 0, '0);
+    end
+    LST_S: begin
+      if (m.op != SNP_INV && m.op != SNP_INV_DATA)
+        fail($sformatf("forward snoop %0d to agent %0d, which holds line %h in S", m.op, agent, m.line));
+      set_state(agent, m.line, LST_I);
+      answer_snoop(agent, m, LST_I, 0, 0, 0, '0);
+    end
+    default: begin
+      case (m.op)
+        SNP_INV: begin
+          fail($sformatf("SnpInv to agent %0d, which owns line %h", agent, m.line));
+          set_state(agent, m.line, LST_I);
+          answer_snoop(agent, m, LST_I, 0, 0, c.state == LST_M, c.data);
+        end
+        SNP_INV_DATA: begin
+          set_state(agent, m.line, LST_I);
+          answer_snoop(agent, m, LST_I, 0, 0, c.state == LST_M, c.data);
+        end
+        SNP_FWD_SHARED: begin
+          forward_data(agent, m, LST_S, c.data);
+          set_state(agent, m.line, LST_S);
+          answer_snoop(agent, m, LST_S, 1, 0, c.state == LST_M, c.data);
+        end
+        SNP_FWD_UNIQUE: begin
+          forward_data(agent, m, c.state, c.data);
+          set_state(agent, m.line, LST_I);
+          answer_snoop(agent, m, LST_I, 1, 0, 0, '0);
+        end
+        default: begin
+          forward_data(agent, m, LST_I, c.data);
+          answer_snoop(agent, m, c.state, 1, 0, 0, '0);
+        end
+      endcase
+    end
+  endcase
+endfunction
+
+function automatic void agent_response(int agent, msg_t m);
+  int key;
+  req_t r;
+  cline_t c;
+  key = req_key(agent, m.txn);
+
+  if (m.op == RSPO_GRANT) begin
+    if (m.qos > 1 || retried[2*agent+m.qos].size() == 0) begin
+      fail($sformatf("CreditGrant class %0d to agent %0d, which has no retried request of that class", m.qos,
+                     agent));
+      return;
+    end
+    key = retried[2*agent+m.qos].pop_front();
+    resend(key);
+    return;
+  end
+
+  if (!reqs.exists(key) || reqs[key].phase != RQ_SENT) begin
+    fail($sformatf("response %0d to agent %0d txn %0d, which has no request waiting", m.op, agent, m.txn));
+    return;
+  end
+  r = reqs[key];
+  c = get_line(agent, r.line);
+  // RetryAck names the retried class; Comp, DBIDResp and CompDBIDResp carry zero
+  if (m.op == RSPO_RETRY && m.qos != r.qos)
+    fail($sformatf("RetryAck to agent %0d txn %0d has class %0d, the request %0d", agent, m.txn, m.qos, r.qos));
+  else if (m.op != RSPO_RETRY && m.qos != 0)
+    fail($sformatf("response %0d to agent %0d txn %0d has class %0d, expected 0", m.op, agent, m.txn, m.qos));
+
+  case (m.op)
+    RSPO_RETRY: begin
+      if (r.granted) fail($sformatf("granted request of agent %0d txn %0d got RetryAck", agent, m.txn));
+      if (r.op == REQ_EVICT) fail($sformatf("Evict of agent %0d txn %0d got RetryAck", agent, m.txn));
+      r.phase = RQ_RETRIED;
+      r.retries++;
+      r.retry_cycle = now;
+      reqs[key] = r;
+      retried[2*agent+r.qos].push_back(key);
+      sample_retry(r.qos, 0);
+    end
+
+    RSPO_COMP: begin
+      if (m.status == STS_REQ_ERR) begin
+        if (!r.expect_error) fail($sformatf("request %0d of agent %0d txn %0d line %h got STS_REQ_ERR", r.op, agent,
+                                            m.txn, r.line));
+        r.got_comp = 1;
+        reqs[key] = r;
+        finish_request(key);
+        return;
+      end
+      if (r.expect_error) fail($sformatf("request %0d of agent %0d txn %0d line %h should get STS_REQ_ERR, got Comp",
+                                         r.op, agent, m.txn, r.line));
+      if (m.status != STS_OK) fail($sformatf("Comp with status %0d to agent %0d txn %0d", m.status, agent, m.txn));
+      r.got_comp = 1;
+      reqs[key] = r;
+      case (r.op)
+        REQ_UPGRADE: begin
+          if (c.state != LST_S) fail($sformatf("Upgrade of agent %0d line %h answered Comp after its copy was lost",
+                                               agent, r.line));
+          if (m.state != LST_E) fail($sformatf("Comp of Upgrade to agent %0d grants state %0d", agent, m.state));
+          set_state(agent, r.line, LST_E);
+          send_response(agent, RSPI_COMP_ACK, m.htxn);
+          finish_request(key);
+        end
+        REQ_EVICT: begin
+          c.evict_out = 0;
+          c.comp_stamp = m.stamp;
+          put_line(agent, r.line, c);
+          if (c.state != LST_I) set_state(agent, r.line, LST_I);
+          if (c.held) begin
+            answer_snoop(agent, c.held_snoop, LST_I, c.held_fwd, 0, 0, '0);
+            c = get_line(agent, r.line);
+            c.held = 0;
+            put_line(agent, r.line, c);
+          end
+          finish_request(key);
+        end
+        REQ_WRITE_BACK: begin
+          if (!c.wb_snooped || c.wb_snoop_op == SNP_FWD_ONCE)
+            fail($sformatf("WriteBack of agent %0d line %h answered Comp while the entry names it owner", agent,
+                           r.line));
+          r.wb_reply = 1;
+          reqs[key] = r;
+          c.wb_out = 0;
+          c.comp_stamp = m.stamp;
+          put_line(agent, r.line, c);
+          if (c.state != LST_I) set_state(agent, r.line, LST_I);
+          finish_request(key);
+        end
+        REQ_WRITE_PARTIAL: begin
+          if (!r.got_dbid) fail($sformatf("WritePartial of agent %0d txn %0d got Comp before DBIDResp", agent, m.txn));
+          foreach (data_wait[i])
+            if (data_wait[i] == key)
+              fail($sformatf("WritePartial of agent %0d txn %0d got Comp before its data was sent", agent, m.txn));
+          void'(ref_wp_comp(r.line, agent, r.txn, now));
+          finish_request(key);
+        end
+        default: fail($sformatf("request %0d of agent %0d txn %0d got Comp", r.op, agent, m.txn));
+      endcase
+    end
+
+    RSPO_DBID: begin
+      if (r.op != REQ_WRITE_PARTIAL || r.got_dbid)
+        fail($sformatf("DBIDResp to agent %0d txn %0d for request %0d", agent, m.txn, r.op));
+      else begin
+        r.got_dbid = 1;
+        r.rhtxn = m.htxn;
+        reqs[key] = r;
+        data_wait.push_back(key);
+        data_due.push_back(now + r.data_delay);
+      end
+    end
+
+    RSPO_COMP_DBID: begin
+      if (r.op != REQ_WRITE_BACK) begin
+        fail($sformatf("CompDBIDResp to agent %0d txn %0d for request %0d", agent, m.txn, r.op));
+        return;
+      end
+      if (c.wb_snooped && c.wb_snoop_op != SNP_FWD_ONCE)
+        fail($sformatf("WriteBack of agent %0d line %h got CompDBIDResp after snoop %0d took the line", agent, r.line,
+                       c.wb_snoop_op));
+      send_data(agent, DATI_WRITE, m.htxn, c.wb_data, '1);
+      r.wb_reply = 2;
+      reqs[key] = r;
+      c.wb_out = 0;
+      c.comp_stamp = m.stamp;
+      put_line(agent, r.line, c);
+      if (c.state != LST_I) set_state(agent, r.line, LST_I);
+      finish_request(key);
+    end
+
+    default: fail($sformatf("response opcode %0d to agent %0d", m.op, agent));
+  endcase
+endfunction
+
+function automatic void resend(int key);
+  msg_t m;
+  req_t r;
+  r = reqs[key];
+  r.granted = 1;
+  r.phase = RQ_QUEUED;
+  reqs[key] = r;
+  m = '{default: 0};
+  m.op = r.op;
+  m.src = r.agent;
+  m.txn = r.txn;
+  m.addr = r.addr;
+  m.line = r.line;
+  m.qos = r.qos;
+  m.granted = 1;
+  m.amo_op = r.amo_op;
+  m.amo_size = r.amo_size;
+  send_to_home(OUT_REQ, m);
+  sample_retry(r.qos, 1);
+endfunction
+
+function automatic void agent_data(int agent, msg_t m);
+  int key;
+  req_t r;
+  cline_t c;
+  int errors_flags;
+  key = req_key(agent, m.txn);
+  if (!reqs.exists(key) || reqs[key].phase != RQ_SENT) begin
+    fail($sformatf("CompData to agent %0d txn %0d, which has no request waiting", agent, m.txn));
+    return;
+  end
+  r = reqs[key];
+  if (r.op != REQ_READ_SHARED && r.op != REQ_READ_UNIQUE && r.op != REQ_UPGRADE && r.op != REQ_READ_ONCE) begin
+    fail($sformatf("CompData to agent %0d txn %0d for request %0d", agent, m.txn, r.op));
+    return;
+  end
+  if ((r.beats >> m.beat) & 1) fail($sformatf("CompData beat %0d twice to agent %0d txn %0d", m.beat, agent, m.txn));
+  if (r.beats != 0 && (r.rhtxn != m.htxn || r.rstate != m.state || r.rstatus != m.status ||
+                       r.rforwarded != m.forwarded))
+    fail($sformatf("CompData beats to agent %0d txn %0d disagree", agent, m.txn));
+  if (m.be != ALL_BYTES) fail($sformatf("CompData to agent %0d txn %0d has be %h", agent, m.txn, m.be));
+  r.beats |= 1 << m.beat;
+  r.rdata[256*m.beat+:256] = m.data;
+  r.rhtxn = m.htxn;
+  r.rstate = m.state;
+  r.rstatus = m.status;
+  r.rforwarded = m.forwarded;
+  reqs[key] = r;
+  if (r.beats != 3) return;
+
+  r.got_data = 1;
+  reqs[key] = r;
+  note(r.line, $sformatf("agent %0d gets CompData %h", agent, r.rdata));
+  errors_flags = ref_error(r.line) & 3;
+  c = get_line(agent, r.line);
+
+  if (m.status == STS_DATA_ERR) begin
+    if (m.forwarded) fail($sformatf("forwarded CompData to agent %0d carries STS_DATA_ERR", agent));
+    if (!errors_flags) fail($sformatf("CompData to agent %0d line %h has STS_DATA_ERR, memory gave none", agent,
+                                      r.line));
+    if (c.state != LST_I) set_state(agent, r.line, LST_I);
+  end else if (m.status != STS_OK) begin
+    fail($sformatf("CompData to agent %0d txn %0d has status %0d", agent, m.txn, m.status));
+  end else begin
+    if (errors_flags && !m.forwarded)
+      fail($sformatf("CompData to agent %0d line %h is OK, memory gave an error", agent, r.line));
+    case (r.op)
+      REQ_READ_SHARED:
+      if (m.state != LST_S && m.state != LST_E)
+        fail($sformatf("ReadShared of agent %0d line %h granted state %0d", agent, r.line, m.state));
+      REQ_READ_ONCE:
+      if (m.state != LST_I) fail($sformatf("ReadOnce of agent %0d line %h granted state %0d", agent, r.line, m.state));
+      default:
+      if (m.state != LST_E && !(m.state == LST_M && m.forwarded))
+        fail($sformatf("request %0d of agent %0d line %h granted state %0d", r.op, agent, r.line, m.state));
+    endcase
+    if (r.op == REQ_READ_ONCE) begin
+      if (ref_check_once(r.line, agent, r.once_start, r.rdata) != 0)
+        fail($sformatf("ReadOnce data of agent %0d line %h", agent, r.line));
+    end else begin
+      if (ref_check_read(r.line, agent, r.issue_cycle, r.rdata) != 0) fail($sformatf("read data of agent %0d line %h", agent,
+                                                                      r.line));
+      c.data = r.rdata;
+      c.comp_stamp = 0;
+      put_line(agent, r.line, c);
+      set_state(agent, r.line, m.state);
+      // SnpFwdShared lists the old owner and the requester, also when the owner evicts or declines
+      if (r.op == REQ_READ_SHARED && m.state == LST_S && (m.forwarded || snoops_of(r.line) > r.snoop_base))
+        ref_dir_listed(r.line, 2);
+    end
+  end
+  if (r.op != REQ_READ_ONCE) send_response(agent, RSPI_COMP_ACK, m.htxn);
+  finish_request(key);
+endfunction
+
+// LOCAL OPERATIONS
+function automatic void do_load(int agent, longint line);
+  cline_t c;
+  c = get_line(agent, line);
+  loads_checked++;
+  if (ref_check_copy(line, agent, c.data) != 0) fail($sformatf("copy of line %h at agent %0d", line, agent));
+endfunction
+
+function automatic void do_store(int agent, longint line);
+  cline_t c;
+  bit [63:0] mask;
+  bit [511:0] value;
+  c = get_line(agent, line);
+  mask = random_mask();
+  value = random_line();
+  for (int b = 0; b < 64; b++)
+    if (mask[b]) c.data[8*b+:8] = value[8*b+:8];
+  put_line(agent, line, c);
+  if (c.state == LST_E) set_state(agent, line, LST_M);
+  if (ref_store(line, agent, mask, value) != 0) fail($sformatf("store by agent %0d to line %h", agent, line));
+  note(line, $sformatf("agent %0d stores, copy now %h", agent, c.data));
+endfunction
+
+// RANDOM TRAFFIC
+function automatic void agents_step();
+  int tries;
+
+  for (int i = data_wait.size() - 1; i >= 0; i--)
+    if (data_due[i] <= now) begin
+      send_write_data(data_wait[i]);
+      data_wait.delete(i);
+      data_due.delete(i);
+    end
+
+  if (!traffic_on || pool.size() == 0) return;
+  tries = traffic_rate / 1000;
+  if ($urandom_range(999, 0) < traffic_rate % 1000) tries++;
+  for (int i = 0; i < tries; i++) random_operation();
+endfunction
+
+function automatic void send_write_data(int key);
+  req_t r;
+  r = reqs[key];
+  send_data(r.agent, DATI_WRITE, r.rhtxn, r.wdata, r.wmask);
+endfunction
+
+function automatic void random_operation();
+  int agent;
+  longint line;
+  cline_t c;
+  int total;
+  int pick;
+  int io_agents;
+  io_agents = io_traffic ? NUM_IO : 0;
+  pick = $urandom_range(last_agent - first_agent + io_agents, 0);
+  agent = pick <= last_agent - first_agent ? first_agent + pick : NUM_CA + pick - (last_agent - first_agent) - 1;
+  line = pool[$urandom_range(pool.size() - 1, 0)];
+  c = get_line(agent, line);
+  if (c.busy_txn >= 0 || c.evict_out || c.wb_out) return;
+
+  if (agent >= NUM_CA) begin
+    if (outstanding[agent] >= max_outstanding) return;
+    if (weight_atomic > 0 && $urandom_range(99, 0) < weight_atomic) begin
+      random_atomic(agent, line);
+      return;
+    end
+    if ($urandom_range(999, 0) < io_write_rate)
+      void'(issue(agent, REQ_WRITE_PARTIAL, line, -1, $urandom_range(999, 0) < full_mask_rate ? '1 : random_mask(),
+                  random_line()));
+    else void'(issue(agent, REQ_READ_ONCE, line));
+    return;
+  end
+
+  case (c.state)
+    LST_I: begin
+      if (outstanding[agent] >= max_outstanding) return;
+      total = weight_read_shared + weight_read_unique + weight_atomic;
+      pick = $urandom_range(total - 1, 0);
+      if (pick < weight_read_shared) void'(issue(agent, REQ_READ_SHARED, line));
+      else if (pick < weight_read_shared + weight_read_unique) void'(issue(agent, REQ_READ_UNIQUE, line));
+      else random_atomic(agent, line);
+    end
+    LST_S: begin
+      total = weight_load + weight_upgrade + weight_evict;
+      pick = $urandom_range(total - 1, 0);
+      if (pick < weight_load) do_load(agent, line);
+      else if (outstanding[agent] >= max_outstanding) return;
+      else if (pick < weight_load + weight_upgrade) void'(issue(agent, REQ_UPGRADE, line));
+      else void'(issue(agent, REQ_EVICT, line));
+    end
+    default: begin
+      total = weight_load + weight_store + (c.state == LST_M ? weight_write_back : weight_evict);
+      pick = $urandom_range(total - 1, 0);
+      if (pick < weight_load) do_load(agent, line);
+      else if (pick < weight_load + weight_store) do_store(agent, line);
+      else if (outstanding[agent] >= max_outstanding) return;
+      else void'(issue(agent, c.state == LST_M ? REQ_WRITE_BACK : REQ_EVICT, line));
+    end
+  endcase
+endfunction
+
+// atomics are refused with STS_REQ_ERR until the atomic engine is in the build
+function automatic void random_atomic(int agent, longint line);
+  int size;
+  int cas;
+  int bytes;
+  cas = $urandom_range(1, 0);
+  size = cas ? $urandom_range(2, 0) : $urandom_range(1, 0);
+  bytes = 4 << size;
+  void'(issue_atomic(agent, cas, (line << OFFSET_W) | longint'(bytes * $urandom_range(64 / bytes - 1, 0)),
+                     $urandom_range(8, 0), size));
+endfunction
+
+// END OF TEST CHECKS
+function automatic int copies_check();
+  int bad;
+  bad = 0;
+  foreach (lines[key]) begin
+    if (lines[key].state != LST_I && !lines[key].wb_out) begin
+      if (ref_check_copy(longint'(key[47:0]), int'(key[63:48]), lines[key].data) != 0) bad++;
+    end
+  end
+  return bad;
+endfunction
+
+function automatic int open_requests();
+  int count;
+  count = 0;
+  foreach (reqs[key])
+    if (reqs[key].phase != RQ_DONE) count++;
+  return count;
+endfunction

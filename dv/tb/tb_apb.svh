@@ -1,0 +1,45 @@
+// APB DRIVER
+int apb_accesses;
+
+function automatic void apb_idle();
+  s_apb_psel = 1'b0;
+  s_apb_penable = 1'b0;
+  s_apb_pwrite = 1'b0;
+  s_apb_paddr = '0;
+  s_apb_pwdata = '0;
+endfunction
+
+// The setup phase starts at the next falling edge, so a call right after the edge that ends
+// reset puts the setup phase in cycle 0.
+task automatic apb_access(input bit write, input bit [APB_ADDR_W-1:0] addr, input bit [APB_DATA_W-1:0] wdata,
+                          output bit [APB_DATA_W-1:0] rdata, output bit slverr);
+  int waits;
+  s_apb_psel = 1'b1;
+  s_apb_penable = 1'b0;
+  s_apb_pwrite = write;
+  s_apb_paddr = addr;
+  s_apb_pwdata = wdata;
+  @(negedge clk);
+  s_apb_penable = 1'b1;
+  waits = 0;
+  @(posedge clk);
+  while (s_apb_pready !== 1'b1 && waits < 16) begin
+    waits++;
+    @(posedge clk);
+  end
+  rdata = s_apb_prdata;
+  slverr = s_apb_pslverr;
+  if (waits > 1) fail($sformatf("APB access to %h took %0d wait states, at most 1 allowed", addr, waits));
+  @(negedge clk);
+  apb_idle();
+  apb_accesses++;
+endtask
+
+// Every address is unmapped while the register block is not in the build.
+task automatic apb_check_unmapped(input bit write, input bit [APB_ADDR_W-1:0] addr);
+  bit [APB_DATA_W-1:0] rdata;
+  bit slverr;
+  apb_access(write, addr, $urandom(), rdata, slverr);
+  if (slverr !== 1'b1) fail($sformatf("APB %s of %h ended without PSLVERR", write ? "write" : "read", addr));
+  if (rdata !== '0) fail($sformatf("APB %s of %h returned %h, expected zero", write ? "write" : "read", addr, rdata));
+endtask

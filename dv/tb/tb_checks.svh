@@ -1,0 +1,317 @@
+// ERRORS
+int max_errors;
+int test_over;
+
+function automatic void fail(string text);
+  errors++;
+  $display("ERROR cycle %0d: %s", now - reset_end, text);
+  if (errors >= max_errors && !test_over) end_test();
+endfunction
+
+function automatic void end_test();
+  int total;
+  test_over = 1;
+  total = errors + memory.errors;
+  if (total == 0) begin
+    $display("TEST %s PASSED", test_name);
+    $finish;
+  end else begin
+    $display("TEST %s FAILED (%0d errors)", test_name, total);
+    $fatal(1, "test %s failed", test_name);
+  end
+endfunction
+
+// RESET TIMING OF THE INPUT CREDITS
+function automatic void check_credit_timing(int channel, longint cycle);
+  longint k;
+  longint relative;
+  k = tb_credit_pulses[channel];
+  relative = cycle - reset_end;
+  if (k >= 8) return;
+  if (channel == OUT_REQ) begin
+    if (relative < NUM_SETS) fail($sformatf("request credit in cycle %0d, before the sweep ends", relative));
+    if (k == 0 && relative > NUM_SETS + 8)
+      fail($sformatf("first request credit in cycle %0d, expected by cycle %0d", relative, NUM_SETS + 8));
+  end else if (relative != k) begin
+    fail($sformatf("initial credit %0d of input channel %0d in cycle %0d, expected in cycle %0d", k, channel,
+                   relative, k));
+  end
+endfunction
+
+// SNOOP AND RESPONSE MONITORS
+int line_snoops[longint];  // snoops per line since the last clear
+int snoop_type_count[longint];  // bit mask of snoop types per line
+int qos_pending[NUM_AGENTS_TB*2];
+int high_in_row;
+int last_granted[2];
+int qos_checks;
+longint last_retry_stamp;
+
+function automatic void monitor_snoop(msg_t m);
+  first_snp_stamp = first_snp_stamp == 0 ? m.stamp : first_snp_stamp;
+  line_snoops[m.line] = line_snoops.exists(m.line) ? line_snoops[m.line] + 1 : 1;
+  snoop_type_count[m.line] = (snoop_type_count.exists(m.line) ? snoop_type_count[m.line] : 0) | (1 << m.op);
+  if (trace_on) snoop_trace.push_back(m);
+endfunction
+
+// Grants are checked in the order RetryAcks and CreditGrants leave the response port. The
+// last GRANT_SKEW RetryAcks ahead of a grant may not have been counted when the grant was
+// decided, so the grant is also accepted as if any of them came after it.
+msg_t admission_log[$];
+int show_admission;
+int recent[$];
+int granted_once[2];
+localparam int GRANT_SKEW = 4;  // admission messages a RetryAck may precede a grant by, uncounted
+
+function automatic void monitor_response(msg_t m);
+  string problem;
+  if (trace_on) rsp_trace.push_back(m);
+  if (m.op == RSPO_RETRY || m.op == RSPO_GRANT) begin
+    if (show_admission)
+      $display("  admission cycle %0d: %s agent %0d class %0d", m.stamp - reset_end, m.op == RSPO_RETRY ? "RetryAck" :
+               "CreditGrant", m.tgt, m.qos);
+    admission_log.push_back(m);
+    if (admission_log.size() > 12) void'(admission_log.pop_front());
+  end
+  if (m.op == RSPO_RETRY) begin
+    qos_pending[2*m.tgt+m.qos]++;
+    last_retry_stamp = m.stamp;
+  end
+  if (m.op != RSPO_GRANT) return;
+
+  if (m.qos > 1 || qos_pending[2*m.tgt+m.qos] == 0) begin
+    fail($sformatf("CreditGrant class %0d to agent %0d, which has no pending retry", m.qos, m.tgt));
+    return;
+  end
+  problem = grant_problem(m);
+  if (problem != "") begin
+    recent.delete();
+    foreach (admission_log[i])
+      if (admission_log[i].op == RSPO_RETRY && i + GRANT_SKEW >= admission_log.size())
+        recent.push_back(2 * admission_log[i].tgt + admission_log[i].qos);
+    for (int subset = 1; subset < (1 << recent.size()) && problem != ""; subset++) begin
+      foreach (recent[i]) if ((subset >> i) & 1) qos_pending[recent[i]]--;
+      if (qos_pending[2*m.tgt+m.qos] > 0 && grant_problem(m) == "") problem = "";
+      foreach (recent[i]) if ((subset >> i) & 1) qos_pending[recent[i]]++;
+    end
+  end
+  if (problem != "") begin
+    fail($sformatf("CreditGrant in cycle %0d: %s", m.stamp - reset_end, problem));
+    foreach (admission_log[i])
+      $display("  earlier: op %0d agent %0d class %0d cycle %0d", admission_log[i].op, admission_log[i].tgt,
+               admission_log[i].qos, admission_log[i].stamp - reset_end);
+  end
+  granted_once[m.qos] = 1;
+
+  // the streak counts every high grant since the last low grant
+  if (m.qos == QOS_HIGH) high_in_row++;
+  else high_in_row = 0;
+  last_granted[m.qos] = m.tgt;
+  qos_pending[2*m.tgt+m.qos]--;
+  qos_checks++;
+endfunction
+
+function automatic int class_pending(int qos);
+  int total;
+  total = 0;
+  for (int a = 0; a < NUM_AGENTS_TB; a++) total += qos_pending[2*a+qos];
+  return total;
+endfunction
+
+function automatic string grant_problem(msg_t m);
+  int expected;
+  int second;
+  // The count of high grants in a row may be off by one, because the mirror sees a low
+  // RetryAck up to GRANT_SKEW messages after admission counted it.
+  if (m.qos == QOS_HIGH && class_pending(QOS_LOW) > 0 && high_in_row >= QOS_LOW_WEIGHT_RESET + 1)
+    return $sformatf("high grant to agent %0d is the %0d-th in a row while a low retry waits", m.tgt,
+                     high_in_row + 1);
+  if (m.qos == QOS_LOW && class_pending(QOS_HIGH) > 0 && high_in_row < QOS_LOW_WEIGHT_RESET - 1)
+    return $sformatf("low grant to agent %0d after %0d high grants while %0d high retries wait", m.tgt, high_in_row,
+                     class_pending(QOS_HIGH));
+  // the round-robin pointer starts nowhere in particular
+  if (!granted_once[m.qos]) return "";
+
+  // Two grants decided in one cycle may leave in either order, so the second candidate in
+  // round-robin order is accepted too.
+  expected = -1;
+  second = -1;
+  for (int i = 1; i <= NUM_AGENTS_TB && second < 0; i++)
+    if (qos_pending[2*((last_granted[m.qos]+i)%NUM_AGENTS_TB)+m.qos] > 0) begin
+      if (expected < 0) expected = (last_granted[m.qos] + i) % NUM_AGENTS_TB;
+      else second = (last_granted[m.qos] + i) % NUM_AGENTS_TB;
+    end
+  if (expected != m.tgt && second != m.tgt)
+    return $sformatf("class %0d grant went to agent %0d, round robin after agent %0d gives agent %0d", m.qos, m.tgt,
+                     last_granted[m.qos], expected);
+  return "";
+endfunction
+
+function automatic void monitor_data(msg_t m);
+endfunction
+
+function automatic void clear_monitors();
+  line_snoops.delete();
+  snoop_type_count.delete();
+  snoop_trace.delete();
+  rsp_trace.delete();
+  for (int i = 0; i < NUM_AGENTS_TB * 2; i++) qos_pending[i] = 0;
+  high_in_row = 0;
+  granted_once[0] = 0;
+  granted_once[1] = 0;
+  last_granted[0] = NUM_AGENTS_TB - 1;
+  last_granted[1] = NUM_AGENTS_TB - 1;
+endfunction
+
+function automatic int snoops_of(longint line);
+  return line_snoops.exists(line) ? line_snoops[line] : 0;
+endfunction
+
+// BOUNDS OF THE SPECIFICATION
+// Assumptions the testbench keeps, in cycles
+function automatic longint bound_ts();
+  return delay_max[IN_SNP] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] + answer_delay + 4 * NUM_AGENTS_TB + 64;
+endfunction
+
+function automatic longint bound_ta();
+  return delay_max[IN_DAT] + delay_max[IN_FWD] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] +
+      send_delay_max[OUT_DAT] + data_delay_max + 4 * NUM_AGENTS_TB + 64;
+endfunction
+
+function automatic longint bound_ti();
+  return DATA_IDLE_EVERY;
+endfunction
+
+function automatic longint bound_x();
+  longint tc, tm, tr, tw, p, o, b, s, m;
+  tc = mesh_tc();
+  tm = memory.ready_wait_max + 1;
+  tr = (memory.random_latency ? memory.read_latency_max : memory.read_latency) + 4 * MAX_RD + 16;
+  tw = memory.b_delay_max + 2 * NUM_TRK + 4;
+  p = 2 * NUM_TRK + 8;
+  o = 3 * NUM_TRK * tc;
+  b = 2 * NUM_TRK * NUM_CA * tc;
+  s = b + bound_ts();
+  m = NUM_TRK * (3 * tm + tr + tw + 2 * bound_ti());
+  return 3 * p + s + 3 * m + 2 * o + bound_ta() + NUM_TRK;
+endfunction
+
+function automatic longint bound_request(int retries);
+  longint x, y, p, o, c, g, na;
+  x = bound_x();
+  p = 2 * NUM_TRK + 8;
+  o = 3 * NUM_TRK * mesh_tc();
+  y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
+  na = NUM_AGENTS_TB;
+  c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
+  g = retries > 0 ? (QOS_LOW_WEIGHT_RESET + 1) * retries * na * (x + y + o) : 0;
+  return g + (c + 1) * (x + y + p);
+endfunction
+
+function automatic longint bound_evict();
+  return 8 * (2 * NUM_TRK + 8) + 9 * 3 * NUM_TRK * mesh_tc();
+endfunction
+
+// WATCHDOGS
+longint watchdog_limit;  // cycles a test may run
+longint progress_limit;  // cycles without any completion while requests are open
+longint last_progress;
+int last_done_count;
+
+always @(posedge clk) begin
+  if (!rst && !test_over) begin
+    if (watchdog_limit > 0 && now - reset_end > watchdog_limit) begin
+      fail($sformatf("test ran past its limit of %0d cycles, %0d requests open", watchdog_limit, open_requests()));
+      end_test();
+    end
+    if (requests_done != last_done_count || open_requests_fast() == 0) begin
+      last_done_count = requests_done;
+      last_progress = now;
+    end else if (now - last_progress > progress_limit) begin
+      fail($sformatf("no request completed in %0d cycles, %0d requests open", progress_limit, open_requests()));
+      report_open(10);
+      end_test();
+    end
+    if (now % 1024 == 0) check_request_bounds();
+  end
+end
+
+function automatic int open_requests_fast();
+  return requests_issued - requests_done;
+endfunction
+
+function automatic void check_request_bounds();
+  longint limit;
+  foreach (reqs[key]) begin
+    if (reqs[key].phase == RQ_DONE || reqs[key].first_send == 0) continue;
+    limit = reqs[key].op == REQ_EVICT ? bound_evict() : bound_request(reqs[key].retries);
+    if (now - reqs[key].first_send > limit) begin
+      fail($sformatf("request %0d of agent %0d txn %0d line %h open for %0d cycles, bound %0d", reqs[key].op,
+                     reqs[key].agent, reqs[key].txn, reqs[key].line, now - reqs[key].first_send, limit));
+      reqs[key].first_send = now;
+    end
+  end
+endfunction
+
+function automatic void report_open(int count);
+  int shown;
+  shown = 0;
+  foreach (reqs[key]) begin
+    if (reqs[key].phase == RQ_DONE || shown >= count) continue;
+    $display("  open: agent %0d txn %0d op %0d line %h phase %0d sent in cycle %0d retries %0d beats %0d", reqs[key].agent,
+             reqs[key].txn, reqs[key].op, reqs[key].line, reqs[key].phase, reqs[key].first_send - reset_end,
+             reqs[key].retries, reqs[key].beats);
+    shown++;
+  end
+endfunction
+
+// PORT ASSERTIONS
+a_reset_quiet :
+assert property (@(posedge clk) rst && $past(rst) |-> !m_snp_valid && !m_rsp_valid && !m_dat_valid && !s_req_credit &&
+                 !s_rsp_credit && !s_dat_credit && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
+                 !m_axi_rready && !m_axi_bready && !s_apb_pready && !s_apb_pslverr && !irq)
+else
+  fail($sformatf("an output is active in reset: valid %b%b%b credit %b%b%b axi %b%b%b%b%b apb %b%b irq %b", m_snp_valid,
+                 m_rsp_valid, m_dat_valid, s_req_credit, s_rsp_credit, s_dat_credit, m_axi_arvalid, m_axi_awvalid,
+                 m_axi_wvalid, m_axi_rready, m_axi_bready, s_apb_pready, s_apb_pslverr, irq));
+
+a_known :
+assert property (@(posedge clk) disable iff (rst) !$isunknown(
+    {m_snp_valid, m_rsp_valid, m_dat_valid, s_req_credit, s_rsp_credit, s_dat_credit, m_axi_arvalid, m_axi_awvalid,
+     m_axi_wvalid, m_axi_rready, m_axi_bready, s_apb_pready, irq}
+))
+else fail("a control output is unknown");
+
+a_snp_known :
+assert property (@(posedge clk) disable iff (rst) m_snp_valid |-> !$isunknown(m_snp_flit))
+else fail("a valid snoop flit has unknown bits");
+
+a_rsp_known :
+assert property (@(posedge clk) disable iff (rst) m_rsp_valid |-> !$isunknown(m_rsp_flit))
+else fail("a valid response flit has unknown bits");
+
+a_dat_known :
+assert property (@(posedge clk) disable iff (rst) m_dat_valid |-> !$isunknown(m_dat_flit))
+else fail("a valid data flit has unknown bits");
+
+a_apb_one_wait :
+assert property (@(posedge clk) disable iff (rst) s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_pready)
+else fail("PREADY low in two access cycles");
+
+a_axi_ar_held :
+assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+    {m_axi_arid, m_axi_araddr}
+))
+else fail("AR changed before ARREADY");
+
+a_axi_aw_held :
+assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+    {m_axi_awid, m_axi_awaddr}
+))
+else fail("AW changed before AWREADY");
+
+a_axi_w_held :
+assert property (@(posedge clk) disable iff (rst) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+    {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+))
+else fail("W changed before WREADY");

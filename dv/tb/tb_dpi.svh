@@ -1,0 +1,53 @@
+// REFERENCE MODEL
+import "DPI-C" function void ref_init(input int num_ca, input int num_ptrs, input int seed);
+import "DPI-C" function void ref_set_verbose(input int level);
+import "DPI-C" function void ref_mem_initial(input longint line, output bit [511:0] data);
+import "DPI-C" function void ref_latest(input longint line, output bit [511:0] data);
+import "DPI-C" function int ref_store(input longint line, input int agent, input bit [63:0] mask,
+                                     input bit [511:0] data);
+import "DPI-C" function void ref_wp_request(input longint line, input int agent, input int txn,
+                                            input bit [63:0] mask, input bit [511:0] data);
+import "DPI-C" function int ref_wp_comp(input longint line, input int agent, input int txn, input longint cycle);
+import "DPI-C" function void ref_wp_drop(input longint line, input int agent, input int txn);
+import "DPI-C" function int ref_pending_writes(input longint line);
+import "DPI-C" function longint ref_once_start(input longint line);
+import "DPI-C" function int ref_check_read(input longint line, input int agent, input longint issued,
+                                           input bit [511:0] data);
+import "DPI-C" function int ref_check_once(input longint line, input int agent, input longint start,
+                                           input bit [511:0] data);
+import "DPI-C" function int ref_check_copy(input longint line, input int agent, input bit [511:0] data);
+import "DPI-C" function int ref_check_memory(input longint line, input bit [511:0] data);
+import "DPI-C" function int ref_holder(input longint line, input int agent, input int state);
+import "DPI-C" function int ref_holder_state(input longint line, input int agent);
+import "DPI-C" function int ref_holder_count(input longint line);
+import "DPI-C" function int ref_counted(input longint line);
+import "DPI-C" function void ref_drop_all_holders();
+import "DPI-C" function void ref_resync(input longint line, input bit [511:0] data);
+import "DPI-C" function void ref_dir_listed(input longint line, input int listed);
+import "DPI-C" function void ref_set_error(input longint line, input int flags);
+import "DPI-C" function int ref_error(input longint line);
+import "DPI-C" function void ref_mark_lost(input longint line);
+import "DPI-C" function int ref_lost(input longint line);
+import "DPI-C" function int ref_line_count();
+import "DPI-C" function longint ref_line_at(input int index);
+import "DPI-C" function void ref_predict(input longint line, input int agent, input int op, output int grant,
+                                         output int snoop, output int snoop_count, output int reply);
+import "DPI-C" function int ref_amo_compute(input int op, input int size, input int is_cas,
+                                            input bit [127:0] old, input bit [127:0] operand,
+                                            input bit [127:0] compare, output bit [127:0] result);
+import "DPI-C" function int ref_atomic(input longint line, input int offset, input int op, input int size,
+                                      input int is_cas, input bit [127:0] operand, input bit [127:0] compare,
+                                      output bit [127:0] old);
+import "DPI-C" function int ref_selftest();
+
+// reply kinds of ref_predict
+localparam int REPLY_MEMORY = 0;
+localparam int REPLY_FORWARD = 1;
+localparam int REPLY_COMP = 2;
+localparam int REPLY_COMP_DBID = 3;
+
+// memory error flags of a line
+localparam int REF_ERR_RD_SLVERR = 1;
+localparam int REF_ERR_RD_DECERR = 2;
+localparam int REF_ERR_WR_SLVERR = 4;
+localparam int REF_ERR_WR_DECERR = 8;
