@@ -56,3 +56,15 @@ clean:
 mutants:
 	@SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
+
+# MODELS (outside CI)
+MODELS := protocol pipeline
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	@command -v rumur >/dev/null || { echo "FAIL model-$*: rumur is not installed (Debian package rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c model/$*.m
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	$(call step,model-$*,timeout 300 $(BUILD)/model/$*)

@@ -1635,10 +1635,19 @@ The outcomes below follow from serialization and the rules above. Where the
 order is free, any order is correct and tests must accept each of them.
 
 Two agents on one line
-  Requests are served in the order they leave the request input buffer. A
-  request looks up the entry that the previous transaction on the line left.
-  For example, A's ReadUnique on a line with no entry allocates owner A, and
-  B's ReadShared that follows finds owner A and is forwarded by A.
+  Requests that take a tracker are served in the order they leave the request
+  input buffer. A request looks up the entry that the previous transaction on
+  the line left. For example, A's ReadUnique on a line with no entry allocates
+  owner A, and B's ReadShared that follows finds owner A and is forwarded by A.
+
+Evict passing a waiting request
+  An Evict takes no tracker and never waits behind the line lock, so it acts
+  on the entry as soon as it reaches the directory. A request that is waiting
+  in the line's chain (for example behind a tracker that still waits for
+  CompAck) looks up after the Evict, even if it left the input buffer first.
+  A ReadShared sent just before the owner's Evict is therefore either
+  forwarded by the owner or, when it waited in the chain, served from memory
+  with grant E. Both are correct, and the order is free.
 
 Same set, different lines
   Two transactions that update lines of one set in consecutive cycles, and an

@@ -1,58 +1,63 @@
 #!/usr/bin/env bash
-# Runs every line of a regression list: suite test config seed [known].
-# A known line is a listed known issue: its failure is reported but does not fail the run.
+# Runs every line of a regression list (suite test config seed [known|random-state]),
+# JOBS at a time. A known line is a listed known issue: its failure is reported but
+# does not fail the run.
 set -u
 list=$1
 build=${BUILD:-build}/regress
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
+
+run_one() {
+  local suite=$1 name=$2 cfg=$3 seed=$4 flag=${5:-}
+  local files params="" extra="" cfg_var="CFG_$cfg" log rc p
+  case $suite in
+    top) files="-f dv/tb/tb.f dv/model/mkh_ref.c --top tb_home" ;;
+    dir) files="-f dv/unit/dir/dir.f --top tb_dir" ;;
+    *) echo "FAIL" >"$build/$suite.$name.$cfg.$seed.result"; return ;;
+  esac
+  for p in ${!cfg_var-}; do params="$params -G$p"; done
+  [ "$flag" = "random-state" ] && extra=${SIM_RANDOM_STATE//SEED/$seed}
+  log="$build/$suite.$name.$cfg.$seed.log"
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-1200}" $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" \
+    +test="$name" $extra >"$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
+    echo "PASS $rc" >"$build/$suite.$name.$cfg.$seed.result"
+  else
+    echo "FAIL $rc" >"$build/$suite.$name.$cfg.$seed.result"
+  fi
+}
+export -f run_one
+export build
+
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
 pass=0
 fail=0
 known_fail=0
 known_pass=0
-
-suite_files() {
-  case $1 in
-    top) echo "-f dv/tb/tb.f dv/model/mkh_ref.c --top tb_home" ;;
-    dir) echo "-f dv/unit/dir/dir.f --top tb_dir" ;;
-    *) return 1 ;;
-  esac
-}
-
 while read -r suite name cfg seed flag; do
   case $suite in ''|'#'*) continue ;; esac
-  files=$(suite_files "$suite") || { echo "FAIL $suite $name $cfg: unknown suite"; fail=$((fail + 1)); continue; }
-  cfg_var="CFG_$cfg"
-  params=""
-  for p in ${!cfg_var-}; do params="$params -G$p"; done
-  extra=""
-  if [ "$flag" = "random-state" ]; then
-    extra=${SIM_RANDOM_STATE//SEED/$seed}
-  fi
-  log="$build/$suite.$name.$cfg.$seed.log"
-  # shellcheck disable=SC2086
-  timeout 1200 $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" +test="$name" $extra >"$log" 2>&1
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
-    result=PASS
-  else
-    result=FAIL
-  fi
-  grep '^PERF ' "$log" | sed "s/^/  [$cfg] /"
+  tag="$suite.$name.$cfg.$seed"
+  read -r result rc <"$build/$tag.result" 2>/dev/null || { result=FAIL; rc=none; }
+  grep '^PERF' "$build/$tag.log" 2>/dev/null | sed "s/^/  [$cfg] /"
   if [ "$flag" = "known" ]; then
-    if [ $result = PASS ]; then
+    if [ "$result" = PASS ]; then
       known_pass=$((known_pass + 1))
       echo "PASS $suite $name $cfg seed $seed (listed as a known issue, now passes)"
     else
       known_fail=$((known_fail + 1))
-      echo "KNOWN $suite $name $cfg seed $seed (listed known issue, log $log)"
+      echo "KNOWN $suite $name $cfg seed $seed (listed known issue, log $build/$tag.log)"
     fi
-  elif [ $result = PASS ]; then
+  elif [ "$result" = PASS ]; then
     pass=$((pass + 1))
     echo "PASS $suite $name $cfg seed $seed"
   else
     fail=$((fail + 1))
-    echo "FAIL $suite $name $cfg seed $seed (rc $rc, log $log)"
-    tail -n 5 "$log" | sed 's/^/  /'
+    echo "FAIL $suite $name $cfg seed $seed (rc $rc, log $build/$tag.log)"
+    grep -m 3 'ERROR\|FATAL\|failed' "$build/$tag.log" | sed 's/^/  /'
   fi
 done <"$list"
 
