@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mkh_fifo.v
+rtl/mkh_rr_arb_below.v
 rtl/mkh_rr_arb.v
 rtl/mkh_ram_1r1w.v
 rtl/mkh_secded_enc.v

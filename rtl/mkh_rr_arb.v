@@ -18,20 +18,43 @@ module mkh_rr_arb #(
   reg [N-1:0] mask_reg;  // requesters at or above the pointer
   reg [N-1:0] mask_next;
   wire [N-1:0] masked_req;
-  wire [N-1:0] masked_first;
-  wire [N-1:0] plain_first;
+  wire [N-1:0] masked_below;
+  wire [N-1:0] plain_below;
+  wire [N-1:0] grant_below;
 
   integer i;
 
+  // PREFIX ORS
+  // Each bit sees the OR of every bit below it, built in log2(N) levels so that
+  // wide arbiters do not become one long chain.
+  mkh_rr_arb_below #(
+      .N(N)
+  ) u_masked_below (
+      .bits (masked_req),
+      .below(masked_below)
+  );
+
+  mkh_rr_arb_below #(
+      .N(N)
+  ) u_plain_below (
+      .bits (req),
+      .below(plain_below)
+  );
+
+  mkh_rr_arb_below #(
+      .N(N)
+  ) u_grant_below (
+      .bits (grant),
+      .below(grant_below)
+  );
+
   // PICK
-  // The lowest set bit of x is x & -x. Requests at or above the pointer win
-  // first, and the plain request vector covers the wrap-around.
-  assign masked_req   = req & mask_reg;
-  assign masked_first = masked_req & (~masked_req + 1'b1);
-  assign plain_first  = req & (~req + 1'b1);
+  // Requests at or above the pointer win first, and the plain request vector
+  // covers the wrap-around.
+  assign masked_req = req & mask_reg;
 
   always @(*) begin
-    grant = (|masked_req) ? masked_first : plain_first;
+    grant = (|masked_req) ? (masked_req & ~masked_below) : (req & ~plain_below);
   end
 
   // INDEX
@@ -59,10 +82,7 @@ module mkh_rr_arb #(
   always @(*) begin
     mask_next = mask_reg;
     if (advance && (|req)) begin
-      mask_next[0] = 1'b0;
-      for (i = 1; i < N; i = i + 1) begin
-        mask_next[i] = mask_next[i-1] | grant[i-1];
-      end
+      mask_next = grant_below;
     end
   end
 
