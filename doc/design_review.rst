@@ -7,7 +7,8 @@ and saw only the requirements and the plan. They worked concrete cases through
 it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
 A second review of the revised plan found SR-1 to SR-5. Every fix below is
 now part of "Manukau-HN interface" and "Manukau-HN architecture". Tests marked
-planned do not exist yet.
+planned do not exist yet. Every test named here without that mark passes
+in ``make test`` at the default, minimum and maximum parameter sets.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +40,7 @@ planned do not exist yet.
      - An Evict is never bounced or dropped. On a victim match or a miss it
        gets Comp and changes nothing. ECC correction happens in D2 on the
        way through, so no Evict ever waits for it.
-     - ``top_evict_behind_replacing_miss`` (planned), and the assertion
+     - ``top_evict_behind_replacing_miss``, and the assertion
        ``a_evict_comp`` of the directory checker (every Evict issued at D0
        gives exactly one Comp)
    * - DR-3
@@ -52,7 +53,6 @@ planned do not exist yet.
        being created, and bounces a match. A victim created on a line whose
        tracker has not looked up goes to the head of that line's chain.
      - ``dir_dr3_victim_pending``, the pipeline model of ``make model``
-       (planned)
    * - DR-4
      - With 4 ways and ways 1 and 3 locked, op A hits way 0, op B hits way 2,
        and miss C on the same set follows one cycle behind B. C's busy mask
@@ -70,7 +70,7 @@ planned do not exist yet.
      - high
      - Such a miss allocates with the requester as owner, with the same way
        choice, victim and error handling as a ReadShared miss.
-     - ``top_ru_then_rs_new_line`` (planned)
+     - ``top_ru_then_rs_new_line``
    * - DR-6
      - I/O agent D writes bytes 0 to 7 of X, which A holds in E. A answers
        "I, not forwarded", the tracker fetches the line, and the memory data
@@ -79,7 +79,7 @@ planned do not exist yet.
      - Every write into a tracker's line other than the requester's own data
        is masked by the requester-byte mask. A WritePartial with a clean owner
        fetches nothing and writes with strobes.
-     - ``top_partial_write_owner`` (planned): clean owner, dirty owner, and
+     - ``top_partial_write_owner``: clean owner, dirty owner, and
        an owner whose Evict crosses the snoop, in both data orders
    * - DR-7
      - At 256 caching agents a victim needs 255 SnpInv while pointer-list jobs
@@ -88,7 +88,7 @@ planned do not exist yet.
      - high
      - The list queue and the broadcast group alternate when both wait, and
        the interface states the bound on a broadcast's duration.
-     - ``top_broadcast_starvation`` (planned), at the max corner against the
+     - ``top_broadcast_starvation``, at the max corner against the
        stated bound
    * - DR-8
      - Tracker 7 finishes a WriteBack once its data has drained, is given to
@@ -98,7 +98,7 @@ planned do not exist yet.
      - A tracker, and so its AXI ID, is freed only after its last AXI
        response. The line lock may still be released once the memory port
        holds the write in order.
-     - ``top_axi_b_delay_errors`` (planned)
+     - ``top_axi_b_delay_errors``
    * - DR-9
      - D3 held the forward mux, 16 tag compares, hit select, sharer encoding,
        action decode and the new row, about 28 gate levels or 3.1 to 3.9 ns,
@@ -108,7 +108,7 @@ planned do not exist yet.
        stage. D1 is data out and syndromes, D2 correction, single-way
        patching, tag compare and membership, D3 way select, encoder, decode
        and new row, D4 encode and write.
-     - ``make synth`` (planned), ``top_latency`` (planned),
+     - ``make synth`` (planned), ``top_latency``,
        ``dir_same_set_back_to_back``, ``dir_alloc_free_race``
    * - DR-10
      - A whole-row forward, lane extract, 64-bit add, select and merge in one
@@ -152,7 +152,7 @@ planned do not exist yet.
      - high
      - Admission issues an Evict only after reserving a place in the Evict
        completion queue, released when the Comp leaves.
-     - ``top_evict_comp_backpressure`` (planned)
+     - ``top_evict_comp_backpressure``
    * - SR-4
      - A memory error on an Upgrade served as a ReadUnique (counted mode)
        removed the requester from the entry, but the requester kept its old
@@ -160,12 +160,13 @@ planned do not exist yet.
      - high
      - Settled by the rule that a requester receiving CompData with an error
        status drops any copy it held and still sends CompAck.
-     - ``top_upgrade_read_error`` (planned)
+     - ``top_upgrade_read_error``
    * - SR-5
      - A request bounced for lack of a victim tracker could lose each freed
        victim tracker to a newer miss, every time.
      - medium
      - Each freed victim tracker is reserved for the oldest tracker bounced
-       on it. The same race on a fully busy set is still open and is listed
-       as a known issue.
-     - ``top_victim_reservation`` (planned)
+       on it, and a reservation taken in a cycle already binds the op in D3
+       that cycle. The same race on a fully busy set is still open and is
+       listed as a known issue.
+     - ``top_victim_reservation``
