@@ -40,7 +40,9 @@ assignments. Tests run in one initial block and act on falling edges.
        buffer, resend after CreditGrant, and send CompAck.
    * - I/O agents
      - ``NUM_IO`` models issuing ReadOnce and WritePartial with random or full
-       byte enables, and WriteData after DBIDResp with a chosen delay.
+       byte enables, and WriteData after DBIDResp with a chosen delay. Both
+       kinds of agent can hold beat 1 of a WriteData a chosen number of cycles
+       behind beat 0.
    * - Memory model
      - ``tb_axi_mem``. Fixed or random read latency (40 cycles by default),
        random ready, R gaps, interleaved R beats of different IDs, short or
@@ -195,6 +197,14 @@ Directed tests
    * - ``top_evicting_fixup``
      - WriteBack crossing SnpFwdShared, then a ReadUnique that must snoop only
        the new sharer
+   * - ``top_fixup_single_pointer``
+     - The fix-up of ``top_evicting_fixup`` in six variants, three times each.
+       A later ReadUnique must invalidate the new sharer exactly once. If the
+       new sharer evicts first, the ReadUnique must get E from memory with no
+       snoop. A second sharer whose ReadShared reaches the home before the old
+       owner's answer must be invalidated exactly once as well, also when one
+       of the two sharers evicts first. Every snoop must be SnpInv. With one
+       pointer the entry is counted, so the invalidation is a broadcast.
    * - ``top_writeback_cross_snoop``
      - WriteBack crossing SnpFwdShared, SnpFwdUnique, SnpFwdOnce and
        SnpInvData, with the reply each must get
@@ -208,6 +218,16 @@ Directed tests
    * - ``top_mem_same_line``
      - Dirty forward write, ReadOnce, WritePartial and ReadShared on one line
        back to back, with long B delays
+   * - ``top_mem_line_order``
+     - ``NUM_WAYS+4`` lines of one set made dirty, written back, written
+       partially, read again and replaced by misses in bursts on four lines,
+       then 15,000 cycles of random traffic on them. Read latency is random
+       from 1 to 160 cycles and B comes 60 to 500 cycles after the last W
+       beat. The test counts reads (ReadShared, ReadUnique, Upgrade,
+       ReadOnce) that enter the home while a write of their line waits for B,
+       and writes (WriteBack, WritePartial) that enter while a read or write of
+       their line is open. It needs at least 40 of each and at least 10 dirty
+       answers to victim snoops.
    * - ``top_retry_qos``
      - Three times ``NUM_TRK`` requests in both classes against a 300-cycle
        memory, checked by the grant mirror
@@ -245,6 +265,15 @@ Directed tests
    * - ``top_victim_reservation``
      - A stream of misses into one full set, every miss within the
        completion bound
+   * - ``top_write_beat_gap``
+     - Two WriteBacks and up to two WritePartials (full and partial masks,
+       some against a dirty owner) in flight at once, each with beat 1 held
+       60 to 200 cycles behind beat 0, eight rounds. Meanwhile other agents
+       send WriteData and SnpRespData (forwarding and SnpInvData answers).
+       Every gap must last at least 50 cycles at the port and hold at least
+       two data flits of other agents, and both beats of both opcodes must be
+       seen inside gaps. Each line is then read by another agent and its
+       memory compared with the model.
    * - ``top_apb``
      - APB reads and writes at random addresses, idle and under traffic
 
@@ -418,9 +447,9 @@ the same files with ``--binary --timing --assert --coverage-user``.
 Runs
 ====
 
-``make test`` runs every line of ``dv/regress.list``: the 36 top-level tests
+``make test`` runs every line of ``dv/regress.list``: the 39 top-level tests
 and the eight directory unit tests, each at the default, minimum and maximum
-parameter sets with seed 1 (two seeds for ``dir_random``), 134 runs in all.
+parameter sets with seed 1 (two seeds for ``dir_random``), 143 runs in all.
 All of them pass. The performance figures of the last run are recorded in
 the README with their targets.
 

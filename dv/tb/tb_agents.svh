@@ -20,6 +20,7 @@ int decline_rate;  // per mille of forward snoops an evicting agent does not for
 int answer_delay;  // extra cycles before any snoop answer
 int data_delay_max;  // cycles between DBIDResp and WriteData
 int data_delay_min;
+int beat_gap_max;  // longest gap any request puts between its WriteData beats
 longint pool[$];  // lines random traffic uses
 
 longint watched_line = -1;  // +watch=LINE prints the life of one line
@@ -138,6 +139,7 @@ function automatic void traffic_defaults();
   answer_delay = 0;
   data_delay_max = 4;
   data_delay_min = 0;
+  beat_gap_max = 0;
 endfunction
 
 // ISSUE
@@ -267,7 +269,7 @@ function automatic void send_response(int agent, int op, int htxn, int state = 0
 endfunction
 
 function automatic void send_data(int agent, int op, int htxn, bit [511:0] data, bit [63:0] mask, int state = 0,
-                                  int fwd = 0, int evicting = 0);
+                                  int fwd = 0, int evicting = 0, int beat_gap = 0);
   msg_t m;
   for (int beat = 0; beat < 2; beat++) begin
     m = '{default: 0};
@@ -280,7 +282,7 @@ function automatic void send_data(int agent, int op, int htxn, bit [511:0] data,
     m.evicting = evicting;
     m.be = mask[32*beat+:32];
     m.data = data[256*beat+:256];
-    send_to_home(OUT_DAT, m);
+    send_to_home(OUT_DAT, m, beat == 1 ? beat_gap : 0);
   end
 endfunction
 
@@ -575,7 +577,7 @@ function automatic void agent_response(int agent, msg_t m);
       if (c.wb_snooped && c.wb_snoop_op != SNP_FWD_ONCE)
         fail($sformatf("WriteBack of agent %0d line %h got CompDBIDResp after snoop %0d took the line", agent, r.line,
                        c.wb_snoop_op));
-      send_data(agent, DATI_WRITE, m.htxn, c.wb_data, '1);
+      send_data(agent, DATI_WRITE, m.htxn, c.wb_data, '1, 0, 0, 0, r.beat_gap);
       r.wb_reply = 2;
       reqs[key] = r;
       c.wb_out = 0;
@@ -727,7 +729,7 @@ endfunction
 function automatic void send_write_data(int key);
   req_t r;
   r = reqs[key];
-  send_data(r.agent, DATI_WRITE, r.rhtxn, r.wdata, r.wmask);
+  send_data(r.agent, DATI_WRITE, r.rhtxn, r.wdata, r.wmask, 0, 0, 0, r.beat_gap);
 endfunction
 
 function automatic void random_operation();

@@ -175,7 +175,7 @@ endfunction
 
 function automatic longint bound_ta();
   return delay_max[IN_DAT] + delay_max[IN_FWD] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] +
-      send_delay_max[OUT_DAT] + data_delay_max + 4 * NUM_AGENTS_TB + 64;
+      send_delay_max[OUT_DAT] + data_delay_max + beat_gap_max + 4 * NUM_AGENTS_TB + 64;
 endfunction
 
 function automatic longint bound_ti();

@@ -194,11 +194,11 @@ function automatic void mesh_reset();
 endfunction
 
 // QUEUES
-function automatic void send_to_home(int channel, msg_t m);
+function automatic void send_to_home(int channel, msg_t m, int hold = 0);
   int index;
   longint due;
   index = m.src * 3 + channel;
-  due = now + (send_delay_max[channel] > 0 ? $urandom_range(send_delay_max[channel], 0) : 0);
+  due = now + hold + (send_delay_max[channel] > 0 ? $urandom_range(send_delay_max[channel], 0) : 0);
   if (due < out_last_due[index]) due = out_last_due[index];
   out_last_due[index] = due;
   m.due = due;

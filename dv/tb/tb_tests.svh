@@ -1064,6 +1064,366 @@ task automatic test_apb();
   traffic_on = 0;
 endtask
 
+// WRITE DATA WITH A LATE SECOND BEAT
+int gap_writer[int];  // agents whose WriteData is held between its beats
+longint gap_start[int];  // cycle beat 0 of a held write was on the port
+int gap_others[int];  // data flits of other agents inside the open gap
+int gap_kinds[4];  // those flits by opcode and beat
+int gaps_closed;
+longint gap_shortest;
+longint gap_longest;
+longint evicting_data_stamp[int];  // last SnpRespData beat 1 with evicting set, per agent
+longint victim_dirty_answers;  // SnpRespData beats answering a victim tracker
+
+always @(negedge clk)
+  if (!rst && s_dat_valid) data_port_flit(int'(s_dat_flit[DATI_OP_LSB+:DATI_OP_W]),
+                                          int'(s_dat_flit[DATI_SRC_LSB+:AGENT_W]),
+                                          int'(s_dat_flit[DATI_HTXN_LSB+:TRK_W]), int'(s_dat_flit[DATI_BEAT_LSB]),
+                                          int'(s_dat_flit[DATI_EVICTING_LSB]));
+
+function automatic void data_port_flit(int op, int src, int htxn, int beat, int evicting);
+  longint gap;
+  if (op == DATI_SNP_RESP && beat == 1 && evicting) evicting_data_stamp[src] = now;
+  if (op == DATI_SNP_RESP && beat == 1 && htxn >= NUM_TRK - 2) victim_dirty_answers++;
+  if (gap_writer.exists(src) && op == DATI_WRITE) begin
+    if (beat == 0) begin
+      gap_start[src] = now;
+      gap_others[src] = 0;
+    end else if (gap_start.exists(src)) begin
+      gap = now - gap_start[src];
+      if (gap < 50) fail($sformatf("beat 1 of agent %0d left %0d cycles after beat 0, the test needs 50", src, gap));
+      if (gap_others[src] < 2)
+        fail($sformatf("only %0d data flits of other agents inside the %0d-cycle gap of agent %0d",
+                       gap_others[src], gap, src));
+      gap_shortest = gaps_closed == 0 || gap < gap_shortest ? gap : gap_shortest;
+      gap_longest = gap > gap_longest ? gap : gap_longest;
+      gaps_closed++;
+      gap_start.delete(src);
+      gap_writer.delete(src);
+    end
+    return;
+  end
+  if (gap_start.num() > 0) gap_kinds[2*op+beat]++;
+  foreach (gap_start[a]) gap_others[a]++;
+endfunction
+
+function automatic int pick_agent(int used[$]);
+  int a;
+  do a = $urandom_range(NUM_CA - 1, 0); while (a inside {used});
+  return a;
+endfunction
+
+// WriteBacks and WritePartials whose second beat comes 60 to 200 cycles late
+task automatic test_write_beat_gap();
+  int expected_gaps;
+  mesh_quiet_knobs();
+  beat_gap_max = 200;
+  expected_gaps = 0;
+  gaps_closed = 0;
+  for (int round = 0; round < 8; round++) beat_gap_round(round, expected_gaps);
+  $display("held writes %0d, gaps %0d to %0d cycles, inside them WriteData %0d/%0d SnpRespData %0d/%0d (beat 0/1)",
+           gaps_closed, gap_shortest, gap_longest, gap_kinds[0], gap_kinds[1], gap_kinds[2], gap_kinds[3]);
+  if (gaps_closed != expected_gaps) fail($sformatf("%0d of %0d held writes sent beat 1", gaps_closed, expected_gaps));
+  foreach (gap_kinds[i])
+    if (gap_kinds[i] == 0)
+      fail($sformatf("no %s beat %0d reached the home inside a gap", i < 2 ? "WriteData" : "SnpRespData", i % 2));
+endtask
+
+task automatic beat_gap_round(int round, inout int expected_gaps);
+  longint targets[$];
+  int writers[$];
+  int write_keys[$];
+  int busy_keys[$];
+  longint busy_lines[$];
+  int busy_owners[$];
+  int used[$];
+  int partials;
+  int io, owner, agent, key;
+  longint line;
+  bit [63:0] mask;
+
+  // dirty owners for the WriteBacks
+  for (int i = 0; i < 2; i++) begin
+    writers.push_back(pick_agent(used));
+    used.push_back(writers[i]);
+    targets.push_back(fresh_line());
+    make_owner(writers[i], targets[i], 1);
+  end
+
+  // with one I/O agent, it writes with a gap every other round and gives background writes in between
+  partials = NUM_IO > 1 ? 2 : 1 - round % 2;
+  for (int i = 0; i < partials; i++) begin
+    io = NUM_CA + (2 * round + i) % NUM_IO;
+    writers.push_back(io);
+    targets.push_back(fresh_line());
+    if ((round / 2 + i) % 2) begin
+      owner = pick_agent(used);
+      used.push_back(owner);
+      make_owner(owner, targets[$], 1);
+    end
+  end
+
+  // lines in M whose owners answer or write back inside the gaps
+  for (int i = 0; i < 8; i++) begin
+    busy_owners.push_back(pick_agent(used));
+    busy_lines.push_back(fresh_line());
+    make_owner(busy_owners[i], busy_lines[i], 1);
+  end
+  wait_quiet();
+
+  // held writes, all in flight at once
+  foreach (writers[i]) begin
+    mask = writers[i] < NUM_CA || (round / 2 + i) % 2 == 0 ? '1 : random_mask();
+    key = issue(writers[i], writers[i] < NUM_CA ? REQ_WRITE_BACK : REQ_WRITE_PARTIAL, targets[i], -1, mask,
+                random_line());
+    reqs[key].beat_gap = $urandom_range(200, 60);
+    gap_writer[writers[i]] = 1;
+    write_keys.push_back(key);
+    expected_gaps++;
+  end
+
+  // data from other agents while the second beats wait
+  foreach (busy_lines[i]) begin
+    wait_cycles($urandom_range(16, 6));
+    io = -1;
+    for (int k = NUM_CA; k < NUM_AGENTS_TB; k++) if (!(k inside {writers})) io = k;
+    case (i % 3)
+      0: key = issue(pick_agent({busy_owners[i]}), REQ_READ_SHARED, busy_lines[i]);
+      1:
+      if (io >= 0) key = issue(io, REQ_WRITE_PARTIAL, busy_lines[i], -1, random_mask(), random_line());
+      else key = issue(pick_agent({busy_owners[i]}), REQ_READ_UNIQUE, busy_lines[i]);
+      default: key = issue(busy_owners[i], REQ_WRITE_BACK, busy_lines[i]);
+    endcase
+    busy_keys.push_back(key);
+  end
+  foreach (write_keys[i]) wait_done(write_keys[i]);
+  foreach (busy_keys[i]) wait_done(busy_keys[i]);
+  wait_quiet();
+
+  // a read from another agent, then memory
+  foreach (targets[i]) begin
+    line = targets[i];
+    agent = pick_agent(used);
+    flow(agent, REQ_READ_SHARED, line, $sformatf("ReadShared after held %s", op_name(reqs[write_keys[i]].op)));
+    while (!memory.idle()) @(negedge clk);
+    if (ref_check_memory(line, memory.read_line(line)) != 0)
+      fail($sformatf("memory of line %h after the held %s of agent %0d", line, op_name(reqs[write_keys[i]].op),
+                     writers[i]));
+    if (reqs[write_keys[i]].op == REQ_WRITE_BACK && reqs[write_keys[i]].wb_reply != 2)
+      fail($sformatf("held WriteBack of agent %0d got reply %0d", writers[i], reqs[write_keys[i]].wb_reply));
+  end
+endtask
+
+// FIX-UP WITH ONE POINTER
+// Variants: 0 C reads unique, 1 B evicts first, 2 D joins behind the WriteBack, 3 D joins ahead
+// of it, 4 D joins and B evicts, 5 D joins and evicts.
+task automatic test_fixup_single_pointer();
+  mesh_quiet_knobs();
+  trace_on = 1;
+  for (int variant = 0; variant < 6; variant++) repeat (3) fixup_case(variant);
+  trace_on = 0;
+endtask
+
+task automatic fixup_case(int variant);
+  int a, b, c, d, ka, kb, kd, key;
+  int to_b, to_d, to_other;
+  longint line;
+  string label;
+  label = $sformatf("fix-up variant %0d", variant);
+  line = fresh_line();
+  a = other_agent(-1);
+  b = other_agent(a);
+  d = other_agent(a, b);
+  c = other_agent(a, b, d);
+  make_owner(a, line, 1);
+  wait_quiet();
+
+  // snoops reach A late, so D's request is in the home before A answers
+  delay_min[IN_SNP] = 30;
+  delay_max[IN_SNP] = 30;
+  kb = issue(b, REQ_READ_SHARED, line);
+  if (variant == 3) kd = issue(d, REQ_READ_SHARED, line);
+  ka = issue(a, REQ_WRITE_BACK, line);
+  if (variant inside {2, 4, 5}) begin
+    wait_cycles($urandom_range(12, 1));
+    kd = issue(d, REQ_READ_SHARED, line);
+  end
+  wait_done(kb);
+  wait_done(ka);
+  if (variant >= 2) wait_done(kd);
+  delay_min[IN_SNP] = 0;
+  delay_max[IN_SNP] = 0;
+  wait_quiet();
+
+  if (reqs[ka].wb_reply != 1) fail($sformatf("%s: WriteBack crossing SnpFwdShared got reply %0d", label,
+                                             reqs[ka].wb_reply));
+  if (!reqs[kb].rforwarded || reqs[kb].rstate != LST_S)
+    fail($sformatf("%s: ReadShared got state %0d, forwarded %0d, expected S from the owner", label, reqs[kb].rstate,
+                   reqs[kb].rforwarded));
+  if (!evicting_data_stamp.exists(a) || evicting_data_stamp[a] < reqs[kb].first_send)
+    fail($sformatf("%s: no SnpRespData with evicting set came from agent %0d", label, a));
+  else if (variant >= 2 && reqs[kd].first_send >= evicting_data_stamp[a])
+    fail($sformatf("%s: D's ReadShared was sent in cycle %0d, after A's answer in cycle %0d", label,
+                   reqs[kd].first_send - reset_end, evicting_data_stamp[a] - reset_end));
+  if (variant >= 2 && (reqs[kd].rforwarded || reqs[kd].rstate != LST_S))
+    fail($sformatf("%s: D's ReadShared got state %0d, forwarded %0d, expected S from memory", label,
+                   reqs[kd].rstate, reqs[kd].rforwarded));
+
+  if (variant inside {1, 4}) run(b, REQ_EVICT, line, key);
+  if (variant == 5) run(d, REQ_EVICT, line, key);
+
+  // C's ReadUnique, with each snoop it causes counted per agent
+  snoop_trace.delete();
+  flow(c, REQ_READ_UNIQUE, line, label);
+  to_b = 0;
+  to_d = 0;
+  to_other = 0;
+  foreach (snoop_trace[i]) begin
+    if (snoop_trace[i].line != line) continue;
+    if (snoop_trace[i].op != SNP_INV)
+      fail($sformatf("%s: snoop type %0d to agent %0d", label, snoop_trace[i].op, snoop_trace[i].tgt));
+    if (snoop_trace[i].tgt == b) to_b++;
+    else if (snoop_trace[i].tgt == d) to_d++;
+    else to_other++;
+  end
+  case (variant)
+    0, 2, 3, 5: if (to_b != 1) fail($sformatf("%s: B got %0d snoops, expected exactly 1", label, to_b));
+    1: if (to_b + to_d + to_other != 0) fail($sformatf("%s: %0d snoops after the only sharer evicted", label,
+                                                       to_b + to_d + to_other));
+    default: if (to_b > 1) fail($sformatf("%s: B got %0d snoops", label, to_b));
+  endcase
+  if (variant inside {2, 3, 4} && to_d != 1) fail($sformatf("%s: D got %0d snoops, expected exactly 1", label, to_d));
+  if (variant == 5 && to_d > 1) fail($sformatf("%s: D got %0d snoops", label, to_d));
+  if (get_line(b, line).state != LST_I) fail($sformatf("%s: B ends in state %0d", label, get_line(b, line).state));
+  if (get_line(d, line).state != LST_I) fail($sformatf("%s: D ends in state %0d", label, get_line(d, line).state));
+  if (get_line(c, line).state != LST_E) fail($sformatf("%s: C ends in state %0d", label, get_line(c, line).state));
+endtask
+
+// MEMORY PORT ORDER ON FEW LINES
+int count_overlaps;
+longint read_behind_write;  // read request entering the home while a write of its line waits for B
+longint write_behind_access;  // write request entering while a read or write of its line is open
+longint read_beside_read;  // AR for a line that already has a read open
+
+// Sampled on the falling edge, where the ports show what the next rising edge takes and the
+// memory model still holds the accesses open before it.
+always @(negedge clk)
+  if (!rst && count_overlaps) begin
+    if (s_req_valid) count_request_overlap(int'(s_req_flit[REQ_OP_LSB+:REQ_OP_W]),
+                                           longint'(s_req_flit[REQ_ADDR_LSB+OFFSET_W+:LINE_W]));
+    if (m_axi_arvalid && m_axi_arready && memory.read_open.exists(longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])))
+      read_beside_read++;
+  end
+
+function automatic void count_request_overlap(int op, longint line);
+  if (op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_READ_ONCE} && memory.write_open.exists(line))
+    read_behind_write++;
+  if (op inside {REQ_WRITE_BACK, REQ_WRITE_PARTIAL} &&
+      (memory.write_open.exists(line) || memory.read_open.exists(line)))
+    write_behind_access++;
+endfunction
+
+function automatic int idle_agent(longint line, int used[$]);
+  int a;
+  cline_t c;
+  for (int tries = 0; tries < 4 * NUM_CA; tries++) begin
+    a = $urandom_range(NUM_CA - 1, 0);
+    c = get_line(a, line);
+    if (!(a inside {used}) && c.state == LST_I && c.busy_txn < 0 && !c.evict_out && !c.wb_out) return a;
+  end
+  return -1;
+endfunction
+
+// dirty lines written back, replaced and read again while the writes wait for B
+task automatic test_mem_line_order();
+  int set;
+  int keys[$];
+  int used[$];
+  longint misses[$];
+  longint line;
+  int a;
+  mesh_defaults();
+  memory.random_latency = 1;
+  memory.read_latency_min = 1;
+  memory.read_latency_max = 160;
+  memory.b_delay_min = 60;
+  memory.b_delay_max = 500;
+  memory.ready_rate = 600;
+  set = case_set;
+  pool.delete();
+  for (int i = 0; i < NUM_WAYS + 4; i++) pool.push_back(line_in_set(set));
+  count_overlaps = 1;
+
+  // bursts on four lines at a time
+  for (int burst = 0; burst < 16; burst++) begin
+    keys.delete();
+    for (int i = 0; i < 4; i++) begin
+      line = pool[(4 * burst + i) % pool.size()];
+      used.delete();
+      a = idle_agent(line, used);
+      if (a < 0) continue;
+      keys.push_back(issue(a, REQ_READ_UNIQUE, line));
+    end
+    foreach (keys[i]) wait_done(keys[i]);
+    keys.delete();
+    for (int i = 0; i < 4; i++) begin
+      line = pool[(4 * burst + i) % pool.size()];
+      used.delete();
+      for (int k = 0; k < NUM_CA; k++)
+        if (get_line(k, line).state == LST_E || get_line(k, line).state == LST_M) begin
+          do_store(k, line);
+          if (get_line(k, line).busy_txn < 0) keys.push_back(issue(k, REQ_WRITE_BACK, line));
+          used.push_back(k);
+        end
+      wait_cycles($urandom_range(3, 0));
+      a = idle_agent(line, used);
+      if (a >= 0) begin
+        keys.push_back(issue(a, REQ_READ_SHARED, line));
+        used.push_back(a);
+      end
+      keys.push_back(issue(NUM_CA + $urandom_range(NUM_IO - 1, 0), REQ_WRITE_PARTIAL, line, -1,
+                           $urandom_range(1, 0) ? '1 : random_mask(), random_line()));
+      a = idle_agent(line, used);
+      if (a >= 0) keys.push_back(issue(a, REQ_READ_UNIQUE, line));
+    end
+    // misses on new lines of the set replace the dirty entries, and are dirty themselves
+    misses.delete();
+    for (int i = 0; i < 4; i++) begin
+      misses.push_back(line_in_set(set));
+      keys.push_back(issue(i % NUM_CA, REQ_READ_UNIQUE, misses[i]));
+    end
+    foreach (keys[i]) wait_done(keys[i], 200000);
+    foreach (misses[i]) if (get_line(i % NUM_CA, misses[i]).state == LST_E) do_store(i % NUM_CA, misses[i]);
+  end
+  wait_quiet();
+
+  // random traffic on the same lines
+  weight_load = 5;
+  weight_store = 30;
+  weight_read_shared = 30;
+  weight_read_unique = 25;
+  weight_upgrade = 5;
+  weight_evict = 5;
+  weight_write_back = 30;
+  io_write_rate = 600;
+  full_mask_rate = 300;
+  max_outstanding = 2;
+  traffic_rate = 600;
+  random_traffic(15000);
+  wait_quiet();
+  count_overlaps = 0;
+
+  $display("same-line overlaps: read behind write %0d, write behind access %0d, read beside read %0d",
+           read_behind_write, write_behind_access, read_beside_read);
+  $display("dirty victim answers %0d, memory reads %0d writes %0d", victim_dirty_answers, memory.ar_count,
+           memory.aw_count);
+  if (read_behind_write < 40) fail($sformatf("%0d reads entered behind a write of their line, at least 40 needed",
+                                             read_behind_write));
+  if (write_behind_access < 40) fail($sformatf("%0d writes entered behind an access of their line, at least 40 needed",
+                                               write_behind_access));
+  if (victim_dirty_answers < 10) fail($sformatf("%0d dirty victim answers, at least 10 needed", victim_dirty_answers));
+endtask
+
 // TEST SELECTION
 task automatic run_test();
   case (test_name)
@@ -1103,6 +1463,9 @@ task automatic run_test();
     "top_reset_first_cycle": test_reset_first_cycle();
     "top_random_init": test_random(32, 8, 5000);
     "top_apb": test_apb();
+    "top_write_beat_gap": test_write_beat_gap();
+    "top_fixup_single_pointer": test_fixup_single_pointer();
+    "top_mem_line_order": test_mem_line_order();
     default: begin
       fail($sformatf("no test named %s", test_name));
     end

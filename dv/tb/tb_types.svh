@@ -67,6 +67,7 @@ typedef struct {
   int snoops;  // snoops of the line sent while outstanding
   int snoop_base;  // snoops of the line before it was sent
   int data_delay;  // cycles between DBIDResp and WriteData
+  int beat_gap;  // extra cycles between WriteData beat 0 and beat 1
 } req_t;
 
 // CACHING AGENT LINES
