@@ -21,7 +21,7 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model synth pnr mutants clean
+.PHONY: all ci lint test elab model formal synth pnr mutants clean
 
 all: ci
 
@@ -68,3 +68,13 @@ model-%:
 	rumur --output $(BUILD)/model/$*.c model/$*.m
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	$(call step,model-$*,timeout 300 $(BUILD)/model/$*)
+
+# FORMAL (outside CI until every unit runs at the top level)
+formal:
+	$(call step,formal-sharer-enc-prove,TMPDIR=/tmp sby -f -d $(BUILD)/formal/sharer_enc_prove formal/sharer_enc.sby prove)
+	$(call step,formal-sharer-enc-cover,TMPDIR=/tmp sby -f -d $(BUILD)/formal/sharer_enc_cover formal/sharer_enc.sby cover)
+	$(call step,formal-dir-bmc,TMPDIR=/tmp sby -f -d $(BUILD)/formal/dir_bmc formal/dir.sby bmc)
+	$(call step,formal-dir-cover,TMPDIR=/tmp sby -f -d $(BUILD)/formal/dir_cover formal/dir.sby cover)
+	$(call step,formal-sva-1,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 1)
+	$(call step,formal-sva-2,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 2)
+	$(call step,formal-sva-3,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 3)

@@ -1,0 +1,254 @@
+==============
+Formal proofs
+==============
+
+We prove the slot-allocation invariants of the sharer encoder and of the
+directory pipeline at four caching agents, two pointers and four sets. Every
+job runs at this size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NUM_CA
+     - NUM_IO
+     - NUM_PTRS
+     - NUM_SETS
+     - NUM_WAYS
+     - NUM_TRK
+     - MAX_RD
+   * - 4
+     - 1
+     - 2
+     - 4
+     - 2 (4 in the testbench)
+     - 16
+     - 14
+
+Each proof has a harness in ``formal/`` that drives the unit with legal
+stimulus and keeps an abstract model of the entries beside it. The harness
+states every property as a clocked assertion of one expression, which is the
+form the proof front end accepts. A random testbench (``tb_formal``) runs the
+same harnesses in the simulator, with the properties written again as
+concurrent assertions in bound checkers, so every property is also checked
+over many thousands of cycles and after resets in mid-traffic.
+
+Results
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unit
+     - Engine
+     - Result
+     - Run time
+   * - ``sharer_enc.sby prove``
+     - sharer encoder
+     - abc pdr
+     - full proof, passes
+     - 2 s
+   * - ``sharer_enc.sby cover``
+     - sharer encoder
+     - smtbmc yices, depth 12
+     - all 6 cover points reached by step 6
+     - 1 s
+   * - ``dir.sby bmc``
+     - directory pipeline, 2 ways
+     - smtbmc boolector
+     - bounded proof to depth 18, passes
+     - 46 s
+   * - ``dir.sby cover``
+     - directory pipeline, 2 ways
+     - smtbmc yices, depth 18
+     - all 5 cover points reached by step 17
+     - 23 s
+   * - ``tb_formal``, seeds 1 to 3
+     - both, 2 and 4 ways
+     - simulator, 8 segments of 2,500 cycles
+     - passes, every scenario count above zero
+     - under 2 s per seed
+
+Depth counts clock cycles from reset. The directory's init sweep takes the
+first 10 of them, since no op is accepted until ``init_done``, and an op
+issued at D0 writes its entry 4 cycles later. A bound of 18 cycles
+therefore checks the D4 result of every sequence of up to 4 ops issued back
+to back after the sweep, from both sources, with any mix of lines, sets,
+agents, busy ways and victim tracker states.
+
+Sharer encoder
+==============
+
+The harness feeds one entry through ``mkh_sharer_enc`` and back into a
+register every cycle, so a sequence of ops runs on one entry. The abstract
+model holds the mode and the exact set of caching agents that hold the line,
+counted mode included, plus the adds and removes since the last overflow.
+Ops follow the protocol. In counted mode an add comes only from an agent that
+does not hold the line and a remove only from one that does, because the
+encoder cannot tell them apart there. A home-owned line takes no add. In
+pointer mode an add of a listed agent and a remove of an unlisted one are
+allowed, and must change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_no_duplicate``
+     - A pointer or owner entry never lists one agent in two slots.
+   * - ``a_mode``
+     - The entry state equals the model's mode (invalid, pointer, counted,
+       owned, home).
+   * - ``a_pointer_exact``
+     - A pointer or owner entry lists exactly the agents added and not
+       removed.
+   * - ``a_owner_form``
+     - An owned entry holds its owner in slot 0 and nothing else.
+   * - ``a_count_ops``
+     - A counted entry's count equals NUM_PTRS + 1 plus the adds minus the
+       removes since it overflowed.
+   * - ``a_count_holders``
+     - The same count equals the number of agents that hold the line.
+   * - ``a_free_at_zero``
+     - The entry is invalid exactly when no agent holds the line and the
+       home does not own it.
+   * - ``a_frees``
+     - ``frees`` is high exactly on the op that takes the last sharer away.
+   * - ``a_member``, ``a_targets``, ``a_bcast``, ``a_any_target``
+     - Membership and snoop targets match the model, with the requester left
+       out of the list.
+
+Set owner always gives the owned state, which is pointer mode with one slot,
+whatever the entry held before. Overflow happens on the add that would need
+slot NUM_PTRS + 1. The cover points show overflow, a full count (NUM_CA), a
+counted entry freed by its last remove, counted to owned, owned to shared and
+a list freed by its last remove.
+
+Directory pipeline
+==================
+
+The harness drives ``mkh_dir`` on both op sources. Tracker ops (``s_top``)
+are lookups, removes and clears, and admission ops (``s_aop``) are lookups
+and Evicts. Any op can be issued on any cycle after ``init_done``. An
+admission op held by a tracker op keeps its payload until it is taken.
+ReadShared, ReadUnique, Upgrade, WriteBack, Evict and remove come from caching
+agents, and ReadOnce and WritePartial from the I/O agent. Lines differ in the
+set and in the low 2 tag bits (3 with 4 ways), so sets fill and replace
+quickly.
+
+The tracker side is free but legal. The busy-way mask is a free input. Each
+victim tracker becomes live when D4 creates a victim in it, keeps the victim's
+line, and frees at any later cycle. Reservations are free on victim trackers
+that are not live.
+
+We do not serialize tracker lookups per line in the harness, which is more
+than the trackers ever issue. We do hold back a ReadShared that could take a
+line past NUM_CA sharers, counting every lookup on the line still in flight
+ahead of it, because a legal system never has more sharers than caching
+agents and the count is not specified past that point.
+
+The abstract model keeps state, tag, holders and count for every (set, way).
+It is updated when an op reaches D4, in issue order, from the op, the model's
+own entry and the directory action table of the specification. The pipeline's
+reported way (``res_way``) is taken only where the specification leaves the
+choice free, which is the way given to an allocating miss. Bounces of lookups
+are taken from ``res_bounce`` and checked against their causes. An Evict on a
+line that matches a live victim, or the victim created in the same cycle,
+changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_no_duplicate``
+     - Every way written in D4 in pointer or owner state lists each agent at
+       most once.
+   * - ``a_pointer_exact``
+     - Every way written in D4 in pointer or owner state lists exactly the
+       model's holders, which are the agents added and not removed.
+   * - ``a_count_exact``
+     - Every way written in counted state holds the model's count, which is
+       NUM_PTRS + 1 plus the adds minus the removes since it overflowed.
+   * - ``a_frees_at_zero``
+     - A written way is invalid exactly when the model's list or count has
+       reached zero (or the action frees it).
+   * - ``a_mode``, ``a_tag``, ``a_owner_form``
+     - A written valid way has the model's state and tag, and an owned way
+       holds only its owner.
+   * - ``a_no_lost_update``
+     - Every op that changes the model's entry writes that way of that set in
+       D4.
+   * - ``a_hit_way``, ``a_alloc_way``
+     - A lookup that hits reports the model's way, and an allocating miss
+       takes a free way when the set has one.
+   * - ``a_victim``
+     - A victim is created exactly when an allocating miss finds the set
+       full, and carries the model's line, state and sharers of the replaced
+       way.
+   * - ``a_bounce_cause``, ``a_bounce_match``
+     - A lookup bounces only on a victim match or when it needs a victim, and
+       always bounces on a victim match.
+   * - ``a_result``
+     - Lookups, removes and clears give one result, 4 cycles after issue.
+   * - ``a_evict_comp``
+     - Every Evict issued at D0 gives exactly one Comp, 4 cycles later, to
+       the same agent and transaction ID.
+   * - ``a_rows``, ``a_codes``
+     - After ``init_done`` every stored way equals the model's entry and has
+       a clean SECDED code.
+   * - ``a_sweep``, ``a_pipe``, ``a_states``, ``a_count_range``,
+       ``a_tags_unique``, ``a_load``
+     - Invariants of the init sweep, the op pipe and the model.
+
+The last two rows are checked in the testbench and in the induction job. The
+bounded job leaves them out, because they compare the whole RAM every cycle
+and slow it several times over, and the rows above already compare every
+write.
+
+Because the model is updated in op order and every D4 write is compared with
+it, two ops finishing on one set in consecutive cycles and an allocate racing
+a free on one line are both checked by the properties above. The cover
+points ``c_same_set`` (two different lines of one set written in consecutive
+cycles) and ``c_race`` (a ReadShared add and a remove on one line in
+consecutive cycles, in either order) show that the bound reaches both. The
+others reach overflow, a counted entry freed by an Evict, and counted to
+owned.
+
+A replacement needs the set full and the replaced way outside the claim window
+of the three ops ahead, so the first victim appears at about cycle 21, past
+the bound. ``a_victim``, ``a_bounce_match`` and the Evict-on-victim case are
+therefore checked only by the testbench, which reaches them hundreds of times
+per seed.
+
+We also tried k-induction at depth 8 (smtbmc with yices and with boolector)
+with the lemmas above (``dir.sby induct``, not part of ``make formal``). The
+base case passes, but the last induction step had not finished after 15
+minutes with either solver, so the pipeline proof stays bounded. Bounds of 19
+and 20 took several minutes and were left out for the same reason.
+
+What the proofs leave out
+=========================
+
+- ECC errors. The RAM is written only by the design, so correction, fatal
+  entries and the ECC reports are not exercised.
+- Init, scrub and the home-owned state. The sources never issue
+  ``DOP_INIT`` or ``DOP_SCRUB``, and D3 ties ``op_home`` low. The encoder
+  proof covers set home.
+- Replies, grants, snoop jobs and memory reads. Their values are not checked
+  here, only that a bounced op has none of them.
+- Replacement order. Victim choice is checked to take a free way first, not
+  to follow the PLRU bits or to skip busy ways.
+- Lock rules. The busy-way mask is free, so a victim on a line that a tracker
+  still holds is not a failure here.
+- Parameter sets other than the one above, tags beyond the low bits, and
+  counts past NUM_CA.
+- The directory pipeline beyond the stated depth, and victims, except through
+  the random testbench.
+
+Running
+=======
+
+``make formal`` runs both job files and the random testbench. Each job writes
+its work folder below ``build/formal/``. A failing job leaves its
+counterexample there as a VCD file.

@@ -1,0 +1,39 @@
+[tasks]
+bmc
+cover
+induct
+
+[options]
+bmc: mode bmc
+bmc: depth 18
+cover: mode cover
+cover: depth 18
+induct: mode prove
+induct: depth 8
+
+[engines]
+bmc: smtbmc boolector
+cover: smtbmc yices
+induct: smtbmc yices
+
+[script]
+~induct: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
+induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
+  rtl/mkh_ram_1r1w.v rtl/mkh_secded_enc.v rtl/mkh_secded_syn.v rtl/mkh_secded_cor.v \
+  rtl/mkh_plru.v rtl/mkh_sharer_enc.v rtl/mkh_dir_match.v rtl/mkh_dir_resolve.v \
+  rtl/mkh_dir_commit.v rtl/mkh_dir.v formal/mkh_dir_fv.sv
+prep -top mkh_dir_fv
+
+[files]
+rtl/mkh_defs.vh rtl/mkh_defs.vh
+rtl/mkh_ram_1r1w.v rtl/mkh_ram_1r1w.v
+rtl/mkh_secded_enc.v rtl/mkh_secded_enc.v
+rtl/mkh_secded_syn.v rtl/mkh_secded_syn.v
+rtl/mkh_secded_cor.v rtl/mkh_secded_cor.v
+rtl/mkh_plru.v rtl/mkh_plru.v
+rtl/mkh_sharer_enc.v rtl/mkh_sharer_enc.v
+rtl/mkh_dir_match.v rtl/mkh_dir_match.v
+rtl/mkh_dir_resolve.v rtl/mkh_dir_resolve.v
+rtl/mkh_dir_commit.v rtl/mkh_dir_commit.v
+rtl/mkh_dir.v rtl/mkh_dir.v
+formal/mkh_dir_fv.sv formal/mkh_dir_fv.sv

@@ -1,0 +1,878 @@
+module mkh_dir_fv #(
+    parameter NUM_CA    = 4,
+    parameter NUM_IO    = 1,
+    parameter NUM_PTRS  = 2,
+    parameter NUM_TRK   = 16,
+    parameter NUM_SETS  = 4,
+    parameter NUM_WAYS  = 2,
+    parameter MAX_RD    = 14,
+    parameter TAG_BITS  = 2    // tag bits left free, the rest are zero
+) (
+    input wire clk,
+    input wire rst,
+
+    // tracker op
+    input wire top_want,
+    input wire [1:0] top_kind_pick,  // 1 remove, 2 clear, others lookup
+    input wire [2:0] top_opcode_pick,
+    input wire [TAG_BITS-1:0] top_tag,
+    input wire [$clog2(NUM_SETS)-1:0] top_set,
+    input wire [$clog2(NUM_CA)-1:0] top_agent_pick,
+    input wire [$clog2(NUM_TRK)-1:0] top_trk,
+    input wire [7:0] top_txn,
+
+    // admission op
+    input wire aop_want,
+    input wire aop_evict,
+    input wire [2:0] aop_opcode_pick,
+    input wire [TAG_BITS-1:0] aop_tag,
+    input wire [$clog2(NUM_SETS)-1:0] aop_set,
+    input wire [$clog2(NUM_CA)-1:0] aop_agent_pick,
+    input wire [$clog2(NUM_TRK)-1:0] aop_trk,
+    input wire [7:0] aop_txn,
+
+    // tracker side
+    input wire [NUM_WAYS-1:0] busy_pick,
+    input wire [1:0] victim_done,
+    input wire [1:0] resv_pick,
+    input wire [2*$clog2(NUM_TRK)-1:0] resv_trk_pick
+);
+  `include "mkh_defs.vh"
+
+  localparam ENTRIES = NUM_SETS * NUM_WAYS;
+  localparam [AGENT_W-1:0] IO_AGENT = NUM_CA;
+  localparam [CNT_W-1:0] COUNT_OVERFLOW = NUM_PTRS + 1;
+  localparam TALLY_W = CNT_W + 2;
+
+  // op record {kind, opcode, set, tag, agent, txn}
+  localparam OP_W = DOP_W + REQ_OP_W + SET_W + TAG_BITS + AGENT_W + TXN_W;
+
+  // DESIGN PORTS
+  wire init_done;
+  wire s_top_valid;
+  wire s_top_ready;
+  wire [DOP_W-1:0] s_top_kind;
+  wire [REQ_OP_W-1:0] s_top_opcode;
+  wire [LINE_W-1:0] s_top_line;
+  wire [AGENT_W-1:0] s_top_agent;
+  wire s_aop_valid;
+  wire s_aop_ready;
+  wire [DOP_W-1:0] s_aop_kind;
+  wire [REQ_OP_W-1:0] s_aop_opcode;
+  wire [LINE_W-1:0] s_aop_line;
+  wire [AGENT_W-1:0] s_aop_agent;
+  wire [TRK_W-1:0] s_aop_trk;
+  wire [TXN_W-1:0] s_aop_txn;
+  wire [SET_W-1:0] bw_set;
+  wire [NUM_VIC-1:0] vic_free;
+  wire [NUM_VIC-1:0] vic_resv_valid;
+  wire [NUM_VIC-1:0] vic_live;
+  wire [NUM_VIC*LINE_W-1:0] vic_line;
+  wire m_djob_valid;
+  wire [TRK_W-1:0] m_djob_trk;
+  wire [SNP_OP_W-1:0] m_djob_opcode;
+  wire [LINE_W-1:0] m_djob_line;
+  wire m_djob_mode;
+  wire [SHR_W-1:0] m_djob_list;
+  wire m_djob_excl_valid;
+  wire [AGENT_W-1:0] m_djob_excl;
+  wire [AGENT_W-1:0] m_djob_fwd_id;
+  wire [TXN_W-1:0] m_djob_fwd_txn;
+  wire m_mrd_valid;
+  wire [TRK_W-1:0] m_mrd_trk;
+  wire [LINE_W-1:0] m_mrd_line;
+  wire res_valid;
+  wire [TRK_W-1:0] res_trk;
+  wire [DOP_W-1:0] res_kind;
+  wire res_bounce;
+  wire [BNC_W-1:0] res_bounce_why;
+  wire [RPL_W-1:0] res_reply;
+  wire [LST_W-1:0] res_grant;
+  wire res_snoop;
+  wire res_mem_rd;
+  wire res_mem_wr;
+  wire res_way_valid;
+  wire [SET_W-1:0] res_set;
+  wire [WAY_W-1:0] res_way;
+  wire vc_valid;
+  wire [NUM_VIC-1:0] vc_sel;
+  wire [LINE_W-1:0] vc_line;
+  wire [STATE_W-1:0] vc_state;
+  wire [SHR_W-1:0] vc_shr;
+  wire m_ecomp_valid;
+  wire [AGENT_W-1:0] m_ecomp_tgt;
+  wire [TXN_W-1:0] m_ecomp_txn;
+  wire ecc_valid;
+  wire ecc_fatal;
+  wire [SET_W-1:0] ecc_set;
+  wire [WAY_W-1:0] ecc_way;
+  wire [ECC_W-1:0] ecc_syndrome;
+
+  // SHADOW STATE
+  reg [ENTRIES*STATE_W-1:0] shadow_state_reg;
+  reg [ENTRIES*TAG_BITS-1:0] shadow_tag_reg;
+  reg [ENTRIES*NUM_CA-1:0] shadow_holders_reg;
+  reg [ENTRIES*CNT_W-1:0] shadow_count_reg;
+
+  // op pipe, stage k holds the op now in Dk
+  reg [4:1] stage_valid_reg;
+  reg [4*OP_W-1:0] stage_op_reg;
+  reg stage4_victim_match_reg;
+
+  // victim trackers
+  reg [NUM_VIC-1:0] victim_live_reg;
+  reg [NUM_VIC*LINE_W-1:0] victim_line_reg;
+
+  // held admission op
+  reg aop_pending_reg;
+  reg [OP_W-1:0] aop_held_reg;
+
+  function [TALLY_W-1:0] popcount;
+    input [NUM_CA-1:0] bits;
+    integer index;
+    begin
+      popcount = {TALLY_W{1'b0}};
+      for (index = 0; index < NUM_CA; index = index + 1) popcount = popcount + bits[index];
+    end
+  endfunction
+
+  function [LINE_W-1:0] line_of;
+    input [SET_W-1:0] set;
+    input [TAG_BITS-1:0] tag;
+    begin
+      line_of = {LINE_W{1'b0}};
+      line_of[LINE_SET_LSB+:SET_W] = set;
+      line_of[LINE_TAG_LSB+:TAG_BITS] = tag;
+    end
+  endfunction
+
+  function [REQ_OP_W-1:0] opcode_of;
+    input [2:0] pick;
+    begin
+      case (pick)
+        3'd1: opcode_of = REQ_READ_UNIQUE;
+        3'd2: opcode_of = REQ_UPGRADE;
+        3'd3: opcode_of = REQ_WRITE_BACK;
+        3'd4: opcode_of = REQ_READ_ONCE;
+        3'd5: opcode_of = REQ_WRITE_PARTIAL;
+        default: opcode_of = REQ_READ_SHARED;
+      endcase
+    end
+  endfunction
+
+  // SHARERS HELD BY A LINE NOW, PLUS LOOKUPS ON IT FROM STAGE first ON
+  // Each lookup ahead of a ReadShared can raise the count it sees by at most one. A
+  // ReadShared is held back where this could pass NUM_CA, because more sharers than
+  // caching agents breaks the protocol and the count would saturate.
+  function [TALLY_W-1:0] line_load;
+    input [SET_W-1:0] set;
+    input [TAG_BITS-1:0] tag;
+    input [ENTRIES*STATE_W-1:0] states;
+    input [ENTRIES*TAG_BITS-1:0] tags;
+    input [ENTRIES*NUM_CA-1:0] holders;
+    input [ENTRIES*CNT_W-1:0] counts;
+    input [4:1] valids;
+    input [4*OP_W-1:0] ops;
+    input integer first;
+    integer way;
+    integer stage;
+    integer entry;
+    reg [OP_W-1:0] op;
+    begin
+      line_load = {TALLY_W{1'b0}};
+      for (way = 0; way < NUM_WAYS; way = way + 1) begin
+        entry = set * NUM_WAYS + way;
+        if (states[entry*STATE_W+:STATE_W] != DIR_INV && tags[entry*TAG_BITS+:TAG_BITS] == tag) begin
+          if (states[entry*STATE_W+:STATE_W] == DIR_CNT)
+            line_load = line_load + counts[entry*CNT_W+:CNT_W];
+          else line_load = line_load + popcount(holders[entry*NUM_CA+:NUM_CA]);
+        end
+      end
+      for (stage = 1; stage <= 4; stage = stage + 1) begin
+        op = ops[(stage-1)*OP_W+:OP_W];
+        if (stage >= first && valids[stage] && op[OP_W-1-:DOP_W] == DOP_LOOKUP &&
+            op[AGENT_W+TXN_W+:SET_W+TAG_BITS] == {set, tag})
+          line_load = line_load + 1'b1;
+      end
+    end
+  endfunction
+
+  // STIMULUS
+  wire top_lookup = (top_kind_pick == 2'd0) || (top_kind_pick == 2'd3);
+  wire [DOP_W-1:0] top_kind = top_lookup ? DOP_LOOKUP : (top_kind_pick == 2'd1) ? DOP_REMOVE : DOP_CLEAR;
+  wire [REQ_OP_W-1:0] top_opcode = opcode_of(top_opcode_pick);
+  wire top_io = top_lookup && (top_opcode == REQ_READ_ONCE || top_opcode == REQ_WRITE_PARTIAL);
+  wire [AGENT_W-1:0] top_agent = top_io ? IO_AGENT : {{(AGENT_W - PTR_W) {1'b0}}, top_agent_pick};
+  wire [OP_W-1:0] top_op = {top_kind, top_opcode, top_set, top_tag, top_agent, top_txn};
+
+  wire [DOP_W-1:0] aop_kind = aop_evict ? DOP_EVICT : DOP_LOOKUP;
+  wire [REQ_OP_W-1:0] aop_opcode = aop_evict ? REQ_EVICT : opcode_of(aop_opcode_pick);
+  wire aop_io = !aop_evict && (aop_opcode == REQ_READ_ONCE || aop_opcode == REQ_WRITE_PARTIAL);
+  wire [AGENT_W-1:0] aop_agent = aop_io ? IO_AGENT : {{(AGENT_W - PTR_W) {1'b0}}, aop_agent_pick};
+  wire [OP_W-1:0] aop_fresh = {aop_kind, aop_opcode, aop_set, aop_tag, aop_agent, aop_txn};
+
+  wire top_shared = top_lookup && top_opcode == REQ_READ_SHARED;
+  wire aop_shared = !aop_evict && aop_opcode == REQ_READ_SHARED;
+  wire held_shared = aop_pending_reg && aop_held_reg[OP_W-1-:DOP_W] == DOP_LOOKUP &&
+      aop_held_reg[OP_W-DOP_W-1-:REQ_OP_W] == REQ_READ_SHARED;
+  wire held_shared_top = held_shared &&
+      aop_held_reg[AGENT_W+TXN_W+:SET_W+TAG_BITS] == {top_set, top_tag};
+  wire top_same_aop = s_top_valid && top_lookup && {top_set, top_tag} == {aop_set, aop_tag};
+
+  wire [TALLY_W-1:0] top_load = line_load(top_set, top_tag, shadow_state_reg, shadow_tag_reg,
+      shadow_holders_reg, shadow_count_reg, stage_valid_reg, stage_op_reg, 1);
+  wire [TALLY_W-1:0] aop_load = line_load(aop_set, aop_tag, shadow_state_reg, shadow_tag_reg,
+      shadow_holders_reg, shadow_count_reg, stage_valid_reg, stage_op_reg, 1) + top_same_aop;
+
+  // A tracker lookup passes a held ReadShared on its line, so it counts against that one too.
+  wire top_blocked = top_lookup && ((top_shared && top_load >= NUM_CA) ||
+      (held_shared_top && top_load + 1'b1 >= NUM_CA));
+
+  assign s_top_valid = init_done && top_want && !top_blocked;
+  assign s_top_kind = top_kind;
+  assign s_top_opcode = top_opcode;
+  assign s_top_line = line_of(top_set, top_tag);
+  assign s_top_agent = top_agent;
+
+  // The admission op holds its payload until it is taken.
+  wire aop_fresh_valid = init_done && aop_want && !(aop_shared && aop_load >= NUM_CA);
+  wire [OP_W-1:0] aop_op = aop_pending_reg ? aop_held_reg : aop_fresh;
+  assign s_aop_valid = aop_pending_reg || aop_fresh_valid;
+  assign s_aop_kind = aop_op[OP_W-1-:DOP_W];
+  assign s_aop_opcode = aop_op[OP_W-DOP_W-1-:REQ_OP_W];
+  assign s_aop_line = line_of(aop_op[AGENT_W+TXN_W+TAG_BITS+:SET_W], aop_op[AGENT_W+TXN_W+:TAG_BITS]);
+  assign s_aop_agent = aop_op[TXN_W+:AGENT_W];
+  assign s_aop_txn = aop_op[TXN_W-1:0];
+  assign s_aop_trk = aop_trk;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aop_pending_reg <= 1'b0;
+    end else begin
+      aop_pending_reg <= s_aop_valid && !s_aop_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!aop_pending_reg) aop_held_reg <= aop_fresh;
+  end
+
+  // TRACKER SIDE
+  assign vic_free = ~victim_live_reg;
+  assign vic_live = victim_live_reg;
+  assign vic_line = victim_line_reg;
+  assign vic_resv_valid = resv_pick & ~victim_live_reg;
+
+  genvar vic;
+  generate
+    for (vic = 0; vic < NUM_VIC; vic = vic + 1) begin : gen_victim
+      always @(posedge clk) begin
+        if (rst) begin
+          victim_live_reg[vic] <= 1'b0;
+        end else if (vc_valid && vc_sel[vic]) begin
+          victim_live_reg[vic] <= 1'b1;
+        end else if (victim_done[vic]) begin
+          victim_live_reg[vic] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (vc_valid && vc_sel[vic]) victim_line_reg[vic*LINE_W+:LINE_W] <= vc_line;
+      end
+    end
+  endgenerate
+
+  mkh_dir #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .s_top_valid      (s_top_valid),
+      .s_top_ready      (s_top_ready),
+      .s_top_kind       (s_top_kind),
+      .s_top_trk        (top_trk),
+      .s_top_opcode     (s_top_opcode),
+      .s_top_line       (s_top_line),
+      .s_top_agent      (s_top_agent),
+      .s_top_txn        (top_txn),
+      .s_aop_valid      (s_aop_valid),
+      .s_aop_ready      (s_aop_ready),
+      .s_aop_kind       (s_aop_kind),
+      .s_aop_trk        (s_aop_trk),
+      .s_aop_opcode     (s_aop_opcode),
+      .s_aop_line       (s_aop_line),
+      .s_aop_agent      (s_aop_agent),
+      .s_aop_txn        (s_aop_txn),
+      .bw_set           (bw_set),
+      .bw_mask          (busy_pick),
+      .vic_free         (vic_free),
+      .vic_resv_valid   (vic_resv_valid),
+      .vic_resv_trk     (resv_trk_pick),
+      .vic_live         (vic_live),
+      .vic_line         (vic_line),
+      .m_djob_valid     (m_djob_valid),
+      .m_djob_trk       (m_djob_trk),
+      .m_djob_opcode    (m_djob_opcode),
+      .m_djob_line      (m_djob_line),
+      .m_djob_mode      (m_djob_mode),
+      .m_djob_list      (m_djob_list),
+      .m_djob_excl_valid(m_djob_excl_valid),
+      .m_djob_excl      (m_djob_excl),
+      .m_djob_fwd_id    (m_djob_fwd_id),
+      .m_djob_fwd_txn   (m_djob_fwd_txn),
+      .m_mrd_valid      (m_mrd_valid),
+      .m_mrd_trk        (m_mrd_trk),
+      .m_mrd_line       (m_mrd_line),
+      .res_valid        (res_valid),
+      .res_trk          (res_trk),
+      .res_kind         (res_kind),
+      .res_bounce       (res_bounce),
+      .res_bounce_why   (res_bounce_why),
+      .res_reply        (res_reply),
+      .res_grant        (res_grant),
+      .res_snoop        (res_snoop),
+      .res_mem_rd       (res_mem_rd),
+      .res_mem_wr       (res_mem_wr),
+      .res_way_valid    (res_way_valid),
+      .res_set          (res_set),
+      .res_way          (res_way),
+      .vc_valid         (vc_valid),
+      .vc_sel           (vc_sel),
+      .vc_line          (vc_line),
+      .vc_state         (vc_state),
+      .vc_shr           (vc_shr),
+      .m_ecomp_valid    (m_ecomp_valid),
+      .m_ecomp_tgt      (m_ecomp_tgt),
+      .m_ecomp_txn      (m_ecomp_txn),
+      .ecc_valid        (ecc_valid),
+      .ecc_fatal        (ecc_fatal),
+      .ecc_set          (ecc_set),
+      .ecc_way          (ecc_way),
+      .ecc_syndrome     (ecc_syndrome)
+  );
+
+  // OP PIPE
+  wire top_fire = s_top_valid && s_top_ready;
+  wire aop_fire = s_aop_valid && s_aop_ready;
+  wire [OP_W-1:0] issued_op = top_fire ? top_op : aop_op;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stage_valid_reg <= 4'b0;
+    end else begin
+      stage_valid_reg <= {stage_valid_reg[3:1], top_fire || aop_fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_op_reg <= {stage_op_reg[3*OP_W-1:0], issued_op};
+  end
+
+  wire [OP_W-1:0] op3 = stage_op_reg[2*OP_W+:OP_W];
+  wire [OP_W-1:0] op4 = stage_op_reg[3*OP_W+:OP_W];
+  wire [SET_W-1:0] set3 = op3[AGENT_W+TXN_W+TAG_BITS+:SET_W];
+  wire [TAG_BITS-1:0] tag3 = op3[AGENT_W+TXN_W+:TAG_BITS];
+  wire [DOP_W-1:0] kind4 = op4[OP_W-1-:DOP_W];
+  wire [REQ_OP_W-1:0] opcode4 = op4[OP_W-DOP_W-1-:REQ_OP_W];
+  wire [SET_W-1:0] set4 = op4[AGENT_W+TXN_W+TAG_BITS+:SET_W];
+  wire [TAG_BITS-1:0] tag4 = op4[AGENT_W+TXN_W+:TAG_BITS];
+  wire [AGENT_W-1:0] agent4 = op4[TXN_W+:AGENT_W];
+  wire [TXN_W-1:0] txn4 = op4[TXN_W-1:0];
+  wire valid4 = stage_valid_reg[4];
+
+  wire lookup4 = valid4 && kind4 == DOP_LOOKUP;
+  wire evict4 = valid4 && kind4 == DOP_EVICT;
+  wire remove4 = valid4 && kind4 == DOP_REMOVE;
+  wire clear4 = valid4 && kind4 == DOP_CLEAR;
+  wire agent4_ca = agent4 < NUM_CA;
+  wire [NUM_CA-1:0] agent4_bit = agent4_ca ? ({{(NUM_CA - 1) {1'b0}}, 1'b1} << agent4[PTR_W-1:0]) : {NUM_CA{1'b0}};
+
+  // SHADOW VIEW OF THE SET IN D4
+  reg [NUM_WAYS-1:0] hit_ways;
+  reg [NUM_WAYS-1:0] free_ways;
+  reg [WAY_W-1:0] hit_way;
+  integer way;
+  integer entry;
+  always @* begin
+    hit_ways = {NUM_WAYS{1'b0}};
+    free_ways = {NUM_WAYS{1'b0}};
+    hit_way = {WAY_W{1'b0}};
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      entry = set4 * NUM_WAYS + way;
+      free_ways[way] = shadow_state_reg[entry*STATE_W+:STATE_W] == DIR_INV;
+      hit_ways[way] = !free_ways[way] && shadow_tag_reg[entry*TAG_BITS+:TAG_BITS] == tag4;
+      if (hit_ways[way]) hit_way = way;
+    end
+  end
+
+  wire hit = |hit_ways;
+  wire any_free = |free_ways;
+  wire read_shared4 = opcode4 == REQ_READ_SHARED;
+  wire unique4 = opcode4 == REQ_READ_UNIQUE || opcode4 == REQ_UPGRADE;
+  wire needs_way = lookup4 && !hit && (read_shared4 || unique4);
+  wire bounced = lookup4 && res_bounce;
+  wire alloc = needs_way && !bounced;
+  wire replace = alloc && !any_free;
+  wire [WAY_W-1:0] target_way = hit ? hit_way : res_way;
+  wire [31:0] target_entry = set4 * NUM_WAYS + target_way;
+
+  wire [STATE_W-1:0] cur_state = hit ? shadow_state_reg[target_entry*STATE_W+:STATE_W] : DIR_INV;
+  wire [NUM_CA-1:0] cur_holders = hit ? shadow_holders_reg[target_entry*NUM_CA+:NUM_CA] : {NUM_CA{1'b0}};
+  wire [CNT_W-1:0] cur_count = hit ? shadow_count_reg[target_entry*CNT_W+:CNT_W] : {CNT_W{1'b0}};
+  wire member = |(cur_holders & agent4_bit);
+
+  // VICTIM MATCH SEEN BY THE OP IN D3
+  // The op in D4 replaces the entry named by res_way, so that line is the victim being created.
+  wire [LINE_W-1:0] victim_line_now =
+      line_of(set4, shadow_tag_reg[(set4*NUM_WAYS+res_way)*TAG_BITS+:TAG_BITS]);
+  wire [LINE_W-1:0] line3 = line_of(set3, tag3);
+  reg victim_match3;
+  integer vic_index;
+  always @* begin
+    victim_match3 = replace && victim_line_now == line3;
+    for (vic_index = 0; vic_index < NUM_VIC; vic_index = vic_index + 1) begin
+      if (victim_live_reg[vic_index] && victim_line_reg[vic_index*LINE_W+:LINE_W] == line3)
+        victim_match3 = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage4_victim_match_reg <= victim_match3;
+  end
+
+  wire victim_match4 = stage4_victim_match_reg;
+
+  // ABSTRACT ENTRY UPDATE
+  reg apply;
+  reg [STATE_W-1:0] new_state;
+  reg [NUM_CA-1:0] new_holders;
+  reg [CNT_W-1:0] new_count;
+  reg take_away;
+
+  always @* begin
+    apply = 1'b0;
+    take_away = 1'b0;
+    new_state = cur_state;
+    new_holders = cur_holders;
+    new_count = cur_count;
+    if (lookup4 && !bounced && (hit || alloc)) begin
+      apply = 1'b1;
+      if (read_shared4) begin
+        if (cur_state == DIR_INV) begin
+          new_state = DIR_OWN;
+          new_holders = agent4_bit;
+        end else if (cur_state == DIR_CNT) begin
+          new_count = cur_count + 1'b1;
+        end else if (!member) begin
+          if (popcount(cur_holders) == NUM_PTRS) begin
+            new_state = DIR_CNT;
+            new_holders = {NUM_CA{1'b0}};
+            new_count = COUNT_OVERFLOW;
+          end else begin
+            new_state = DIR_PTR;
+            new_holders = cur_holders | agent4_bit;
+          end
+        end
+      end else if (unique4) begin
+        if (!(cur_state == DIR_OWN && member)) begin
+          new_state = DIR_OWN;
+          new_holders = agent4_bit;
+        end
+      end else if (opcode4 == REQ_WRITE_BACK) begin
+        if (cur_state == DIR_OWN && member) new_state = DIR_INV;
+      end else if (opcode4 == REQ_WRITE_PARTIAL) begin
+        new_state = DIR_INV;
+      end
+    end else if (((evict4 && !victim_match4) || remove4) && hit) begin
+      apply = 1'b1;
+      take_away = 1'b1;
+    end else if (clear4 && hit) begin
+      apply = 1'b1;
+      new_state = DIR_INV;
+    end
+
+    if (take_away) begin
+      if (cur_state == DIR_CNT) begin
+        new_count = cur_count - 1'b1;
+        if (cur_count == 1) new_state = DIR_INV;
+      end else if (member) begin
+        new_holders = cur_holders & ~agent4_bit;
+        if (new_holders == {NUM_CA{1'b0}}) new_state = DIR_INV;
+      end
+    end
+
+    if (new_state == DIR_INV) begin
+      new_holders = {NUM_CA{1'b0}};
+      new_count = {CNT_W{1'b0}};
+    end else if (new_state == DIR_CNT) begin
+      new_holders = {NUM_CA{1'b0}};
+    end else begin
+      new_count = {CNT_W{1'b0}};
+    end
+  end
+
+  wire new_list = new_state == DIR_PTR || new_state == DIR_OWN;
+  wire changes = apply && (alloc || new_state != cur_state ||
+      (new_list && new_holders != cur_holders) || (new_state == DIR_CNT && new_count != cur_count));
+
+  // SHADOW NEXT
+  reg [ENTRIES*STATE_W-1:0] shadow_state_next;
+  reg [ENTRIES*TAG_BITS-1:0] shadow_tag_next;
+  reg [ENTRIES*NUM_CA-1:0] shadow_holders_next;
+  reg [ENTRIES*CNT_W-1:0] shadow_count_next;
+
+  always @* begin
+    shadow_state_next = shadow_state_reg;
+    shadow_tag_next = shadow_tag_reg;
+    shadow_holders_next = shadow_holders_reg;
+    shadow_count_next = shadow_count_reg;
+    if (apply) begin
+      shadow_state_next[target_entry*STATE_W+:STATE_W] = new_state;
+      shadow_tag_next[target_entry*TAG_BITS+:TAG_BITS] = tag4;
+      shadow_holders_next[target_entry*NUM_CA+:NUM_CA] = new_holders;
+      shadow_count_next[target_entry*CNT_W+:CNT_W] = new_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      shadow_state_reg <= {ENTRIES * STATE_W{1'b0}};
+      shadow_tag_reg <= {ENTRIES * TAG_BITS{1'b0}};
+      shadow_holders_reg <= {ENTRIES * NUM_CA{1'b0}};
+      shadow_count_reg <= {ENTRIES * CNT_W{1'b0}};
+    end else begin
+      shadow_state_reg <= shadow_state_next;
+      shadow_tag_reg <= shadow_tag_next;
+      shadow_holders_reg <= shadow_holders_next;
+      shadow_count_reg <= shadow_count_next;
+    end
+  end
+
+  // ROW WRITTEN BY D4
+  wire ram_wr_en = dut.ram_wr_en;
+  wire [SET_W-1:0] ram_wr_addr = dut.ram_wr_addr;
+  wire [ROW_W-1:0] ram_wr_data = dut.ram_wr_data;
+  wire [ROW_W-1:0] ram_wr_mask = dut.ram_wr_mask;
+
+  // decode of one sharer field into agents listed and a duplicate flag
+  function [NUM_CA:0] slots_of;
+    input [SHR_W-1:0] shr;
+    integer slot;
+    integer other;
+    begin
+      slots_of = {(NUM_CA + 1) {1'b0}};
+      for (slot = 0; slot < NUM_PTRS; slot = slot + 1) begin
+        if (shr[slot*SLOT_W+SLOT_VALID_BIT])
+          slots_of[NUM_CA-1:0] = slots_of[NUM_CA-1:0] |
+              ({{(NUM_CA - 1) {1'b0}}, 1'b1} << shr[slot*SLOT_W+:PTR_W]);
+        for (other = slot + 1; other < NUM_PTRS; other = other + 1) begin
+          if (shr[slot*SLOT_W+SLOT_VALID_BIT] && shr[other*SLOT_W+SLOT_VALID_BIT] &&
+              shr[slot*SLOT_W+:PTR_W] == shr[other*SLOT_W+:PTR_W])
+            slots_of[NUM_CA] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // PER WAY CHECKS OF THE WRITTEN ROW
+  wire [NUM_WAYS-1:0] way_written;
+  wire [NUM_WAYS-1:0] way_no_duplicate;
+  wire [NUM_WAYS-1:0] way_frees;
+  wire [NUM_WAYS-1:0] way_mode;
+  wire [NUM_WAYS-1:0] way_tag;
+  wire [NUM_WAYS-1:0] way_pointer_exact;
+  wire [NUM_WAYS-1:0] way_owner_form;
+  wire [NUM_WAYS-1:0] way_count_exact;
+  wire [NUM_WAYS-1:0] way_kept;
+
+  genvar way_index;
+  generate
+    for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin : gen_way
+      wire [ENTRY_W-1:0] written = ram_wr_data[way_index*CODE_W+:ENTRY_W];
+      wire [STATE_W-1:0] state = written[ENT_STATE_LSB+:STATE_W];
+      wire [TAG_W-1:0] tag = written[ENT_TAG_LSB+:TAG_W];
+      wire [SHR_W-1:0] shr = written[ENT_SHR_LSB+:SHR_W];
+      wire [NUM_CA:0] slots = slots_of(shr);
+      wire list_mode = state == DIR_PTR || state == DIR_OWN;
+      wire [31:0] index = ram_wr_addr * NUM_WAYS + way_index;
+      wire [STATE_W-1:0] exp_state = shadow_state_next[index*STATE_W+:STATE_W];
+      wire [TAG_BITS-1:0] exp_tag = shadow_tag_next[index*TAG_BITS+:TAG_BITS];
+      wire [NUM_CA-1:0] exp_holders = shadow_holders_next[index*NUM_CA+:NUM_CA];
+      wire [CNT_W-1:0] exp_count = shadow_count_next[index*CNT_W+:CNT_W];
+      wire [TAG_W-1:0] exp_tag_full = {{(TAG_W - TAG_BITS) {1'b0}}, exp_tag};
+      wire owner_form = shr[SLOT_VALID_BIT] && (shr >> SLOT_W) == {SHR_W{1'b0}};
+
+      assign way_written[way_index] = ram_wr_en && ram_wr_mask[way_index*CODE_W];
+      assign way_no_duplicate[way_index] = !way_written[way_index] || !list_mode || !slots[NUM_CA];
+      assign way_frees[way_index] = !way_written[way_index] || (state == DIR_INV) == (exp_state == DIR_INV);
+      assign way_mode[way_index] = !way_written[way_index] || exp_state == DIR_INV || state == exp_state;
+      assign way_tag[way_index] = !way_written[way_index] || exp_state == DIR_INV || tag == exp_tag_full;
+      assign way_pointer_exact[way_index] = !way_written[way_index] || !list_mode ||
+          slots[NUM_CA-1:0] == exp_holders;
+      assign way_owner_form[way_index] = !way_written[way_index] || state != DIR_OWN || owner_form;
+      assign way_count_exact[way_index] = !way_written[way_index] || state != DIR_CNT ||
+          shr[CNT_W-1:0] == exp_count;
+      assign way_kept[way_index] = !(changes && target_way == way_index) ||
+          (way_written[way_index] && ram_wr_addr == set4);
+    end
+  endgenerate
+
+  // VICTIM EXPECTED FROM THE SHADOW
+  wire [31:0] victim_entry = set4 * NUM_WAYS + res_way;
+  wire [STATE_W-1:0] victim_state = shadow_state_reg[victim_entry*STATE_W+:STATE_W];
+  wire [NUM_CA-1:0] victim_holders = shadow_holders_reg[victim_entry*NUM_CA+:NUM_CA];
+  wire [CNT_W-1:0] victim_count = shadow_count_reg[victim_entry*CNT_W+:CNT_W];
+  wire [NUM_CA:0] victim_slots = slots_of(vc_shr);
+  wire victim_sharers_match = (victim_state == DIR_CNT) ? vc_shr[CNT_W-1:0] == victim_count :
+      victim_slots[NUM_CA-1:0] == victim_holders;
+
+  // STORED ROWS AGAINST THE SHADOW
+  // These hold between ops as well, which lets k-induction close over the pipeline.
+  wire init_done_reg = dut.init_done_reg;
+  wire init_active = dut.init_active_reg;
+  wire [SET_W-1:0] init_set = dut.init_set_reg;
+  wire [NUM_SETS-1:0] init_pending;
+  wire [ENTRIES-1:0] entry_matches;
+  wire [ENTRIES-1:0] entry_clean;
+  wire [ENTRIES-1:0] entry_code_ok;
+  wire [ENTRIES-1:0] entry_count_range;
+  wire [ENTRIES-1:0] entry_tag_unique;
+  wire [ENTRIES-1:0] entry_state_legal;
+
+  genvar row;
+  genvar col;
+  generate
+    for (row = 0; row < NUM_SETS; row = row + 1) begin : gen_row
+      wire [ROW_W-1:0] stored_row = dut.u_ram.g_flops.mem[row];
+
+      // sweep ops still to write this row
+      assign init_pending[row] = (init_active && row >= init_set) ||
+          (dut.d1_valid_reg && dut.d1_kind_reg == DOP_INIT && dut.d1_line_reg[LINE_SET_LSB+:SET_W] == row) ||
+          (dut.d2_valid_reg && dut.d2_kind_reg == DOP_INIT && dut.d2_line_reg[LINE_SET_LSB+:SET_W] == row) ||
+          (dut.d3_valid && dut.d3_kind == DOP_INIT && dut.d3_line[LINE_SET_LSB+:SET_W] == row) ||
+          (dut.d4_valid && dut.d4_kind == DOP_INIT && dut.d4_set == row);
+
+      for (col = 0; col < NUM_WAYS; col = col + 1) begin : gen_col
+        localparam integer ENTRY = row * NUM_WAYS + col;
+        wire [CODE_W-1:0] code = stored_row[col*CODE_W+:CODE_W];
+        wire [ECC_W-1:0] syndrome;
+        wire [STATE_W-1:0] state = code[ENT_STATE_LSB+:STATE_W];
+        wire [TAG_W-1:0] tag = code[ENT_TAG_LSB+:TAG_W];
+        wire [SHR_W-1:0] shr = code[ENT_SHR_LSB+:SHR_W];
+        wire [NUM_CA:0] slots = slots_of(shr);
+        wire list_mode = state == DIR_PTR || state == DIR_OWN;
+        wire [STATE_W-1:0] exp_state = shadow_state_reg[ENTRY*STATE_W+:STATE_W];
+        wire [TAG_BITS-1:0] exp_tag = shadow_tag_reg[ENTRY*TAG_BITS+:TAG_BITS];
+        wire [NUM_CA-1:0] exp_holders = shadow_holders_reg[ENTRY*NUM_CA+:NUM_CA];
+        wire [CNT_W-1:0] exp_count = shadow_count_reg[ENTRY*CNT_W+:CNT_W];
+        wire owner_form = shr[SLOT_VALID_BIT] && (shr >> SLOT_W) == {SHR_W{1'b0}};
+        reg tag_alone;
+        integer other;
+
+        mkh_secded_syn #(
+            .DATA_W(ENTRY_W)
+        ) u_syn (
+            .code    (code),
+            .syndrome(syndrome)
+        );
+
+        always @* begin
+          tag_alone = 1'b1;
+          for (other = 0; other < NUM_WAYS; other = other + 1) begin
+            if (other != col && exp_state != DIR_INV &&
+                shadow_state_reg[(row*NUM_WAYS+other)*STATE_W+:STATE_W] != DIR_INV &&
+                shadow_tag_reg[(row*NUM_WAYS+other)*TAG_BITS+:TAG_BITS] == exp_tag)
+              tag_alone = 1'b0;
+          end
+        end
+
+        assign entry_code_ok[ENTRY] = syndrome == {ECC_W{1'b0}};
+        assign entry_clean[ENTRY] = code == {CODE_W{1'b0}};
+        assign entry_matches[ENTRY] = state == exp_state && (state == DIR_INV ||
+            (tag == {{(TAG_W - TAG_BITS) {1'b0}}, exp_tag} &&
+             (!list_mode || (!slots[NUM_CA] && slots[NUM_CA-1:0] == exp_holders)) &&
+             (state != DIR_OWN || owner_form) &&
+             (state != DIR_CNT || shr[CNT_W-1:0] == exp_count)));
+        assign entry_count_range[ENTRY] = exp_state != DIR_CNT ||
+            (exp_count != {CNT_W{1'b0}} && exp_count <= NUM_CA);
+        assign entry_tag_unique[ENTRY] = tag_alone;
+        assign entry_state_legal[ENTRY] = (exp_state == DIR_INV || exp_state == DIR_PTR ||
+            exp_state == DIR_CNT || exp_state == DIR_OWN) &&
+            (exp_state != DIR_PTR || exp_holders != {NUM_CA{1'b0}});
+      end
+    end
+  endgenerate
+
+  // nothing of the sweep is left once init_done is seen
+  wire sweep_rows_clean;
+  reg sweep_clean;
+  integer sweep_row;
+  integer sweep_col;
+  always @* begin
+    sweep_clean = 1'b1;
+    for (sweep_row = 0; sweep_row < NUM_SETS; sweep_row = sweep_row + 1) begin
+      for (sweep_col = 0; sweep_col < NUM_WAYS; sweep_col = sweep_col + 1) begin
+        if (!init_pending[sweep_row] && !entry_clean[sweep_row*NUM_WAYS+sweep_col]) sweep_clean = 1'b0;
+      end
+    end
+  end
+  assign sweep_rows_clean = sweep_clean;
+
+  // design stages against the op pipe
+  wire [OP_W-1:0] op1 = stage_op_reg[0+:OP_W];
+  wire [OP_W-1:0] op2 = stage_op_reg[OP_W+:OP_W];
+  wire pipe_match =
+      dut.d1_valid_reg == stage_valid_reg[1] && dut.d2_valid_reg == stage_valid_reg[2] &&
+      dut.d3_valid == stage_valid_reg[3] && dut.d4_valid == stage_valid_reg[4] &&
+      dut.d1_read_reg == stage_valid_reg[1] && dut.d2_read_reg == stage_valid_reg[2] &&
+      (!stage_valid_reg[1] || (dut.d1_kind_reg == op1[OP_W-1-:DOP_W] &&
+          dut.d1_opcode_reg == op1[OP_W-DOP_W-1-:REQ_OP_W] &&
+          dut.d1_line_reg == line_of(op1[AGENT_W+TXN_W+TAG_BITS+:SET_W], op1[AGENT_W+TXN_W+:TAG_BITS]) &&
+          dut.d1_agent_reg == op1[TXN_W+:AGENT_W] && dut.d1_txn_reg == op1[TXN_W-1:0])) &&
+      (!stage_valid_reg[2] || (dut.d2_kind_reg == op2[OP_W-1-:DOP_W] &&
+          dut.d2_opcode_reg == op2[OP_W-DOP_W-1-:REQ_OP_W] &&
+          dut.d2_line_reg == line_of(op2[AGENT_W+TXN_W+TAG_BITS+:SET_W], op2[AGENT_W+TXN_W+:TAG_BITS]) &&
+          dut.d2_agent_reg == op2[TXN_W+:AGENT_W] && dut.d2_txn_reg == op2[TXN_W-1:0])) &&
+      (!stage_valid_reg[3] || (dut.d3_kind == op3[OP_W-1-:DOP_W] &&
+          dut.d3_opcode == op3[OP_W-DOP_W-1-:REQ_OP_W] && dut.d3_line == line3 &&
+          dut.d3_agent == op3[TXN_W+:AGENT_W] && dut.d3_txn == op3[TXN_W-1:0])) &&
+      (!stage_valid_reg[4] || (dut.d4_kind == kind4 && dut.d4_set == set4 &&
+          dut.d4_agent == agent4 && dut.d4_txn == txn4));
+
+  wire shadow_empty = shadow_state_reg == {ENTRIES * STATE_W{1'b0}};
+  wire idle_before_init = shadow_empty && stage_valid_reg == 4'b0 && !aop_pending_reg &&
+      victim_live_reg == {NUM_VIC{1'b0}};
+
+  // every ReadShared in flight or held keeps its line within NUM_CA sharers
+  reg load_ok;
+  integer load_stage;
+  reg [OP_W-1:0] load_op;
+  reg load_valid;
+  always @* begin
+    load_ok = 1'b1;
+    for (load_stage = 1; load_stage <= 5; load_stage = load_stage + 1) begin
+      load_op = (load_stage == 5) ? aop_held_reg : stage_op_reg[(load_stage-1)*OP_W+:OP_W];
+      load_valid = (load_stage == 5) ? aop_pending_reg : stage_valid_reg[load_stage];
+      if (load_valid && load_op[OP_W-1-:DOP_W] == DOP_LOOKUP &&
+          load_op[OP_W-DOP_W-1-:REQ_OP_W] == REQ_READ_SHARED &&
+          line_load(load_op[AGENT_W+TXN_W+TAG_BITS+:SET_W], load_op[AGENT_W+TXN_W+:TAG_BITS],
+                    shadow_state_reg, shadow_tag_reg, shadow_holders_reg, shadow_count_reg,
+                    stage_valid_reg, stage_op_reg, (load_stage == 5) ? 1 : load_stage) +
+          (load_stage == 5) > NUM_CA)
+        load_ok = 1'b0;
+    end
+  end
+
+  // EVICT COMPLETIONS, one per Evict issued, in issue order
+  wire expect_comp = evict4;
+
+  // CHECKED FACTS
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  wire checking = started && !rst;
+
+  wire ok_no_duplicate = &way_no_duplicate;
+  wire ok_frees = &way_frees;
+  wire ok_mode = &way_mode;
+  wire ok_tag = &way_tag;
+  wire ok_pointer_exact = &way_pointer_exact;
+  wire ok_owner_form = &way_owner_form;
+  wire ok_count_exact = &way_count_exact;
+  wire ok_kept = &way_kept;
+  wire ok_hit_way = !(lookup4 && hit && !bounced) || (res_way_valid && res_way == hit_way);
+  wire ok_alloc_way = !alloc || (res_way_valid && (!any_free || free_ways[res_way]));
+  wire ok_victim = vc_valid == replace;
+  wire ok_victim_entry = !replace || (vc_line == victim_line_now && vc_state == victim_state &&
+      victim_sharers_match);
+  wire ok_bounce_cause = !bounced || victim_match4 || (needs_way && !any_free);
+  wire ok_bounce_match = !(lookup4 && victim_match4) || res_bounce;
+  wire ok_result = res_valid == (lookup4 || remove4 || clear4);
+  wire ok_rows = !init_done_reg || &entry_matches;
+  wire ok_codes = !init_done_reg || &entry_code_ok;
+  wire ok_count_range = &entry_count_range;
+  wire ok_tags_unique = &entry_tag_unique;
+  wire ok_states = &entry_state_legal;
+  wire ok_sweep = init_done_reg ? !init_active : (sweep_rows_clean && idle_before_init);
+  wire ok_load = load_ok;
+  wire ok_pipe = !init_done_reg || pipe_match;
+  wire ok_evict_comp = m_ecomp_valid == expect_comp &&
+      (!expect_comp || (m_ecomp_tgt == agent4 && m_ecomp_txn == txn4));
+
+  // scenario flags for cover statements and the bench counters
+  reg prev_write_reg;
+  reg [SET_W-1:0] prev_set_reg;
+  reg [TAG_BITS-1:0] prev_tag_reg;
+  reg prev_add_reg;
+  reg prev_remove_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      prev_write_reg <= 1'b0;
+      prev_add_reg <= 1'b0;
+      prev_remove_reg <= 1'b0;
+    end else begin
+      prev_write_reg <= changes;
+      prev_add_reg <= changes && lookup4 && read_shared4;
+      prev_remove_reg <= changes && take_away;
+    end
+    prev_set_reg <= set4;
+    prev_tag_reg <= tag4;
+  end
+
+  wire seen_overflow = changes && cur_state == DIR_PTR && new_state == DIR_CNT;
+  wire seen_count_free = changes && cur_state == DIR_CNT && new_state == DIR_INV;
+  wire seen_count_owner = changes && cur_state == DIR_CNT && new_state == DIR_OWN;
+  wire seen_same_set = changes && prev_write_reg && prev_set_reg == set4 && prev_tag_reg != tag4;
+  wire seen_race = changes && prev_set_reg == set4 && prev_tag_reg == tag4 &&
+      ((prev_add_reg && take_away) || (prev_remove_reg && lookup4 && read_shared4));
+  wire seen_victim = replace && victim_state != DIR_INV;
+  wire seen_evict_victim = evict4 && victim_match4;
+
+`ifdef FORMAL
+  // ENVIRONMENT
+  always @* if (!started) assume (rst);
+
+  // PROPERTIES
+  a_no_duplicate: assert property (@(posedge clk) !checking || ok_no_duplicate);
+  a_frees_at_zero: assert property (@(posedge clk) !checking || ok_frees);
+  a_mode: assert property (@(posedge clk) !checking || ok_mode);
+  a_tag: assert property (@(posedge clk) !checking || ok_tag);
+  a_pointer_exact: assert property (@(posedge clk) !checking || ok_pointer_exact);
+  a_owner_form: assert property (@(posedge clk) !checking || ok_owner_form);
+  a_count_exact: assert property (@(posedge clk) !checking || ok_count_exact);
+  a_no_lost_update: assert property (@(posedge clk) !checking || ok_kept);
+  a_hit_way: assert property (@(posedge clk) !checking || ok_hit_way);
+  a_alloc_way: assert property (@(posedge clk) !checking || ok_alloc_way);
+  a_victim: assert property (@(posedge clk) !checking || ok_victim);
+  a_victim_entry: assert property (@(posedge clk) !checking || ok_victim_entry);
+  a_bounce_cause: assert property (@(posedge clk) !checking || ok_bounce_cause);
+  a_bounce_match: assert property (@(posedge clk) !checking || ok_bounce_match);
+  a_result: assert property (@(posedge clk) !checking || ok_result);
+  a_evict_comp: assert property (@(posedge clk) !checking || ok_evict_comp);
+`ifdef LEMMAS
+  // heavy for the bounded proof, kept for induction runs and always checked in simulation
+  a_rows: assert property (@(posedge clk) !checking || ok_rows);
+  a_codes: assert property (@(posedge clk) !checking || ok_codes);
+  a_count_range: assert property (@(posedge clk) !checking || ok_count_range);
+  a_tags_unique: assert property (@(posedge clk) !checking || ok_tags_unique);
+  a_states: assert property (@(posedge clk) !checking || ok_states);
+  a_sweep: assert property (@(posedge clk) !checking || ok_sweep);
+  a_load: assert property (@(posedge clk) !checking || ok_load);
+  a_pipe: assert property (@(posedge clk) !checking || ok_pipe);
+`endif
+
+  // REACHABILITY
+  c_overflow: cover property (@(posedge clk) checking && seen_overflow);
+  c_count_free: cover property (@(posedge clk) checking && seen_count_free);
+  c_count_owner: cover property (@(posedge clk) checking && seen_count_owner);
+  c_same_set: cover property (@(posedge clk) checking && seen_same_set);
+  c_race: cover property (@(posedge clk) checking && seen_race);
+`endif
+
+endmodule

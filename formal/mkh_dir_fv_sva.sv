@@ -1,0 +1,265 @@
+module mkh_dir_fv_sva #(
+    parameter NUM_CA   = 4,
+    parameter NUM_IO   = 1,
+    parameter NUM_PTRS = 2,
+    parameter NUM_TRK  = 16,
+    parameter NUM_SETS = 4,
+    parameter NUM_WAYS = 2,
+    parameter MAX_RD   = 14
+) (
+    clk,
+    rst,
+    s_top_valid,
+    s_top_ready,
+    s_aop_valid,
+    s_aop_ready,
+    s_aop_kind,
+    s_aop_agent,
+    s_aop_txn,
+    res_valid,
+    res_bounce,
+    res_way_valid,
+    res_way,
+    vc_valid,
+    m_ecomp_valid,
+    m_ecomp_tgt,
+    m_ecomp_txn,
+    ram_wr_en,
+    ram_wr_addr,
+    ram_wr_mask,
+    set4,
+    target_way,
+    lookup4,
+    hit,
+    hit_way,
+    bounced,
+    alloc,
+    any_free,
+    free_ways,
+    needs_way,
+    replace,
+    changes,
+    victim_match4,
+    ok_no_duplicate,
+    ok_frees,
+    ok_mode,
+    ok_tag,
+    ok_pointer_exact,
+    ok_owner_form,
+    ok_count_exact,
+    ok_victim_entry,
+    ok_rows,
+    ok_codes,
+    ok_count_range,
+    ok_tags_unique,
+    ok_states,
+    ok_sweep,
+    ok_load,
+    ok_pipe
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire s_top_valid;
+  input wire s_top_ready;
+  input wire s_aop_valid;
+  input wire s_aop_ready;
+  input wire [DOP_W-1:0] s_aop_kind;
+  input wire [AGENT_W-1:0] s_aop_agent;
+  input wire [TXN_W-1:0] s_aop_txn;
+  input wire res_valid;
+  input wire res_bounce;
+  input wire res_way_valid;
+  input wire [WAY_W-1:0] res_way;
+  input wire vc_valid;
+  input wire m_ecomp_valid;
+  input wire [AGENT_W-1:0] m_ecomp_tgt;
+  input wire [TXN_W-1:0] m_ecomp_txn;
+  input wire ram_wr_en;
+  input wire [SET_W-1:0] ram_wr_addr;
+  input wire [ROW_W-1:0] ram_wr_mask;
+  input wire [SET_W-1:0] set4;
+  input wire [WAY_W-1:0] target_way;
+  input wire lookup4;
+  input wire hit;
+  input wire [WAY_W-1:0] hit_way;
+  input wire bounced;
+  input wire alloc;
+  input wire any_free;
+  input wire [NUM_WAYS-1:0] free_ways;
+  input wire needs_way;
+  input wire replace;
+  input wire changes;
+  input wire victim_match4;
+  input wire ok_no_duplicate;
+  input wire ok_frees;
+  input wire ok_mode;
+  input wire ok_tag;
+  input wire ok_pointer_exact;
+  input wire ok_owner_form;
+  input wire ok_count_exact;
+  input wire ok_victim_entry;
+  input wire ok_rows;
+  input wire ok_codes;
+  input wire ok_count_range;
+  input wire ok_tags_unique;
+  input wire ok_states;
+  input wire ok_sweep;
+  input wire ok_load;
+  input wire ok_pipe;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  wire top_fire = s_top_valid && s_top_ready;
+  wire aop_fire = s_aop_valid && s_aop_ready;
+  wire evict_fire = aop_fire && s_aop_kind == DOP_EVICT;
+  wire result_fire = top_fire || (aop_fire && s_aop_kind != DOP_EVICT);
+
+  // ENTRIES WRITTEN IN D4
+  a_no_duplicate :
+  assert property (ram_wr_en |-> ok_no_duplicate);
+
+  a_frees_at_zero :
+  assert property (ram_wr_en |-> ok_frees);
+
+  a_mode :
+  assert property (ram_wr_en |-> ok_mode);
+
+  a_tag :
+  assert property (ram_wr_en |-> ok_tag);
+
+  a_pointer_exact :
+  assert property (ram_wr_en |-> ok_pointer_exact);
+
+  a_owner_form :
+  assert property (ram_wr_en |-> ok_owner_form);
+
+  a_count_exact :
+  assert property (ram_wr_en |-> ok_count_exact);
+
+  a_no_lost_update :
+  assert property (changes |-> ram_wr_en && ram_wr_addr == set4 && ram_wr_mask[target_way*CODE_W]);
+
+  // WAYS
+  a_hit_way :
+  assert property (lookup4 && hit && !bounced |-> res_way_valid && res_way == hit_way);
+
+  a_alloc_way :
+  assert property (alloc |-> res_way_valid && (!any_free || free_ways[res_way]));
+
+  // VICTIMS AND BOUNCES
+  a_victim :
+  assert property (replace |-> vc_valid && ok_victim_entry);
+
+  a_victim_needed :
+  assert property (vc_valid |-> replace);
+
+  a_bounce_cause :
+  assert property (bounced |-> victim_match4 || (needs_way && !any_free));
+
+  a_bounce_match :
+  assert property (lookup4 && victim_match4 |-> res_bounce);
+
+  // STORED ROWS AND HARNESS INVARIANTS
+  a_rows :
+  assert property (ok_rows);
+
+  a_codes :
+  assert property (ok_codes);
+
+  a_count_range :
+  assert property (ok_count_range);
+
+  a_tags_unique :
+  assert property (ok_tags_unique);
+
+  a_states :
+  assert property (ok_states);
+
+  a_sweep :
+  assert property (ok_sweep);
+
+  a_load :
+  assert property (ok_load);
+
+  a_pipe :
+  assert property (ok_pipe);
+
+  // RESULTS AND EVICT COMPLETIONS
+  a_result :
+  assert property (result_fire |-> ##4 res_valid);
+
+  a_result_source :
+  assert property (res_valid |-> $past(result_fire, 4));
+
+  a_evict_comp :
+  assert property (evict_fire |-> ##4 m_ecomp_valid && m_ecomp_tgt == $past(s_aop_agent, 4) &&
+      m_ecomp_txn == $past(s_aop_txn, 4));
+
+  a_evict_comp_source :
+  assert property (m_ecomp_valid |-> $past(evict_fire, 4));
+
+endmodule
+
+bind mkh_dir_fv mkh_dir_fv_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_sva (
+    .clk             (clk),
+    .rst             (!checking),
+    .s_top_valid     (s_top_valid),
+    .s_top_ready     (s_top_ready),
+    .s_aop_valid     (s_aop_valid),
+    .s_aop_ready     (s_aop_ready),
+    .s_aop_kind      (s_aop_kind),
+    .s_aop_agent     (s_aop_agent),
+    .s_aop_txn       (s_aop_txn),
+    .res_valid       (res_valid),
+    .res_bounce      (res_bounce),
+    .res_way_valid   (res_way_valid),
+    .res_way         (res_way),
+    .vc_valid        (vc_valid),
+    .m_ecomp_valid   (m_ecomp_valid),
+    .m_ecomp_tgt     (m_ecomp_tgt),
+    .m_ecomp_txn     (m_ecomp_txn),
+    .ram_wr_en       (ram_wr_en),
+    .ram_wr_addr     (ram_wr_addr),
+    .ram_wr_mask     (ram_wr_mask),
+    .set4            (set4),
+    .target_way      (target_way),
+    .lookup4         (lookup4),
+    .hit             (hit),
+    .hit_way         (hit_way),
+    .bounced         (bounced),
+    .alloc           (alloc),
+    .any_free        (any_free),
+    .free_ways       (free_ways),
+    .needs_way       (needs_way),
+    .replace         (replace),
+    .changes         (changes),
+    .victim_match4   (victim_match4),
+    .ok_no_duplicate (ok_no_duplicate),
+    .ok_frees        (ok_frees),
+    .ok_mode         (ok_mode),
+    .ok_tag          (ok_tag),
+    .ok_pointer_exact(ok_pointer_exact),
+    .ok_owner_form   (ok_owner_form),
+    .ok_count_exact  (ok_count_exact),
+    .ok_victim_entry (ok_victim_entry),
+    .ok_rows         (ok_rows),
+    .ok_codes        (ok_codes),
+    .ok_count_range  (ok_count_range),
+    .ok_tags_unique  (ok_tags_unique),
+    .ok_states       (ok_states),
+    .ok_sweep        (ok_sweep),
+    .ok_load         (ok_load),
+    .ok_pipe         (ok_pipe)
+);

@@ -1,0 +1,249 @@
+module mkh_sharer_enc_fv #(
+    parameter NUM_CA   = 4,
+    parameter NUM_IO   = 1,
+    parameter NUM_PTRS = 2,
+    parameter NUM_TRK  = 16,
+    parameter NUM_SETS = 4,
+    parameter NUM_WAYS = 2,
+    parameter MAX_RD   = 14
+) (
+    input wire clk,
+    input wire rst,
+    input wire [2:0] op_pick,  // 1 add, 2 remove, 3 owner, 4 home, 5 clear, others idle
+    input wire agent_io,  // the op comes from an I/O agent
+    input wire [$clog2(NUM_CA)-1:0] agent_pick
+);
+  `include "mkh_defs.vh"
+
+  localparam [CNT_W-1:0] COUNT_OVERFLOW = NUM_PTRS + 1;
+  localparam TALLY_W = CNT_W + 2;
+
+  // ENTRY UNDER TEST
+  reg [STATE_W-1:0] state_reg;
+  reg [SHR_W-1:0] shr_reg;
+  wire [STATE_W-1:0] state_next;
+  wire [SHR_W-1:0] shr_next;
+  wire frees;
+  wire member;
+  wire [SHR_W-1:0] tgt_list;
+  wire tgt_bcast;
+  wire tgt_excl_valid;
+  wire [PTR_W-1:0] tgt_excl;
+  wire tgt_any;
+
+  // ABSTRACT ENTRY
+  // The shadow knows which caching agents hold the line even in counted mode.
+  reg [STATE_W-1:0] mode_reg;
+  reg [NUM_CA-1:0] holders_reg;
+  reg [TALLY_W-1:0] adds_reg;  // adds since the overflow
+  reg [TALLY_W-1:0] removes_reg;  // removes since the overflow
+
+  wire holder = holders_reg[agent_pick];
+  wire [NUM_CA-1:0] agent_bit = {{(NUM_CA - 1) {1'b0}}, 1'b1} << agent_pick;
+
+  // LEGAL OPS
+  // Agents keep the protocol: a counted entry is added to only by a new sharer and
+  // decremented only by a holder, and a home-owned line is recalled before any add.
+  wire want_add = (op_pick == 3'd1);
+  wire want_remove = (op_pick == 3'd2);
+  wire want_owner = (op_pick == 3'd3);
+  wire want_home = (op_pick == 3'd4);
+  wire want_clear = (op_pick == 3'd5);
+  wire mode_cnt = (mode_reg == DIR_CNT);
+  wire mode_home = (mode_reg == DIR_HOME);
+
+  wire op_add = want_add & ~agent_io & ~mode_home & ~(mode_cnt & holder);
+  wire op_remove = want_remove & ~agent_io & ~(mode_cnt & ~holder);
+  wire op_owner = want_owner & ~agent_io;
+  wire op_home = want_home;
+  wire op_clear = want_clear;
+
+  mkh_sharer_enc #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_enc (
+      .op_add        (op_add),
+      .op_remove     (op_remove),
+      .op_owner      (op_owner),
+      .op_home       (op_home),
+      .op_clear      (op_clear),
+      .state_in      (state_reg),
+      .shr_in        (shr_reg),
+      .agent_valid   (~agent_io),
+      .agent_ptr     (agent_pick),
+      .state_out     (state_next),
+      .shr_out       (shr_next),
+      .frees         (frees),
+      .member        (member),
+      .tgt_list      (tgt_list),
+      .tgt_bcast     (tgt_bcast),
+      .tgt_excl_valid(tgt_excl_valid),
+      .tgt_excl      (tgt_excl),
+      .tgt_any       (tgt_any)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= DIR_INV;
+      shr_reg   <= {SHR_W{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      shr_reg   <= shr_next;
+    end
+  end
+
+  // SHADOW UPDATE
+  function [TALLY_W-1:0] popcount;
+    input [NUM_CA-1:0] bits;
+    integer index;
+    begin
+      popcount = {TALLY_W{1'b0}};
+      for (index = 0; index < NUM_CA; index = index + 1) popcount = popcount + bits[index];
+    end
+  endfunction
+
+  reg [STATE_W-1:0] mode_next;
+  reg [NUM_CA-1:0] holders_next;
+  reg [TALLY_W-1:0] adds_next;
+  reg [TALLY_W-1:0] removes_next;
+
+  always @* begin
+    mode_next = mode_reg;
+    holders_next = holders_reg;
+    adds_next = adds_reg;
+    removes_next = removes_reg;
+    if (op_clear) begin
+      mode_next = DIR_INV;
+      holders_next = {NUM_CA{1'b0}};
+    end else if (op_home) begin
+      mode_next = DIR_HOME;
+      holders_next = {NUM_CA{1'b0}};
+    end else if (op_owner) begin
+      mode_next = DIR_OWN;
+      holders_next = agent_bit;
+    end else if (op_add) begin
+      holders_next = holders_reg | agent_bit;
+      if (mode_reg == DIR_INV) begin
+        mode_next = DIR_PTR;
+      end else if (mode_cnt) begin
+        adds_next = adds_reg + 1'b1;
+      end else if (!holder) begin
+        if (popcount(holders_reg) == NUM_PTRS) begin
+          mode_next = DIR_CNT;
+          adds_next = {TALLY_W{1'b0}};
+          removes_next = {TALLY_W{1'b0}};
+        end else begin
+          mode_next = DIR_PTR;
+        end
+      end
+    end else if (op_remove && holder) begin
+      holders_next = holders_reg & ~agent_bit;
+      if (mode_cnt) removes_next = removes_reg + 1'b1;
+      if (holders_next == {NUM_CA{1'b0}}) mode_next = DIR_INV;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mode_reg <= DIR_INV;
+      holders_reg <= {NUM_CA{1'b0}};
+      adds_reg <= {TALLY_W{1'b0}};
+      removes_reg <= {TALLY_W{1'b0}};
+    end else begin
+      mode_reg <= mode_next;
+      holders_reg <= holders_next;
+      adds_reg <= adds_next;
+      removes_reg <= removes_next;
+    end
+  end
+
+  // SLOT VIEW OF THE ENTRY
+  wire [NUM_PTRS-1:0] slot_valid;
+  wire [PTR_W*NUM_PTRS-1:0] slot_ptr;
+  reg [NUM_CA-1:0] listed;
+  reg [NUM_CA-1:0] targets;
+  reg duplicate;
+  integer slot;
+  integer other;
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < NUM_PTRS; slot_index = slot_index + 1) begin : gen_slot
+      assign slot_valid[slot_index] = shr_reg[slot_index*SLOT_W+SLOT_VALID_BIT];
+      assign slot_ptr[slot_index*PTR_W+:PTR_W] = shr_reg[slot_index*SLOT_W+:PTR_W];
+    end
+  endgenerate
+
+  always @* begin
+    listed = {NUM_CA{1'b0}};
+    targets = {NUM_CA{1'b0}};
+    duplicate = 1'b0;
+    for (slot = 0; slot < NUM_PTRS; slot = slot + 1) begin
+      if (slot_valid[slot]) listed = listed | ({{(NUM_CA - 1) {1'b0}}, 1'b1} << slot_ptr[slot*PTR_W+:PTR_W]);
+      if (tgt_list[slot*SLOT_W+SLOT_VALID_BIT])
+        targets = targets | ({{(NUM_CA - 1) {1'b0}}, 1'b1} << tgt_list[slot*SLOT_W+:PTR_W]);
+      for (other = slot + 1; other < NUM_PTRS; other = other + 1) begin
+        if (slot_valid[slot] && slot_valid[other] &&
+            slot_ptr[slot*PTR_W+:PTR_W] == slot_ptr[other*PTR_W+:PTR_W])
+          duplicate = 1'b1;
+      end
+    end
+  end
+
+  // CHECKED FACTS
+  wire list_mode = (state_reg == DIR_PTR) || (state_reg == DIR_OWN);
+  wire [CNT_W-1:0] count = shr_reg[CNT_W-1:0];
+  wire [TALLY_W-1:0] count_expected = COUNT_OVERFLOW + adds_reg - removes_reg;
+  wire [NUM_CA-1:0] others = holders_reg & ~agent_bit;
+  wire owner_form = slot_valid == {{(NUM_PTRS - 1) {1'b0}}, 1'b1};
+  wire any_op = op_add | op_remove | op_owner | op_home | op_clear;
+
+  wire ok_no_duplicate = !list_mode || !duplicate;
+  wire ok_mode = state_reg == mode_reg;
+  wire ok_pointer_exact = !list_mode || listed == holders_reg;
+  wire ok_owner_form = state_reg != DIR_OWN || owner_form;
+  wire ok_count_ops = state_reg != DIR_CNT || {{(TALLY_W - CNT_W) {1'b0}}, count} == count_expected;
+  wire ok_count_holders = state_reg != DIR_CNT || {{(TALLY_W - CNT_W) {1'b0}}, count} == popcount(holders_reg);
+  wire ok_free_at_zero = (state_reg == DIR_INV) == (holders_reg == {NUM_CA{1'b0}} && !mode_home);
+  wire ok_frees = frees == (any_op && state_reg != DIR_INV && mode_next == DIR_INV);
+  wire ok_member = agent_io || !list_mode || member == holder;
+  wire ok_targets = agent_io || !list_mode || targets == others;
+  wire ok_bcast = tgt_bcast == (state_reg == DIR_CNT);
+  wire ok_any = agent_io || tgt_any == ((state_reg == DIR_CNT) || (list_mode && others != {NUM_CA{1'b0}}));
+
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  wire checking = started & ~rst;
+
+`ifdef FORMAL
+  // PROPERTIES
+  always @* if (!started) assume (rst);
+
+  a_no_duplicate: assert property (@(posedge clk) !checking || ok_no_duplicate);
+  a_mode: assert property (@(posedge clk) !checking || ok_mode);
+  a_pointer_exact: assert property (@(posedge clk) !checking || ok_pointer_exact);
+  a_owner_form: assert property (@(posedge clk) !checking || ok_owner_form);
+  a_count_ops: assert property (@(posedge clk) !checking || ok_count_ops);
+  a_count_holders: assert property (@(posedge clk) !checking || ok_count_holders);
+  a_free_at_zero: assert property (@(posedge clk) !checking || ok_free_at_zero);
+  a_frees: assert property (@(posedge clk) !checking || ok_frees);
+  a_member: assert property (@(posedge clk) !checking || ok_member);
+  a_targets: assert property (@(posedge clk) !checking || ok_targets);
+  a_bcast: assert property (@(posedge clk) !checking || ok_bcast);
+  a_any_target: assert property (@(posedge clk) !checking || ok_any);
+
+  // REACHABILITY
+  c_overflow: cover property (@(posedge clk) checking && state_reg == DIR_PTR && state_next == DIR_CNT);
+  c_count_full: cover property (@(posedge clk) checking && state_reg == DIR_CNT && count == NUM_CA);
+  c_count_free: cover property (@(posedge clk) checking && state_reg == DIR_CNT && frees);
+  c_owner_from_count: cover property (@(posedge clk) checking && state_reg == DIR_CNT && state_next == DIR_OWN);
+  c_shared_from_owner: cover property (@(posedge clk) checking && state_reg == DIR_OWN && state_next == DIR_PTR);
+  c_list_free: cover property (@(posedge clk) checking && state_reg == DIR_PTR && frees);
+`endif
+
+endmodule
