@@ -3,6 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 include tools/flow.mk
+include tools/synth.mk
 
 CFG_default :=
 CFG_min := NUM_CA=8 NUM_IO=1 NUM_PTRS=1 NUM_TRK=16 NUM_SETS=64 NUM_WAYS=4 MAX_RD=14
@@ -21,7 +22,7 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal synth pnr mutants clean
+.PHONY: all ci lint test elab model formal synth synth-unit synth-pnr pnr mutants clean
 
 all: ci
 
