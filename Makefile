@@ -2,6 +2,7 @@
 
 BUILD ?= build
 SEED ?= 1
+.DEFAULT_GOAL := all
 include tools/flow.mk
 include tools/synth.mk
 
