@@ -20,7 +20,7 @@ module mkh_rr_arb #(
   wire [N-1:0] masked_req;
   wire [N-1:0] masked_below;
   wire [N-1:0] plain_below;
-  wire [N-1:0] grant_below;
+  wire any_masked = |masked_req;
 
   integer i;
 
@@ -41,20 +41,13 @@ module mkh_rr_arb #(
       .below(plain_below)
   );
 
-  mkh_rr_arb_below #(
-      .N(N)
-  ) u_grant_below (
-      .bits (grant),
-      .below(grant_below)
-  );
-
   // PICK
   // Requests at or above the pointer win first, and the plain request vector
   // covers the wrap-around.
   assign masked_req = req & mask_reg;
 
   always @(*) begin
-    grant = (|masked_req) ? (masked_req & ~masked_below) : (req & ~plain_below);
+    grant = any_masked ? (masked_req & ~masked_below) : (req & ~plain_below);
   end
 
   // INDEX
@@ -79,10 +72,12 @@ module mkh_rr_arb #(
   endgenerate
 
   // POINTER
+  // The bits above the winner are the prefix OR that picked it, so the
+  // pointer does not wait for a further prefix over the grant.
   always @(*) begin
     mask_next = mask_reg;
     if (advance && (|req)) begin
-      mask_next = grant_below;
+      mask_next = any_masked ? masked_below : plain_below;
     end
   end
 

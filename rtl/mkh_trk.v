@@ -576,6 +576,8 @@ module mkh_trk #(
 
   reg [NUM_VIC-1:0] resv_valid_reg;
   reg [NUM_VIC*TRK_W-1:0] resv_trk_reg;
+  reg [NUM_VIC*NUM_REQ_TRK-1:0] resv_onehot_reg;  // resv_trk_reg decoded
+  reg [NUM_REQ_TRK-1:0] wait_onehot;
   reg [NUM_VIC-1:0] resv_take;
   reg [NUM_REQ_TRK-1:0] resv_ready_all;
   integer v;
@@ -590,6 +592,12 @@ module mkh_trk #(
 
   assign wait_take = |resv_take;
 
+  always @(*) begin
+    for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
+      wait_onehot[t] = wait_trk == t[TRK_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     for (v = 0; v < NUM_VIC; v = v + 1) begin
       if (rst) begin
@@ -602,18 +610,18 @@ module mkh_trk #(
       end
       if (resv_take[v]) begin
         resv_trk_reg[v*TRK_W+:TRK_W] <= wait_trk;
+        resv_onehot_reg[v*NUM_REQ_TRK+:NUM_REQ_TRK] <= wait_onehot;
       end
     end
   end
 
+  // The reserved tracker is kept decoded as well, to keep a compare off the
+  // path from the reservation through the lookup request into the arbiter.
   always @(*) begin
     resv_ready_all = {NUM_REQ_TRK{1'b0}};
     for (v = 0; v < NUM_VIC; v = v + 1) begin
-      for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
-        if (resv_valid_reg[v] && vic_free[v]
-            && (resv_trk_reg[v*TRK_W+:TRK_W] == t[TRK_W-1:0])) begin
-          resv_ready_all[t] = 1'b1;
-        end
+      if (resv_valid_reg[v] && vic_free[v]) begin
+        resv_ready_all = resv_ready_all | resv_onehot_reg[v*NUM_REQ_TRK+:NUM_REQ_TRK];
       end
     end
   end

@@ -19,6 +19,9 @@ module mkh_trk_oarb #(
 );
 
   localparam IDX_W = (N > 1) ? $clog2(N) : 1;
+  localparam CLASSES = (TWO_CLASS != 0) ? 2 : 1;
+  localparam LO = 0;
+  localparam HI = 1;
 
   reg valid_reg;
   reg hi_reg;
@@ -26,71 +29,153 @@ module mkh_trk_oarb #(
   reg [IDX_W-1:0] idx_reg;
   reg [W-1:0] data_reg;
 
-  wire [N-1:0] grant_hi;
-  wire [N-1:0] grant_lo;
-  wire [IDX_W-1:0] idx_hi;
-  wire [IDX_W-1:0] idx_lo;
   wire any_hi = |req_hi;
   wire any_lo = |req_lo;
-  wire load = (any_hi || any_lo) && (!valid_reg || m_ready);
+  wire slot_free = !valid_reg || m_ready;
+  wire load = (any_hi || any_lo) && slot_free;
+
+  // PAYLOAD AND INDEX OF A ONE-HOT PICK
+  function [W-1:0] select;
+    input [N-1:0] onehot;
+    input [N*W-1:0] words;
+    integer k;
+    begin
+      select = {W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        select = select | (words[k*W+:W] & {W{onehot[k]}});
+      end
+    end
+  endfunction
+
+  function [IDX_W-1:0] encode;
+    input [N-1:0] onehot;
+    integer k;
+    begin
+      encode = {IDX_W{1'b0}};
+      for (k = 0; k < N; k = k + 1) begin
+        if (onehot[k]) begin
+          encode = encode | k[IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   // ARBITERS
-  // Both classes arbitrate in parallel and the high class is picked after,
-  // which keeps the request OR off the arbiter path.
-  mkh_rr_arb #(
-      .N(N)
-  ) u_arb_lo (
-      .clk      (clk),
-      .rst      (rst),
-      .req      (req_lo),
-      .advance  (load && !any_hi),
-      .grant    (grant_lo),
-      .grant_idx(idx_lo)
-  );
+  // Each class picks both ways round, from the pointer and from bit 0, and
+  // selects payload and index for each. Whether any request lies at or above
+  // the pointer then only steers the last multiplexer, not the wide
+  // payload select.
+  wire [CLASSES*N-1:0] class_req;
+  wire [CLASSES-1:0] class_step;
+  wire [CLASSES*N-1:0] class_grant;
+  wire [CLASSES*IDX_W-1:0] class_idx;
+  wire [CLASSES*W-1:0] class_data;
+
+  assign class_req[LO*N+:N] = req_lo;
+  assign class_step[LO] = slot_free && any_lo && !any_hi;
 
   generate
-    if (TWO_CLASS != 0) begin : g_hi
-      mkh_rr_arb #(
-          .N(N)
-      ) u_arb_hi (
-          .clk      (clk),
-          .rst      (rst),
-          .req      (req_hi),
-          .advance  (load && any_hi),
-          .grant    (grant_hi),
-          .grant_idx(idx_hi)
-      );
-    end else begin : g_no_hi
-      assign grant_hi = {N{1'b0}};
-      assign idx_hi   = {IDX_W{1'b0}};
+    if (TWO_CLASS != 0) begin : g_hi_req
+      assign class_req[HI*N+:N] = req_hi;
+      assign class_step[HI] = slot_free && any_hi;
     end
   endgenerate
 
-  wire [N-1:0] pick = any_hi ? grant_hi : grant_lo;
-  wire [IDX_W-1:0] pick_idx = any_hi ? idx_hi : idx_lo;
+  genvar c;
+  generate
+    for (c = 0; c < CLASSES; c = c + 1) begin : g_class
+      wire [N-1:0] req = class_req[c*N+:N];
+      wire [N-1:0] mask;
+      wire [N-1:0] masked_req = req & mask;
+      wire [N-1:0] masked_below;
+      wire [N-1:0] plain_below;
+      wire any_masked = |masked_req;
+      wire [N-1:0] grant_masked = masked_req & ~masked_below;
+      wire [N-1:0] grant_plain = req & ~plain_below;
 
-  // PAYLOAD SELECT
-  reg [W-1:0] data_next;
-  integer i;
+      mkh_rr_arb_below #(
+          .N(N)
+      ) u_masked_below (
+          .bits (masked_req),
+          .below(masked_below)
+      );
 
-  always @(*) begin
-    data_next = {W{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      data_next = data_next | (payload[i*W+:W] & {W{pick[i]}});
+      mkh_rr_arb_below #(
+          .N(N)
+      ) u_plain_below (
+          .bits (req),
+          .below(plain_below)
+      );
+
+      assign class_grant[c*N+:N] = any_masked ? grant_masked : grant_plain;
+      assign class_idx[c*IDX_W+:IDX_W] = any_masked ? encode(grant_masked) : encode(grant_plain);
+      assign class_data[c*W+:W] = any_masked ? select(
+          grant_masked, payload
+      ) : select(
+          grant_plain, payload
+      );
+
+      // POINTER
+      // A grant moves the pointer past the winner one cycle late, and the
+      // mask in use is taken from the stored step until then. The prefix ORs
+      // thus end in a plain register and not in a wide enable.
+      reg [N-1:0] mask_reg;  // requesters at or above the pointer
+      reg step_reg;  // the last cycle granted, step_mask_reg holds the new mask
+      reg [N-1:0] step_mask_reg;
+
+      assign mask = step_reg ? step_mask_reg : mask_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          mask_reg <= {N{1'b1}};
+          step_reg <= 1'b0;
+        end else begin
+          mask_reg <= mask;
+          step_reg <= class_step[c];
+        end
+      end
+
+      // Read only behind step_reg, which is reset.
+      always @(posedge clk) begin
+        step_mask_reg <= any_masked ? masked_below : plain_below;
+      end
     end
-  end
+  endgenerate
+
+  // CLASS PICK
+  wire [N-1:0] grant_hi;
+  wire [IDX_W-1:0] idx_hi;
+  wire [W-1:0] data_hi;
+
+  generate
+    if (TWO_CLASS != 0) begin : g_hi
+      assign grant_hi = class_grant[HI*N+:N];
+      assign idx_hi   = class_idx[HI*IDX_W+:IDX_W];
+      assign data_hi  = class_data[HI*W+:W];
+    end else begin : g_no_hi
+      assign grant_hi = {N{1'b0}};
+      assign idx_hi   = {IDX_W{1'b0}};
+      assign data_hi  = {W{1'b0}};
+    end
+  endgenerate
+
+  wire [N-1:0] pick = any_hi ? grant_hi : class_grant[LO*N+:N];
+  wire [IDX_W-1:0] pick_idx = any_hi ? idx_hi : class_idx[LO*IDX_W+:IDX_W];
+  wire [W-1:0] data_next = any_hi ? data_hi : class_data[LO*W+:W];
 
   // OUTPUT REGISTER
+  // The held vector is empty exactly while the output is idle, and the pick
+  // is empty without a request, so the held vector takes the pick whenever
+  // the slot is free. The request OR then stays off its enable.
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= 1'b0;
       held_reg  <= {N{1'b0}};
-    end else if (load) begin
-      valid_reg <= 1'b1;
-      held_reg  <= pick;
-    end else if (m_ready) begin
-      valid_reg <= 1'b0;
-      held_reg  <= {N{1'b0}};
+    end else begin
+      valid_reg <= load || (valid_reg && !m_ready);
+      if (slot_free) begin
+        held_reg <= pick;
+      end
     end
   end
 
@@ -102,7 +187,8 @@ module mkh_trk_oarb #(
     end
   end
 
-  assign grant   = pick & {N{load}};
+  // The pick is empty without a request, so the grant needs no request OR.
+  assign grant   = pick & {N{slot_free}};
   assign held    = held_reg;
   assign m_valid = valid_reg;
   assign m_hi    = hi_reg;
