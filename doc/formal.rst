@@ -252,3 +252,179 @@ Running
 ``make formal`` runs both job files and the random testbench. Each job writes
 its work folder below ``build/formal/``. A failing job leaves its
 counterexample there as a VCD file.
+
+Equivalent mutants
+==================
+
+Three mutants of the mutation run survive every test. We prove them
+equivalent to the design instead of killing them with a new test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Place
+     - Change
+   * - M18
+     - ``mkh_victim_eng.v``, first assignment of ``vc_any_slot``
+     - ``vc_any_slot = 1'b0`` becomes ``1'b1``
+   * - M21
+     - ``mkh_trk_entry.v``, issue of the was-evicting fix-up pass
+     - ``fix_ev_sent_reg <= 1'b1`` becomes ``1'b0``
+   * - M29
+     - ``mkh_trk_entry.v``, reset branch
+     - ``fix_which_reg <= 1'b0`` becomes ``1'b1``
+
+``formal/mutants/make_mutants.py`` writes each mutant as a renamed copy of its
+file below ``build/mutproof/src``, and stops if the original line is not found
+exactly once. Every equivalence proof is a miter. The original module and its
+mutant run side by side on shared inputs, power up in the same state and are
+reset in the first cycle. The reset may come again at any later cycle. An
+immediate assertion then requires every output to match in every cycle after
+the first. abc pdr proves the assertion for all reachable states, so a pass is
+a full proof. The unit miters run at this size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NUM_CA
+     - NUM_IO
+     - NUM_PTRS
+     - NUM_TRK
+     - NUM_SETS
+     - NUM_WAYS
+     - MAX_RD
+   * - 8
+     - 1
+     - 2
+     - 16
+     - 64
+     - 4
+     - 14
+
+The directory proofs that justify the assumptions run at 4 sets and 2 ways,
+like the rest of this document, with the other values above.
+
+Why the mutants are unseen
+==========================
+
+M18 changes ``vc_job`` alone, which the victim engine stores when a victim
+is created. The two differ only for a victim in pointer mode with no valid
+slot, and the directory never hands one over, because a pointer-mode entry
+frees itself when its last slot is removed. The victim miter assumes this
+of its creation input (``vc_valid`` and pointer mode imply a valid slot).
+``dir_env.sby`` states the same property as an assertion on the outputs of
+``mkh_dir`` with every input free. That proof does not close. pdr was stopped
+after 8 minutes at frame 19 without a result, and BMC passes to depth 22,
+while the first pointer-mode victim can appear at step 19 (cover task
+``ptr_slot_cover``). M18 is therefore proved equivalent only under an
+assumption that is itself checked to a bound, not in full.
+
+M21 and M29 touch the fix-up pass bookkeeping of a tracker entry. Both
+become invisible only if a fix-up result (a remove result for the entry)
+arrives while that entry's pass is in flight, that is, issued since the
+entry was last allocated and not yet answered. The entry miter assumes
+exactly this, tracked from the entry's own ports. It holds in the design for
+these reasons:
+
+- ``dir_env.sby remove_result`` proves that ``mkh_dir`` gives a remove result
+  4 cycles after each remove it accepts, and at no other time, with the
+  tracker number of that remove.
+- ``mkh_home`` connects the tracker's op stream and the result bus straight
+  to the directory. The tracker sends removes only from the fix-up class of
+  its op arbiter, and admission sends only lookups and Evicts.
+- An entry raises ``fix_fly_reg`` on the grant of a pass and requests no
+  other pass until the result. It cannot free while ``fix_fly_reg`` is set,
+  and admission allocates only entries that ``trk_free`` shows free, so an
+  entry is not allocated again with a pass in flight.
+
+The first item is a full proof. The other two are read from the RTL.
+
+M21 leaves ``fix_ev_sent_reg`` low while the pass is in flight, which makes
+the entry's ``top_agent`` pick ``snp_src_reg`` instead of ``src_reg``. With
+``top_agent`` compared in every cycle, pdr finds this difference in 4 cycles.
+The tracker reads ``top_agent`` only as part of the payload of its op arbiter
+``u_top``, and an entry with a pass in flight requests neither a lookup nor a
+pass. The entry miter therefore compares ``top_agent`` only while the entry
+requests, and ``oarb_payload.sby`` proves that the outputs of
+``mkh_trk_oarb`` never depend on the payload of a slot that requests in
+neither class. Together these give equal outputs of ``mkh_trk``. M29 passes
+with ``top_agent`` compared in every cycle (task ``m29_strict``).
+
+Each assumption was also removed once to check that it is needed. Without
+it, pdr finds a counterexample for M18, M21 and M29 alike.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Proves
+     - Engine
+     - Result
+     - Run time
+   * - ``m18_victim.sby``
+     - M18 victim engine equals the original, given the creation property
+     - abc pdr
+     - full proof, passes
+     - 5 s
+   * - ``dir_env.sby ptr_slot``
+     - no pointer-mode victim without a valid slot
+     - abc pdr
+     - no result, stopped at frame 19
+     - 8 min
+   * - ``dir_env.sby ptr_slot_bmc``
+     - the same property
+     - smtbmc yices
+     - bounded, passes to depth 22
+     - 3 min 17 s
+   * - ``dir_env.sby ptr_slot_cover``
+     - a pointer-mode victim is created within the bound
+     - smtbmc yices
+     - reached at step 19
+     - 33 s
+   * - ``dir_env.sby remove_result``
+     - remove results answer accepted removes
+     - abc pdr
+     - full proof, passes
+     - 1 s
+   * - ``fix_entry.sby m21``
+     - M21 entry equals the original, ``top_agent`` while requesting
+     - abc pdr
+     - full proof, passes
+     - 3 s
+   * - ``oarb_payload.sby``
+     - the op arbiter ignores the payload of idle slots
+     - abc pdr
+     - full proof, passes
+     - 15 s
+   * - ``fix_entry.sby m29``, ``m29_strict``
+     - M29 entry equals the original, all outputs
+     - abc pdr
+     - full proof, passes
+     - 3 s and 2 s
+
+Running
+-------
+
+The jobs run from the repository root and write their work folders below
+``build/mutproof/``:
+
+.. code-block:: sh
+
+   python3 formal/mutants/make_mutants.py build/mutproof/src
+   sby -f -d build/mutproof/m18_victim formal/mutants/m18_victim.sby
+   sby -f -d build/mutproof/dir_ptr_slot formal/mutants/dir_env.sby ptr_slot
+   sby -f -d build/mutproof/dir_ptr_slot_bmc formal/mutants/dir_env.sby ptr_slot_bmc
+   sby -f -d build/mutproof/dir_ptr_slot_cover formal/mutants/dir_env.sby ptr_slot_cover
+   sby -f -d build/mutproof/dir_remove_result formal/mutants/dir_env.sby remove_result
+   sby -f -d build/mutproof/m21 formal/mutants/fix_entry.sby m21
+   sby -f -d build/mutproof/oarb_payload formal/mutants/oarb_payload.sby
+   sby -f -d build/mutproof/m29 formal/mutants/fix_entry.sby m29
+   sby -f -d build/mutproof/m29_strict formal/mutants/fix_entry.sby m29_strict
+
+``formal/mutants/run.sh`` runs all of them but the pdr job on ``ptr_slot``,
+which does not finish. Yosys's abc can hang with a long ``TMPDIR``, so the
+script sets it to ``/tmp``.

@@ -11,6 +11,21 @@ killed=0
 survived=0
 skipped=0
 waived=0
+proved=0
+known=0
+
+# equivalence proof of a surviving mutant: every listed sby job must pass
+prove() {
+  local id=$1 job file task
+  shift
+  python3 formal/mutants/make_mutants.py build/mutproof/src >"$build/$id.proof.log" 2>&1 || return 1
+  for job in "$@"; do
+    file=${job%%:*}
+    task=${job#*:}
+    TMPDIR=/tmp timeout 900 sby -f -d "$build/$id.proof.$(basename "$file" .sby).${task:-all}" "$file" $task \
+      >>"$build/$id.proof.log" 2>&1 || return 1
+  done
+}
 
 while IFS=$'\t' read -r id place kind op old new test; do
   case $id in ''|'#'*) continue ;; esac
@@ -43,10 +58,24 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   set -- $test
   echo "$1 $2 $3 $4" >"$work/list"
   if (cd "$work" && BUILD=out timeout 1800 ./dv/regress.sh list >run.log 2>&1); then
-    reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$(dirname "$table")/waived.tsv")
+    dir=$(dirname "$table")
+    reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/waived.tsv")
+    jobs=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/proved.tsv")
+    open=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/open.tsv")
     if [ -n "$reason" ]; then
       echo "WAIVED mutant $id survived ($op at $place): $reason"
       waived=$((waived + 1))
+    elif [ -n "$jobs" ]; then
+      if prove "$id" $jobs; then
+        echo "PASS mutant $id survived and is proved equivalent ($jobs)"
+        proved=$((proved + 1))
+      else
+        echo "FAIL mutant $id survived and its equivalence proof did not pass (log $build/$id.proof.log)"
+        survived=$((survived + 1))
+      fi
+    elif [ -n "$open" ]; then
+      echo "KNOWN mutant $id survived ($op at $place), listed as a known issue: $open"
+      known=$((known + 1))
     else
       echo "FAIL mutant $id survived ($op at $place, test $2 $3)"
       survived=$((survived + 1))
@@ -60,5 +89,5 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   fi
 done <"$table"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $skipped without a result"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known known issues, $skipped without a result"
 [ $survived -eq 0 ] && [ $skipped -eq 0 ]

@@ -1,0 +1,34 @@
+#!/usr/bin/env python3
+import pathlib
+import sys
+
+MUTANTS = {
+    "m18": ("mkh_victim_eng", "vc_any_slot = 1'b0;", "vc_any_slot = 1'b1;"),
+    "m21": ("mkh_trk_entry", "fix_ev_sent_reg <= 1'b1;", "fix_ev_sent_reg <= 1'b0;"),
+    "m29": ("mkh_trk_entry", "fix_which_reg <= 1'b0;", "fix_which_reg <= 1'b1;"),
+}
+
+
+def main():
+    root = pathlib.Path(__file__).resolve().parents[2]
+    out = pathlib.Path(sys.argv[1]) if len(sys.argv) > 1 else root / "build/mutproof/src"
+    out.mkdir(parents=True, exist_ok=True)
+    for name, (module, old, new) in MUTANTS.items():
+        lines = (root / "rtl" / f"{module}.v").read_text().splitlines(keepends=True)
+        hits = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(hits) != 1:
+            sys.exit(f"{name}: expected one line '{old}' in {module}.v, found {len(hits)}")
+        lines[hits[0]] = lines[hits[0]].replace(old, new)
+
+        # The copy is renamed so that both versions can be read into one design.
+        header = [i for i, text in enumerate(lines) if text.startswith(f"module {module} ")]
+        if len(header) != 1:
+            sys.exit(f"{name}: module header of {module} not found")
+        lines[header[0]] = lines[header[0]].replace(module, f"{module}_{name}", 1)
+
+        (out / f"{module}_{name}.v").write_text("".join(lines))
+        print(f"{name}: {module}.v line {hits[0] + 1}: {old} -> {new}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,21 @@
+#!/bin/sh
+set -eu
+cd "$(dirname "$0")/../.."
+out=build/mutproof
+
+# Yosys's abc can hang with a long TMPDIR.
+export TMPDIR=/tmp
+
+python3 formal/mutants/make_mutants.py "$out/src"
+
+# M18
+sby -f -d "$out/m18_victim" formal/mutants/m18_victim.sby
+sby -f -d "$out/dir_ptr_slot_bmc" formal/mutants/dir_env.sby ptr_slot_bmc
+sby -f -d "$out/dir_ptr_slot_cover" formal/mutants/dir_env.sby ptr_slot_cover
+
+# M21 AND M29
+sby -f -d "$out/dir_remove_result" formal/mutants/dir_env.sby remove_result
+sby -f -d "$out/oarb_payload" formal/mutants/oarb_payload.sby
+for task in m21 m29 m29_strict; do
+  sby -f -d "$out/$task" formal/mutants/fix_entry.sby "$task"
+done
