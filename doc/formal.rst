@@ -256,8 +256,12 @@ counterexample there as a VCD file.
 Equivalent mutants
 ==================
 
-Three mutants of the mutation run survive every test. We prove them
-equivalent to the design instead of killing them with a new test.
+Three mutants of the mutation run survive every test. We try to prove them
+equivalent to the design instead of killing them with a new test. The
+proofs are SymbiYosys miters rather than eqy or mcy runs, because two of them
+need an assumption about the unit's environment, which eqy's partitioned
+checks cannot take. M21 and M29 close; M18 does not (see below), and it is
+listed as a known issue.
 
 .. list-table::
    :header-rows: 1

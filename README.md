@@ -112,6 +112,9 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
   therefore not run.
 - The directory pipeline's slot-allocation proof is bounded at depth 18 and
   does not reach victim creation; the sharer encoder's proof is complete.
+- Mutant M18 (an unused default in the victim engine) survives every test,
+  and its equivalence proof rests on a directory property proved only to
+  depth 22. Two other survivors are waived with their reasons.
 - Line and branch coverage is not collected yet.
 
 ## Running
