@@ -62,8 +62,10 @@ Units
      - ``mkh_mem_port.v``
      - AXI4 master, per-line ordering, error reporting
    * - Common
-     - ``mkh_ram_1r1w.v``, ``mkh_fifo.v``, ``mkh_rr_arb.v``
-     - RAM wrapper, FIFO, round-robin arbiter
+     - ``mkh_ram_1r1w.v``, ``mkh_fifo.v``, ``mkh_rr_arb.v``,
+       ``mkh_rr_arb_below.v``, ``mkh_admit_pick.v``, ``mkh_admit_pick_tree.v``
+     - RAM wrapper, FIFO, round-robin arbiter and its prefix OR, rotating
+       find-first tree (used by admission and the snoop engine)
    * - Far-atomic engine
      - ``mkh_amo_*`` (not built yet)
      - Home buffer, resident-line CAM, ALU pipeline
@@ -454,6 +456,10 @@ and one more data bit would need 8.
      - 128 x 256
      - 32 Kbit
      - 4 of 128x64, 4 of 64x64
+   * - Snoop job payloads
+     - 64 x 88
+     - 5.6 Kbit
+     - 2 of 64x64, flops at the layout size
    * - Operand rows
      - 64 x 256
      - 16 Kbit
@@ -463,7 +469,8 @@ and one more data bit would need 8.
      - 16 Kbit
      - 4 of 64x64 (not built)
 
-Flops come to roughly 15,000, mostly tracker state.
+Synthesis counts 29,980 registers at the default size (``make synth``),
+mostly tracker, admission and data buffer state.
 
 ``mkh_ram_1r1w`` is the only module that knows about macros. An array of up
 to 4,096 bits stays in flops. A larger one is tiled from the PDK's 1R1W

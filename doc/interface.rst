@@ -22,9 +22,8 @@ active-high reset ``rst``. There are no clock crossings.
 Build status
 ============
 
-The far-atomic engine, the victim engine and the RAS and configuration unit
-are specified here, but their RTL is not part of the current build. In the
-current build:
+The far-atomic engine and the RAS and configuration unit are specified here,
+but their RTL is not part of the current build. In the current build:
 
 - Every AtomicAlu and AtomicCas that passes the opcode and address checks
   receives Comp with ``STS_REQ_ERR`` from admission and is reported with code
