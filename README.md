@@ -126,8 +126,10 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang at the default, minimum and
-maximum parameter sets), `make test` (the directory unit tests and the
-top-level tests at the three sets, listed in `dv/regress.list`), `make elab`
+maximum parameter sets), `make test` (the 8 directory unit tests and the 39
+top-level tests, every one at all three sets because the corners change
+widths, pointer overflow and counted mode; `dir_random` adds a second seed
+at the default and minimum sets; 143 runs listed in `dv/regress.list`), `make elab`
 (latches, loops, undriven and multiply driven nets at the three sets) and
 `make mutants` (deliberate one-line faults of `dv/mutants/table.tsv` against
 their tests). `make model` runs the two Murphi models outside CI and needs the
