@@ -132,8 +132,10 @@ widths, pointer overflow and counted mode; `dir_random` adds a second seed
 at the default and minimum sets; 143 runs listed in `dv/regress.list`), `make elab`
 (latches, loops, undriven and multiply driven nets at the three sets) and
 `make mutants` (deliberate one-line faults of `dv/mutants/table.tsv` against
-their tests). `make model` runs the two Murphi models outside CI and needs the
-Debian package `rumur`. The simulator, synthesis and elaboration commands are
+their tests). Outside CI, `make model` runs the two Murphi models (Debian
+package `rumur`), `make formal` the SymbiYosys proofs and their simulation
+bench, `make synth` the full-size synthesis and `make pnr` the layout at the
+reduced size. The simulator, synthesis and elaboration commands are
 in `tools/flow.mk`.
 
 | Parameter | Default | Minimum set | Maximum set |
