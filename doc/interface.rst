@@ -1506,6 +1506,9 @@ The home relies on these rules. An agent model must follow every one of them.
 7. An agent with an Evict outstanding keeps its clean copy, may forward it,
    and sends its snoop answer for that line only after the Evict's Comp has
    arrived. If the Comp arrived before the snoop, it answers state I, fwd 0.
+   From the moment it sends the Evict it no longer reads or writes the copy,
+   which it keeps only to answer a snoop. The home may grant the line to
+   another agent, E included, before that Comp arrives.
 8. An agent with a WriteBack outstanding answers every snoop of the line from
    its write-back buffer with final state I and the evicting flag set (table
    below). It keeps the buffer until the WriteBack's reply. On CompDBIDResp it

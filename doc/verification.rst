@@ -108,7 +108,10 @@ a response whose class differs from its request, a granted request that gets
 RetryAck, and a CreditGrant with no retried request of its class.
 
 The model checks single writer or multiple readers on every state change of
-every agent, which is every cycle in which the answer can change.
+every agent, which is every cycle in which the answer can change. A copy
+whose Evict is outstanding is left out of that count, because the agent may
+no longer read or write it and the home may grant the line before the Comp
+arrives.
 
 Port checks
 -----------
@@ -449,7 +452,10 @@ Runs
 
 ``make test`` runs every line of ``dv/regress.list``: the 39 top-level tests
 and the eight directory unit tests, each at the default, minimum and maximum
-parameter sets with seed 1 (two seeds for ``dir_random``), 143 runs in all.
+parameter sets with seed 1 (two seeds for ``dir_random``), and three random
+tests again at the minimum set with other seeds, 146 runs in all. Seed 3 of
+``top_random_backpressure`` first showed that the model counted an evicting
+copy as a reader, and it stays in the list.
 All of them pass. The performance figures of the last run are recorded in
 the README with their targets.
 

@@ -25,6 +25,7 @@ typedef struct {
   long long seq; /* versions committed so far, the newest is seq */
   uint8_t history[HISTORY][LINE_BYTES];
   uint8_t *state;
+  uint8_t *evicting; /* Evict sent, Comp not yet back: the copy is kept only to answer a snoop */
   int writers;
   int readers;
   int counted;
@@ -111,6 +112,7 @@ static line_record *find_line(long long line, int create) {
   initial_bytes(line, rec->base);
   memcpy(rec->history[0], rec->base, LINE_BYTES);
   rec->state = (uint8_t *)calloc((size_t)num_ca, 1);
+  rec->evicting = (uint8_t *)calloc((size_t)num_ca, 1);
   if (table_used == line_list_capacity) {
     line_list_capacity = line_list_capacity ? 2 * line_list_capacity : 1024;
     line_list = (long long *)realloc(line_list, (size_t)line_list_capacity * sizeof(long long));
@@ -440,12 +442,27 @@ int ref_holder(long long line, int agent, int state) {
   else if (rec->readers > num_ptrs) rec->counted = 1;
 
   if (verbose) printf("REF   line %llx agent %d %s -> %s\n", line, agent, state_name[old], state_name[state]);
-  if (rec->writers > 1 || (rec->writers == 1 && rec->readers > 0)) {
-    printf("REF   line %llx has %d writers and %d readers after agent %d went %s -> %s\n", line, rec->writers,
-           rec->readers, agent, state_name[old], state_name[state]);
+  if (state == REF_LST_I) rec->evicting[agent] = 0;
+
+  /* an evicting copy can no longer be read or written, so it does not count here */
+  int readers = 0;
+  int writers = 0;
+  for (int a = 0; a < num_ca; a++) {
+    if (rec->evicting[a]) continue;
+    if (rec->state[a] == REF_LST_S) readers++;
+    if (rec->state[a] == REF_LST_E || rec->state[a] == REF_LST_M) writers++;
+  }
+  if (writers > 1 || (writers == 1 && readers > 0)) {
+    printf("REF   line %llx has %d writers and %d readers after agent %d went %s -> %s\n", line, writers, readers,
+           agent, state_name[old], state_name[state]);
     return 1;
   }
   return 0;
+}
+
+void ref_evicting(long long line, int agent) {
+  line_record *rec = find_line(line, 1);
+  if (agent < num_ca) rec->evicting[agent] = 1;
 }
 
 int ref_holder_state(long long line, int agent) {
@@ -467,6 +484,7 @@ void ref_drop_all_holders(void) {
   for (long long i = 0; i < table_capacity; i++) {
     if (!table[i].used) continue;
     memset(table[i].state, 0, (size_t)num_ca);
+    memset(table[i].evicting, 0, (size_t)num_ca);
     table[i].readers = 0;
     table[i].writers = 0;
     table[i].counted = 0;

@@ -77,6 +77,7 @@ int ref_pending_writes(long long line);
 
 /* HOLDERS */
 int ref_holder(long long line, int agent, int state);
+void ref_evicting(long long line, int agent);
 int ref_holder_state(long long line, int agent);
 int ref_holder_count(long long line);
 int ref_counted(long long line);

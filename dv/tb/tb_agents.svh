@@ -178,7 +178,10 @@ function automatic int issue(int agent, int op, longint line, int qos = -1, bit 
 
   // the agent's own side of the request
   if (!expect_error) begin
-    if (op == REQ_EVICT) c.evict_out = 1;
+    if (op == REQ_EVICT) begin
+      c.evict_out = 1;
+      ref_evicting(line, agent);
+    end
     if (op == REQ_WRITE_BACK) begin
       c.wb_out = 1;
       c.wb_snooped = 0;

@@ -18,6 +18,7 @@ import "DPI-C" function int ref_check_once(input longint line, input int agent, 
 import "DPI-C" function int ref_check_copy(input longint line, input int agent, input bit [511:0] data);
 import "DPI-C" function int ref_check_memory(input longint line, input bit [511:0] data);
 import "DPI-C" function int ref_holder(input longint line, input int agent, input int state);
+import "DPI-C" function void ref_evicting(input longint line, input int agent);
 import "DPI-C" function int ref_holder_state(input longint line, input int agent);
 import "DPI-C" function int ref_holder_count(input longint line);
 import "DPI-C" function int ref_counted(input longint line);

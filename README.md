@@ -67,7 +67,7 @@ header is `sw/mkh_home_regs.h`. Which tool runs each step is in
 ## Measured results
 
 Measured by `make test` (top-level performance tests, seed 1). The same run
-passes all 143 lines of `dv/regress.list`.
+passes all 146 lines of `dv/regress.list`.
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
@@ -129,7 +129,8 @@ It runs `make lint` (Verilator `-Wall` and slang at the default, minimum and
 maximum parameter sets), `make test` (the 8 directory unit tests and the 39
 top-level tests, every one at all three sets because the corners change
 widths, pointer overflow and counted mode; `dir_random` adds a second seed
-at the default and minimum sets; 143 runs listed in `dv/regress.list`), `make elab`
+at the default and minimum sets, and three random tests run again at the
+minimum set with other seeds; 146 runs listed in `dv/regress.list`), `make elab`
 (latches, loops, undriven and multiply driven nets at the three sets) and
 `make mutants` (deliberate one-line faults of `dv/mutants/table.tsv` against
 their tests). Outside CI, `make model` runs the two Murphi models (Debian
