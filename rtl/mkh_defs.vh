@@ -253,6 +253,11 @@ localparam AXI_RESP_EXOKAY = 2'b01;
 localparam AXI_RESP_SLVERR = 2'b10;
 localparam AXI_RESP_DECERR = 2'b11;
 
+// FAR-ATOMIC ENGINE
+localparam AMO_LINES = 32;
+localparam AMO_SLOT_W = $clog2(AMO_LINES);
+localparam AMO_LANE_W = 128;  // widest operand, CAS 128
+
 // CONFIGURATION
 localparam QOS_WEIGHT_W = 4;
 localparam [QOS_WEIGHT_W-1:0] QOS_LOW_WEIGHT_RESET = 4'd4;

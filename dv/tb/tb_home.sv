@@ -201,6 +201,9 @@ module tb_home #(
   `include "tb_apb.svh"
   `include "tb_checks.svh"
   `include "tb_cover.svh"
+  `include "tb_tests_amo.svh"
+  `include "tb_tests_ras.svh"
+  `include "tb_tests_corner.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP

@@ -1467,7 +1467,11 @@ task automatic run_test();
     "top_fixup_single_pointer": test_fixup_single_pointer();
     "top_mem_line_order": test_mem_line_order();
     default: begin
-      fail($sformatf("no test named %s", test_name));
+      bit found;
+      run_test_amo(test_name, found);
+      if (!found) run_test_ras(test_name, found);
+      if (!found) run_test_corner(test_name, found);
+      if (!found) fail($sformatf("no test named %s", test_name));
     end
   endcase
 endtask

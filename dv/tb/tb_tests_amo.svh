@@ -1,0 +1,9 @@
+// Far-atomic tests.
+
+// TEST SELECTION
+task automatic run_test_amo(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

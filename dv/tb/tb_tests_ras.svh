@@ -1,0 +1,9 @@
+// RAS and configuration tests.
+
+// TEST SELECTION
+task automatic run_test_ras(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
