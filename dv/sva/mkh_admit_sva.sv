@@ -142,8 +142,9 @@ module mkh_admit_sva #(
   a_aop_stall :
   assert property (@(posedge clk) disable iff (rst) m_aop_valid && !m_aop_ready |-> !s_areq_ready);
 
+  // A grant may wait for room in the queue; a request's own answer never does.
   a_response_room :
-  assert property (@(posedge clk) disable iff (rst) arsp_push_valid |-> arsp_push_ready);
+  assert property (@(posedge clk) disable iff (rst) (take_error || take_retry) |-> arsp_push_ready);
 
   // OUTCOMES
   a_one_outcome :

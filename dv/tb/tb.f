@@ -6,3 +6,13 @@ dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_32x46.v
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_home.sv
+dv/sva/mkh_admit_sva.sv
+dv/sva/mkh_dbuf_sva.sv
+dv/sva/mkh_dir_sva.sv
+dv/sva/mkh_fifo_sva.sv
+dv/sva/mkh_mem_port_sva.sv
+dv/sva/mkh_mesh_port_sva.sv
+dv/sva/mkh_ram_1r1w_sva.sv
+dv/sva/mkh_sharer_enc_sva.sv
+dv/sva/mkh_snoop_eng_sva.sv
+dv/sva/mkh_trk_sva.sv
