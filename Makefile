@@ -23,7 +23,7 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal synth synth-unit synth-pnr pnr mutants clean
+.PHONY: all ci lint test elab model formal coverage synth synth-unit synth-pnr pnr mutants clean
 
 all: ci
 
@@ -52,6 +52,21 @@ elab-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# COVERAGE
+# Line, branch and cover-bin coverage of the top-level tests at the default set,
+# with Verilator running the same testbench.
+COV_DIR := $(BUILD)/coverage
+COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-MULTIDRIVEN --top-module tb_home
+
+coverage:
+	$(call step,coverage-build,verilator $(COV_FLAGS) -j $$(nproc) -f dv/tb/tb.f dv/model/mkh_ref.c \
+	  -Mdir $(COV_DIR)/obj -o tb_home)
+	$(call step,coverage-runs,dv/coverage_run.sh dv/regress.list $(COV_DIR)/obj/tb_home $(COV_DIR))
+	$(call step,coverage-report,python3 dv/coverage.py $(COV_DIR)/merged.dat $(COV_DIR)/merged.info \
+	  dv/coverage_exclusions.tsv 90)
+	@cat $(BUILD)/logs/coverage-report.log
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, for the units listed in dv/mutants/units.txt.

@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Runs the default-set top-level lines of a regression list on the coverage
+# build, JOBS at a time, and merges the coverage files. A test that fails or
+# does not print its PASSED line fails the step.
+set -u
+list=$1
+binary=$2
+out=$3
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out/runs"
+rm -f "$out"/runs/*
+
+run_one() {
+  local name=$1 seed=$2 log
+  log="$out/runs/$name.$seed.log"
+  timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1
+  if [ $? -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
+    echo "PASS coverage run $name seed $seed"
+  else
+    echo "FAIL coverage run $name seed $seed (log $log)"
+  fi
+}
+export -f run_one
+export binary out
+
+awk '$1 == "top" && $3 == "default" && $5 != "known" {print $2, $4}' "$list" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/runs.txt"
+
+grep -q '^PASS' "$out/runs.txt" || { echo "FAIL coverage: no run passed"; exit 1; }
+! grep -q '^FAIL' "$out/runs.txt" || exit 1
+verilator_coverage --write "$out/merged.dat" "$out"/runs/*.dat || exit 1
+verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
