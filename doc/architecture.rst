@@ -31,7 +31,7 @@ Units
        registers, flit pack and unpack, response output arbitration, Evict
        completion queue
    * - Admission
-     - ``mkh_admit.v``, ``mkh_admit_pick.v``, ``mkh_admit_pick_tree.v``
+     - ``mkh_admit.v``
      - Request checks, CAM probe, tracker allocation, retry and grants, QoS,
        Evict completion reservation
    * - Trackers
@@ -63,7 +63,7 @@ Units
      - AXI4 master, per-line ordering, error reporting
    * - Common
      - ``mkh_ram_1r1w.v``, ``mkh_fifo.v``, ``mkh_rr_arb.v``,
-       ``mkh_rr_arb_below.v``, ``mkh_admit_pick.v``, ``mkh_admit_pick_tree.v``
+       ``mkh_rr_arb_below.v``, ``mkh_find_first.v``, ``mkh_find_first_tree.v``
      - RAM wrapper, FIFO, round-robin arbiter and its prefix OR, rotating
        find-first tree (used by admission and the snoop engine)
    * - Far-atomic engine

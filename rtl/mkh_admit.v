@@ -259,7 +259,7 @@ module mkh_admit #(
   // verilator lint_on UNUSEDSIGNAL
   wire [$clog2(NUM_REQ_TRK)-1:0] free_idx;
 
-  mkh_admit_pick #(
+  mkh_find_first #(
       .N(NUM_REQ_TRK)
   ) u_free_pick (
       .req  (trk_free[NUM_REQ_TRK-1:0]),
@@ -454,7 +454,7 @@ module mkh_admit #(
         end
       end
 
-      mkh_admit_pick #(
+      mkh_find_first #(
           .N(NUM_AGENTS)
       ) u_search (
           .req  (pend_nz),

@@ -9,8 +9,8 @@ rtl/mkh_secded_cor.v
 rtl/mkh_plru.v
 rtl/mkh_sharer_enc.v
 rtl/mkh_mesh_port.v
-rtl/mkh_admit_pick_tree.v
-rtl/mkh_admit_pick.v
+rtl/mkh_find_first_tree.v
+rtl/mkh_find_first.v
 rtl/mkh_admit.v
 rtl/mkh_trk_entry.v
 rtl/mkh_trk_oarb.v

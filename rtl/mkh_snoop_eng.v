@@ -526,7 +526,7 @@ module mkh_snoop_eng #(
       wire found;
       wire [TRK_W-1:0] found_trk;
 
-      mkh_admit_pick #(
+      mkh_find_first #(
           .N(NUM_TRK)
       ) u_pick (
           .req  (pend),

@@ -1,5 +1,5 @@
 // Find-first-set as a binary tree, one mux level per index bit.
-module mkh_admit_pick_tree #(
+module mkh_find_first_tree #(
     parameter LEVELS = 4
 ) (
     input  wire [(1<<LEVELS)-1:0] req,

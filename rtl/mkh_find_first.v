@@ -1,5 +1,5 @@
 // Rotating find-first: the first set request at or after base, wrapping to zero.
-module mkh_admit_pick #(
+module mkh_find_first #(
     parameter N = 16
 ) (
     input  wire [        N-1:0] req,
@@ -33,7 +33,7 @@ module mkh_admit_pick #(
   wire              all_found;
   wire [LEVELS-1:0] all_idx;
 
-  mkh_admit_pick_tree #(
+  mkh_find_first_tree #(
       .LEVELS(LEVELS)
   ) u_upper (
       .req  (req_upper),
@@ -41,7 +41,7 @@ module mkh_admit_pick #(
       .idx  (upper_idx)
   );
 
-  mkh_admit_pick_tree #(
+  mkh_find_first_tree #(
       .LEVELS(LEVELS)
   ) u_all (
       .req  (req_all),
