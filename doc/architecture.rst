@@ -451,11 +451,11 @@ and one more data bit would need 8.
    * - Directory
      - 4096 x 1039
      - 4.26 Mbit
-     - 544 of 128x64, 72 of 128x64
+     - 1088 of 64x64, 144 of 64x64
    * - Line data buffer
      - 128 x 256
      - 32 Kbit
-     - 4 of 128x64, 4 of 64x64
+     - 8 of 64x64, 4 of 64x64
    * - Snoop job payloads
      - 64 x 88
      - 5.6 Kbit
@@ -474,12 +474,20 @@ mostly tracker, admission and data buffer state.
 
 ``mkh_ram_1r1w`` is the only module that knows about macros. An array of up
 to 4,096 bits stays in flops. A larger one is tiled from the PDK's 1R1W
-register-file macros with a bit write mask: 128 words of 64 bits, or 64x64 for
-64 rows or fewer and 32x46 for 32 rows or fewer. Columns are the width divided
-by the macro width, rounded up, and banks the depth divided by the macro
-depth. Reads return the old contents when the same address is written in the
-same cycle, which is what the directory's forwarding assumes.
+register-file macros with a bit write mask: 64 words of 64 bits, or 32x46 for
+32 rows or fewer. Columns are the width divided by the macro width, rounded up,
+and banks the depth divided by the macro depth. Reads return the old contents
+when the same address is written in the same cycle, which is what the
+directory's forwarding assumes.
 
 At 512 sets the tag is 29 bits and an entry 60 data and 8 check bits, so a row
-is 1,103 bits and the directory takes 18 columns by 4 banks, 72 macros (about
-19,800 square microns). The layout floorplan plans for that count.
+is 1,103 bits and the directory takes 18 columns by 8 banks, 144 macros (about
+33,700 square microns).
+
+The PDK also has a 128x64 register file, which we do not use. Its M4 signal
+pins end 24 nm from the 96 nm wide M4 power rails inside the abstract, and the
+technology asks for 72 nm between a wide rail and any other M4 shape. Every
+wire or via that reaches such a pin is therefore a spacing violation, whatever
+the floorplan, grid or orientation. The 64x64 abstract keeps 72 nm there. With
+128x64 banks, ``make pnr`` had 8,508 router violations after its third
+iteration, 6,294 of them at directory macro pins beside a rail.

@@ -18,7 +18,10 @@ module mkh_ram_1r1w #(
   localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_MAX_BITS);
 
   // MACRO GEOMETRY
-  localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  // Deeper arrays are banked from 64x64 and never use the 128x64 register
+  // file. Its M4 signal pins sit 24 nm from 96 nm power rails, where the rules
+  // ask for 72 nm, so no wire can reach them clean.
+  localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
   localparam MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -114,20 +117,8 @@ module mkh_ram_1r1w #(
                 .wdata_in (wr_data_row[c*MACRO_WIDTH+:MACRO_WIDTH]),
                 .wmask_in (wr_mask_row[c*MACRO_WIDTH+:MACRO_WIDTH])
             );
-          end else if (MACRO_DEPTH == 64) begin : g_64x64
+          end else begin : g_64x64
             fakeregfile_64x64 regfile (
-                .rclk     (clk),
-                .ren_in   (bank_rd_en),
-                .raddr_in (rd_addr_full[MACRO_ADDR_W-1:0]),
-                .rdata_out(bank_data[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wclk     (clk),
-                .wen_in   (bank_wr_en),
-                .waddr_in (wr_addr_full[MACRO_ADDR_W-1:0]),
-                .wdata_in (wr_data_row[c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (wr_mask_row[c*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 regfile (
                 .rclk     (clk),
                 .ren_in   (bank_rd_en),
                 .raddr_in (rd_addr_full[MACRO_ADDR_W-1:0]),

@@ -1,7 +1,6 @@
 +incdir+rtl
 +incdir+dv/tb
 -f rtl/mkh_home.f
-dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_32x46.v
 dv/tb/tb_axi_mem.sv

@@ -1141,7 +1141,7 @@ module tb_dir;
   endtask
 
   // ECC INJECTION through the macro models of the RAM wrapper
-  localparam MACRO_DEPTH = (NUM_SETS <= 32) ? 32 : (NUM_SETS <= 64) ? 64 : 128;
+  localparam MACRO_DEPTH = (NUM_SETS <= 32) ? 32 : 64;
   localparam MACRO_WIDTH = (NUM_SETS <= 32) ? 46 : 64;
   localparam COLUMNS = (ROW_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam BANKS = (NUM_SETS + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -1155,18 +1155,10 @@ module tb_dir;
   generate
     for (bank = 0; bank < BANKS; bank++) begin : gen_bank
       for (column = 0; column < COLUMNS; column++) begin : gen_column
-        if (MACRO_DEPTH == 128) begin : gen_128
-          always @(inject_event) begin
-            if (int'(inject_set) / MACRO_DEPTH == bank)
-              dut.u_ram.g_macros.bank[bank].column[column].g_128x64.regfile.mem[int'(inject_set) % MACRO_DEPTH] ^=
-                  inject_flip[column*MACRO_WIDTH+:MACRO_WIDTH];
-          end
-        end else begin : gen_64
-          always @(inject_event) begin
-            if (int'(inject_set) / MACRO_DEPTH == bank)
-              dut.u_ram.g_macros.bank[bank].column[column].g_64x64.regfile.mem[int'(inject_set) % MACRO_DEPTH] ^=
-                  inject_flip[column*MACRO_WIDTH+:MACRO_WIDTH];
-          end
+        always @(inject_event) begin
+          if (int'(inject_set) / MACRO_DEPTH == bank)
+            dut.u_ram.g_macros.bank[bank].column[column].g_64x64.regfile.mem[int'(inject_set) % MACRO_DEPTH] ^=
+                inject_flip[column*MACRO_WIDTH+:MACRO_WIDTH];
         end
       end
     end
