@@ -86,6 +86,11 @@ module tb_home #(
   wire irq;
 
   // DESIGN UNDER TEST
+  // A netlist is built at one parameter set and takes none, so the testbench
+  // parameters must match the set it was synthesized at.
+`ifdef GATE_LEVEL
+  mkh_home dut (
+`else
   mkh_home #(
       .NUM_CA(NUM_CA),
       .NUM_IO(NUM_IO),
@@ -95,6 +100,7 @@ module tb_home #(
       .NUM_WAYS(NUM_WAYS),
       .MAX_RD(MAX_RD)
   ) dut (
+`endif
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
