@@ -23,7 +23,7 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal coverage synth synth-unit synth-pnr pnr mutants clean
+.PHONY: all ci lint test elab model formal coverage synth synth-unit synth-pnr pnr pnr-summary mutants clean
 
 all: ci
 
@@ -67,6 +67,14 @@ coverage:
 	$(call step,coverage-report,python3 dv/coverage.py $(COV_DIR)/merged.dat $(COV_DIR)/merged.info \
 	  dv/coverage_exclusions.tsv 90)
 	@cat $(BUILD)/logs/coverage-report.log
+
+# LAYOUT FIGURES
+# Reads the reports of make pnr. Fails on a missing or unparsed report, a router
+# violation, an unrouted net or negative slack at any corner.
+PNR_CORNERS := $(shell sed -n 's/^export CORNERS = //p' syn/config.mk)
+
+pnr-summary:
+	@python3 syn/pnr_summary.py $(SYN_DIR)/pnr/flow "$(PNR_CORNERS)"
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, for the units listed in dv/mutants/units.txt.

@@ -10,11 +10,10 @@ export VERILOG_TOP_PARAMS = NUM_TRK 32 NUM_SETS 512 MAX_RD 30
 export SDC_FILE = $(DESIGN_DIR)/mkh_home.sdc
 
 # REGISTER-FILE MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+# The RAM wrapper tiles from 64x64 and 32x46 only.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
 
 # The register files are abstract views with no layout of their own.
@@ -28,7 +27,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+# Directory columns are placed in pairs around channels of rows 15 um wide,
+# which the core width must hold.
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
@@ -41,3 +42,6 @@ export PLACE_DENSITY = 0.60
 export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/reset_timed.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/route_checks.tcl

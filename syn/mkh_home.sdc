@@ -39,6 +39,6 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 $data_outputs
 
 # FANOUT LIMIT
-# The write mask of one directory way reaches 272 register-file pins. Without a
+# The write mask of one directory way reaches 544 register-file pins. Without a
 # fanout limit the resizer leaves such nets with slews of several ns.
 set_max_fanout 32 [current_design]
