@@ -26,7 +26,7 @@ set cell_libs [list \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macro_names {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64}
+set macro_names {fakeregfile_32x46 fakeregfile_64x64}
 set macro_libs {}
 set macro_lefs {}
 foreach macro $macro_names {
@@ -104,8 +104,13 @@ set_reset_inputs rst
 read_sdc $sdc_file
 
 # SYNTHESIS
+# The inner stages guide the equivalence check and leave the netlist as it is.
+set synth_options [list -effort [setting SYNTH_EFFORT medium]]
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
 set start [clock seconds]
-synthesize -effort [setting SYNTH_EFFORT medium]
+synthesize {*}$synth_options
 set elapsed [expr {[clock seconds] - $start}]
 
 # REPORTS
