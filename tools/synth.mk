@@ -104,7 +104,11 @@ GATES_SIM = $(SIM) $(SIM_CACHE) -f dv/tb/tb_gates.f $(GATES_NETLIST) $(GATES_CEL
 gates-pnr:
 	@test -f $(GATES_NETLIST) || { echo "FAIL gates-pnr: no netlist $(GATES_NETLIST), run make synth-pnr"; exit 1; }
 	$(call step,gates-pnr-flows,$(GATES_SIM) +test=top_flows)
+	@grep -q '^TEST top_flows PASSED' $(BUILD)/logs/gates-pnr-flows.log || \
+	  { echo "FAIL gates-pnr-flows: no pass line in $(BUILD)/logs/gates-pnr-flows.log"; exit 1; }
 
 gates-pnr-reset:
 	@test -f $(GATES_NETLIST) || { echo "FAIL gates-pnr-reset: no netlist $(GATES_NETLIST), run make synth-pnr"; exit 1; }
 	$(call step,gates-pnr-reset,$(GATES_SIM) +test=top_reset_only)
+	@grep -q '^TEST top_reset_only PASSED' $(BUILD)/logs/gates-pnr-reset.log || \
+	  { echo "FAIL gates-pnr-reset: no pass line in $(BUILD)/logs/gates-pnr-reset.log"; exit 1; }
