@@ -491,3 +491,15 @@ wire or via that reaches such a pin is therefore a spacing violation, whatever
 the floorplan, grid or orientation. The 64x64 abstract keeps 72 nm there. With
 128x64 banks, ``make pnr`` had 8,508 router violations after its third
 iteration, 6,294 of them at directory macro pins beside a rail.
+
+In the layout the directory columns stand in pairs, the left one mirrored, so
+that the pin edges of both face one channel of standard-cell rows 15 um wide.
+The read mux and write fan-out of the two columns are placed in that channel,
+next to the pins. We first tried the columns side by side with their pins in
+gaps of 0.6 um beyond the halos, which hold no cells. At eight banks the
+global router of ``make pnr`` was then left with about 165,000 tracks of
+overflow after five rounds, and the read path from the bank select missed
+the clock by 2.9 ns after placement, before timing repair. The arrays are
+placed by bank and column from their instance names
+(``syn/macro_placement.tcl``), so a RAM that is added needs no new layout
+settings.

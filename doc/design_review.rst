@@ -123,11 +123,13 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        engine)
    * - DR-11
      - At 512 sets the tag is 29 bits, so an entry is 60 data and 8 check
-       bits, a row 1,103 bits, and the directory needs 72 macros, not 68.
+       bits, a row 1,103 bits, and the directory needs 18 macro columns, not
+       17.
      - medium
      - The entry width formula is in the interface, the RAM wrapper derives
-       its columns from it, and the floorplan plans for 72 macros.
-     - ``dir_ecc`` at the computed widths, ``make pnr`` (planned)
+       its columns from it, and the floorplan places every bank and column
+       that the wrapper builds.
+     - ``dir_ecc`` at the computed widths, ``make pnr``
    * - SR-1
      - An agent sends an atomic to a line it still holds: in counted mode it
        is excluded from the broadcast and keeps a stale S copy, or it owns the

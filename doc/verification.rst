@@ -483,6 +483,31 @@ survives with neither a killing test nor a closed proof
 kill them: ``top_victim_reservation``, ``top_random_errors``,
 ``top_axi_b_delay_errors``, ``top_write_beat_gap`` and ``top_mem_line_order``.
 
+Netlist runs
+============
+
+The netlist of ``make synth-pnr`` (32 trackers, 512 sets, 30 reads) runs in
+the simulator with the ASAP7 cell models, the macro models of ``dv/macros``
+and no timing. ``dv/tb/tb_gates.f`` defines ``GATE_LEVEL``, so that the
+testbench instantiates the netlist without parameters, and leaves out the
+bound checkers, whose modules the netlist does not contain. Every register
+of the netlist starts unknown.
+
+- ``make gates-pnr`` runs ``top_flows``.
+- ``make gates-pnr-reset`` runs ``top_reset_only``. Its port assertions
+  require every control output (valids, credits, AXI valids and readies,
+  ``PREADY``, ``PSLVERR`` and ``irq``) to be known and inactive from the
+  second cycle of reset, and known after it.
+- ``make equiv-pnr`` proves the routed netlist of ``make pnr`` equal to the
+  RTL at the same parameters. The register files are compared at their pins.
+  Registers are matched by function from reset rather than by name, because
+  synthesis removes constant and unread registers.
+
+All three pass on the current RTL. As a check of the check, a copy of the
+netlist with one input of the gate that drives ``m_axi_arvalid`` tied to x
+fails ``top_reset_only`` ("a control output is unknown"). No unreset register
+was planted.
+
 Not covered yet
 ===============
 
