@@ -16,6 +16,8 @@ module mkh_admit #(
     init_done,
     cfg_low_weight,
     cfg_high_reserve,
+    hold,
+    quiet,
     s_areq_valid,
     s_areq_ready,
     s_areq_opcode,
@@ -60,6 +62,7 @@ module mkh_admit #(
     aerr_valid,
     aerr_code,
     aerr_src,
+    aerr_txn,
     aerr_addr
 );
   `include "mkh_defs.vh"
@@ -73,6 +76,10 @@ module mkh_admit #(
   // configuration
   input wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   input wire [TRK_W-1:0] cfg_high_reserve;
+
+  // flush: new requests are retried and no grant is sent
+  input wire hold;
+  output wire quiet;
 
   // requests from the mesh port
   input wire s_areq_valid;
@@ -134,6 +141,7 @@ module mkh_admit #(
   output wire aerr_valid;
   output wire [AERR_W-1:0] aerr_code;
   output wire [AGENT_W-1:0] aerr_src;
+  output wire [TXN_W-1:0] aerr_txn;
   output wire [ADDR_W-1:0] aerr_addr;
 
 
@@ -196,6 +204,7 @@ module mkh_admit #(
   reg aerr_valid_reg;
   reg [AERR_W-1:0] aerr_code_reg;
   reg [AGENT_W-1:0] aerr_src_reg;
+  reg [TXN_W-1:0] aerr_txn_reg;
   reg [ADDR_W-1:0] aerr_addr_reg;
 
   // PER-CLASS VIEWS
@@ -243,7 +252,7 @@ module mkh_admit #(
       (resv_low != {FREE_W{1'b0}});
   wire use_resv = s_areq_granted && resv_held;
   wire tracker_ok = use_resv ||
-      (!pend_any_high && !pend_any_low && (s_areq_qos == QOS_HIGH ? avail_any : avail_low));
+      (!hold && !pend_any_high && !pend_any_low && (s_areq_qos == QOS_HIGH ? avail_any : avail_low));
 
   wire take_error = req_fire && req_error;
   wire take_evict = req_fire && !req_error && op_evict;
@@ -395,9 +404,9 @@ module mkh_admit #(
   // A class whose grant was committed last cycle has a stale candidate and waits one cycle.
   wire force_low = streak_reg >= cfg_low_weight;
   wire grant_slot_free = !grant_valid_reg || arsp_push_ready;
-  wire commit_high = grant_slot_free && cand_valid_high && avail_any &&
+  wire commit_high = !hold && grant_slot_free && cand_valid_high && avail_any &&
       !(force_low && pend_any_low);
-  wire commit_low = grant_slot_free && cand_valid_low && avail_low && (force_low || !pend_any_high);
+  wire commit_low = !hold && grant_slot_free && cand_valid_low && avail_low && (force_low || !pend_any_high);
   wire [NUM_CLASSES-1:0] commit = {commit_high, commit_low};
 
   always @(posedge clk) begin
@@ -478,6 +487,8 @@ module mkh_admit #(
       end
     end
   endgenerate
+
+  assign quiet = (resv_high == {FREE_W{1'b0}}) && (resv_low == {FREE_W{1'b0}}) && !grant_valid_reg;
 
   assign resv_high = g_class[QOS_HIGH].resv_reg;
   assign resv_low = g_class[QOS_LOW].resv_reg;
@@ -579,6 +590,7 @@ module mkh_admit #(
     if (take_error) begin
       aerr_code_reg <= error_code;
       aerr_src_reg  <= s_areq_src;
+      aerr_txn_reg  <= s_areq_txn;
       aerr_addr_reg <= s_areq_addr;
     end
   end
@@ -586,6 +598,7 @@ module mkh_admit #(
   assign aerr_valid = aerr_valid_reg;
   assign aerr_code  = aerr_code_reg;
   assign aerr_src   = aerr_src_reg;
+  assign aerr_txn   = aerr_txn_reg;
   assign aerr_addr  = aerr_addr_reg;
 
 endmodule

@@ -217,6 +217,7 @@ localparam [DOP_W-1:0] DOP_REMOVE = 3'd2;
 localparam [DOP_W-1:0] DOP_CLEAR = 3'd3;
 localparam [DOP_W-1:0] DOP_SCRUB = 3'd4;
 localparam [DOP_W-1:0] DOP_INIT = 3'd5;
+localparam [DOP_W-1:0] DOP_FLUSH = 3'd6;
 
 // reply the tracker owes its requester after a lookup
 localparam RPL_W = 3;
@@ -266,6 +267,9 @@ localparam AERR_W = 2;
 localparam [AERR_W-1:0] AERR_ADDR = 2'd0;
 localparam [AERR_W-1:0] AERR_OPCODE = 2'd1;
 localparam [AERR_W-1:0] AERR_ATOMIC = 2'd2;
+localparam SCRUB_INTERVAL_W = 8;
+localparam SCRUB_PASS_W = 16;
+localparam NUM_IRQ = 6;
 
 // APB
 localparam APB_ADDR_W = 12;

@@ -29,6 +29,10 @@ module mkh_dir #(
     s_aop_line,
     s_aop_agent,
     s_aop_txn,
+    s_rop_valid,
+    s_rop_ready,
+    s_rop_kind,
+    s_rop_line,
     bw_set,
     bw_mask,
     vic_free,
@@ -74,7 +78,13 @@ module mkh_dir #(
     ecc_fatal,
     ecc_set,
     ecc_way,
-    ecc_syndrome
+    ecc_syndrome,
+    inj_valid,
+    inj_mask,
+    inj_taken,
+    rres_valid,
+    rres_set,
+    rres_again
 );
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -100,6 +110,10 @@ module mkh_dir #(
   input wire [LINE_W-1:0] s_aop_line;
   input wire [AGENT_W-1:0] s_aop_agent;
   input wire [TXN_W-1:0] s_aop_txn;
+  input wire s_rop_valid;  // scrub and flush, lowest priority
+  output wire s_rop_ready;
+  input wire [DOP_W-1:0] s_rop_kind;
+  input wire [LINE_W-1:0] s_rop_line;
 
   // busy-way query in D1
   output wire [SET_W-1:0] bw_set;
@@ -163,6 +177,15 @@ module mkh_dir #(
   output wire [WAY_W-1:0] ecc_way;
   output wire [ECC_W-1:0] ecc_syndrome;
 
+  // error injection into the next entry write
+  input wire inj_valid;
+  input wire [CODE_W-1:0] inj_mask;
+  output wire inj_taken;
+
+  // flush op results
+  output wire rres_valid;
+  output wire [SET_W-1:0] rres_set;
+  output wire rres_again;
 
   // D4 AND WINDOW WIRES
   wire d4_valid;
@@ -229,12 +252,15 @@ module mkh_dir #(
   // Tracker ops win over admission, so admission ready looks at the other stream only.
   assign s_top_ready = init_done_reg;
   assign s_aop_ready = init_done_reg & ~s_top_valid;
+  assign s_rop_ready = init_done_reg & ~s_top_valid & ~s_aop_valid;
 
   wire top_fire = s_top_valid & s_top_ready;
   wire aop_fire = s_aop_valid & s_aop_ready;
+  wire rop_fire = s_rop_valid & s_rop_ready;
 
-  assign ram_rd_en = top_fire | aop_fire;
-  assign ram_rd_addr = top_fire ? s_top_line[LINE_SET_LSB+:SET_W] : s_aop_line[LINE_SET_LSB+:SET_W];
+  assign ram_rd_en = top_fire | aop_fire | rop_fire;
+  assign ram_rd_addr = top_fire ? s_top_line[LINE_SET_LSB+:SET_W] :
+      aop_fire ? s_aop_line[LINE_SET_LSB+:SET_W] : s_rop_line[LINE_SET_LSB+:SET_W];
 
   // D1 REGISTERS
   reg d1_valid_reg;
@@ -251,8 +277,8 @@ module mkh_dir #(
       d1_valid_reg <= 1'b0;
       d1_read_reg  <= 1'b0;
     end else begin
-      d1_valid_reg <= init_active_reg | top_fire | aop_fire;
-      d1_read_reg  <= ~init_active_reg & (top_fire | aop_fire);
+      d1_valid_reg <= init_active_reg | ram_rd_en;
+      d1_read_reg  <= ~init_active_reg & ram_rd_en;
     end
   end
 
@@ -278,6 +304,13 @@ module mkh_dir #(
       d1_line_reg <= s_aop_line;
       d1_agent_reg <= s_aop_agent;
       d1_txn_reg <= s_aop_txn;
+    end else if (rop_fire) begin
+      d1_kind_reg <= s_rop_kind;
+      d1_trk_reg <= {TRK_W{1'b0}};
+      d1_opcode_reg <= {REQ_OP_W{1'b0}};
+      d1_line_reg <= s_rop_line;
+      d1_agent_reg <= {AGENT_W{1'b0}};
+      d1_txn_reg <= {TXN_W{1'b0}};
     end
   end
 
@@ -454,6 +487,7 @@ module mkh_dir #(
   wire d4_ecc_fatal;
   wire [WAY_W-1:0] d4_ecc_way;
   wire [ECC_W-1:0] d4_ecc_syndrome;
+  wire d4_flush_again;
 
   mkh_dir_resolve #(
       .NUM_CA  (NUM_CA),
@@ -536,7 +570,8 @@ module mkh_dir #(
       .d4_ecc_valid      (d4_ecc_valid),
       .d4_ecc_fatal      (d4_ecc_fatal),
       .d4_ecc_way        (d4_ecc_way),
-      .d4_ecc_syndrome   (d4_ecc_syndrome)
+      .d4_ecc_syndrome   (d4_ecc_syndrome),
+      .d4_flush_again    (d4_flush_again)
   );
 
   // D4 COMMIT
@@ -582,6 +617,9 @@ module mkh_dir #(
       .d4_ecc_fatal    (d4_ecc_fatal),
       .d4_ecc_way      (d4_ecc_way),
       .d4_ecc_syndrome (d4_ecc_syndrome),
+      .inj_valid       (inj_valid),
+      .inj_mask        (inj_mask),
+      .inj_taken       (inj_taken),
       .ram_wr_en       (ram_wr_en),
       .ram_wr_addr     (ram_wr_addr),
       .ram_wr_data     (ram_wr_data),
@@ -630,6 +668,11 @@ module mkh_dir #(
       .hist2_fix       (hist2_fix),
       .init_last       (init_last)
   );
+
+  // FLUSH RESULTS
+  assign rres_valid = d4_valid & (d4_kind == DOP_FLUSH);
+  assign rres_set   = d4_set;
+  assign rres_again = d4_flush_again;
 
   // DIRECTORY RAM
   mkh_ram_1r1w #(

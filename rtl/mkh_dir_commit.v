@@ -43,6 +43,9 @@ module mkh_dir_commit #(
     d4_ecc_fatal,
     d4_ecc_way,
     d4_ecc_syndrome,
+    inj_valid,
+    inj_mask,
+    inj_taken,
     ram_wr_en,
     ram_wr_addr,
     ram_wr_data,
@@ -130,6 +133,11 @@ module mkh_dir_commit #(
   input wire [WAY_W-1:0] d4_ecc_way;
   input wire [ECC_W-1:0] d4_ecc_syndrome;
 
+  // error injection
+  input wire inj_valid;
+  input wire [CODE_W-1:0] inj_mask;
+  output wire inj_taken;
+
   // RAM write
   output wire ram_wr_en;
   output wire [SET_W-1:0] ram_wr_addr;
@@ -208,7 +216,10 @@ module mkh_dir_commit #(
       .check(new_check)
   );
 
-  wire [CODE_W-1:0] new_code = {new_check, d4_entry};
+  // An armed injection flips bits of the stored word only. The forwarding window keeps the
+  // clean entry, so only later reads of the RAM see the fault.
+  assign inj_taken = d4_way_write & ~is_init & inj_valid;
+  wire [CODE_W-1:0] new_code = {new_check, d4_entry} ^ (inj_taken ? inj_mask : {CODE_W{1'b0}});
 
   // ROW WRITE
   // Init writes the whole row as zeros, which is all ways invalid with a clean code.

@@ -82,7 +82,8 @@ module mkh_dir_resolve #(
     d4_ecc_valid,
     d4_ecc_fatal,
     d4_ecc_way,
-    d4_ecc_syndrome
+    d4_ecc_syndrome,
+    d4_flush_again
 );
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -168,6 +169,7 @@ module mkh_dir_resolve #(
   output reg d4_ecc_fatal;
   output reg [WAY_W-1:0] d4_ecc_way;
   output reg [ECC_W-1:0] d4_ecc_syndrome;
+  output reg d4_flush_again;
 
   // OP DECODE
   wire is_lookup = (d3_kind == DOP_LOOKUP);
@@ -175,6 +177,7 @@ module mkh_dir_resolve #(
   wire is_remove = (d3_kind == DOP_REMOVE);
   wire is_clear = (d3_kind == DOP_CLEAR);
   wire is_init = (d3_kind == DOP_INIT);
+  wire is_flush = (d3_kind == DOP_FLUSH);
 
   wire req_read_shared = (d3_opcode == REQ_READ_SHARED);
   wire req_read_unique = (d3_opcode == REQ_READ_UNIQUE);
@@ -190,7 +193,8 @@ module mkh_dir_resolve #(
   wire [STATE_W-1:0] ahead_state = d4_entry[ENT_STATE_LSB+:STATE_W];
   wire ahead_valid = (ahead_state != DIR_INV);
   wire ahead_write = d3_same_set_ahead & d4_way_write;
-  wire line_patch = d3_same_line_ahead & d4_way_write;
+  // A flush op carries no tag, so its line match says nothing.
+  wire line_patch = d3_same_line_ahead & d4_way_write & (d4_kind != DOP_FLUSH);
 
   wire [NUM_WAYS-1:0] ahead_way_onehot;
   wire [NUM_WAYS-1:0] ahead_written;
@@ -249,6 +253,18 @@ module mkh_dir_resolve #(
       .victim_valid(plru_valid),
       .touch_bits  (plru_next)
   );
+
+  // FLUSH WAY, the lowest valid way that no transaction holds
+  wire [NUM_WAYS-1:0] flush_vec = valid_mask & ~busy;
+  wire flush_any = |flush_vec;
+  wire flush_more = (|(flush_vec & (flush_vec - 1'b1))) | (|(valid_mask & busy));
+  reg [WAY_W-1:0] flush_way;
+  always @* begin
+    flush_way = {WAY_W{1'b0}};
+    for (index = NUM_WAYS - 1; index >= 0; index = index - 1) begin
+      if (flush_vec[index]) flush_way = index[WAY_W-1:0];
+    end
+  end
 
   wire need_alloc = is_lookup & ~hit & (req_read_shared | req_read_unique | req_upgrade);
   wire need_victim = need_alloc & ~any_free;
@@ -445,13 +461,16 @@ module mkh_dir_resolve #(
   wire live = d3_valid & ~bounce;
   wire have_way = hit | need_alloc;
   wire enc_any = enc_add | enc_remove | enc_owner | enc_clear;
-  wire way_write = live & have_way & enc_any;
+  wire flush_go = d3_valid & is_flush & flush_any & (|vic_usable);
+  wire flush_again = flush_more | (flush_any & ~(|vic_usable));
+  wire way_write = (live & have_way & enc_any) | flush_go;
   wire claim = live & is_lookup & have_way;
 
   // VICTIM ENTRY
-  wire victim_patched = ahead_write & (d4_way == way_select);
+  wire [WAY_W-1:0] victim_way = is_flush ? flush_way : way_select;
+  wire victim_patched = ahead_write & (d4_way == victim_way);
   wire [ENTRY_W-1:0] victim_entry = victim_patched ? d4_entry :
-      d3_code_row[way_select*CODE_W+:ENTRY_W];
+      d3_code_row[victim_way*CODE_W+:ENTRY_W];
   wire [LINE_W-1:0] victim_line;
   assign victim_line[LINE_TAG_LSB+:TAG_W] = victim_entry[ENT_TAG_LSB+:TAG_W];
   assign victim_line[LINE_SET_LSB+:SET_W] = set;
@@ -503,7 +522,7 @@ module mkh_dir_resolve #(
       d4_claim <= claim;
       d4_plru_touch <= claim;
       d4_fix <= (live & ~is_init) ? fix : {NUM_WAYS{1'b0}};
-      d4_vc_valid <= live & need_victim;
+      d4_vc_valid <= (live & need_victim) | flush_go;
       d4_ecc_valid <= live & ~is_init & (|report);
     end
   end
@@ -522,8 +541,8 @@ module mkh_dir_resolve #(
     d4_mem_rd <= m_mrd_valid;
     d4_mem_wr <= live & mem_wr;
     d4_way_valid <= live & (claim | ((is_remove | is_clear) & hit));
-    d4_way <= way_select;
-    d4_entry <= new_entry;
+    d4_way <= victim_way;
+    d4_entry <= is_flush ? {ENTRY_W{1'b0}} : new_entry;
     d4_plru <= plru_next;
     d4_code_row <= d3_code_row;
     d4_vc_sel <= vic_pick;
@@ -533,6 +552,7 @@ module mkh_dir_resolve #(
     d4_ecc_fatal <= |report_fatal;
     d4_ecc_way <= report_way;
     d4_ecc_syndrome <= d3_syndrome[report_way*ECC_W+:ECC_W];
+    d4_flush_again <= flush_again;
   end
 
 endmodule

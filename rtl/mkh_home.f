@@ -23,4 +23,6 @@ rtl/mkh_dir.v
 rtl/mkh_snoop_eng.v
 rtl/mkh_dbuf.v
 rtl/mkh_mem_port.v
+rtl/mkh_ras_seq.v
+rtl/mkh_ras.v
 rtl/mkh_home.v

@@ -141,12 +141,9 @@ module mkh_home #(
   // APB slave
   input wire s_apb_psel;
   input wire s_apb_penable;
-  // Address, direction and write data are decoded by the register block, absent in this build.
-  // verilator lint_off UNUSEDSIGNAL
   input wire s_apb_pwrite;
   input wire [APB_ADDR_W-1:0] s_apb_paddr;
   input wire [APB_DATA_W-1:0] s_apb_pwdata;
-  // verilator lint_on UNUSEDSIGNAL
   output wire [APB_DATA_W-1:0] s_apb_prdata;
   output wire s_apb_pready;
   output wire s_apb_pslverr;
@@ -154,11 +151,23 @@ module mkh_home #(
   // interrupt
   output wire irq;
 
-  // CONFIGURATION until the register block exists
-  wire [QOS_WEIGHT_W-1:0] cfg_low_weight = QOS_LOW_WEIGHT_RESET;
-  wire [TRK_W-1:0] cfg_high_reserve = HIGH_RESERVE_RESET;
-
   // INTERNAL NETS
+  wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
+  wire [TRK_W-1:0] cfg_high_reserve;
+  wire admit_hold;
+  wire admit_quiet;
+  wire rop_valid;
+  wire rop_ready;
+  wire [DOP_W-1:0] rop_kind;
+  wire [LINE_W-1:0] rop_line;
+  wire rres_valid;
+  wire [SET_W-1:0] rres_set;
+  wire rres_again;
+  wire inj_valid;
+  wire [CODE_W-1:0] inj_mask;
+  wire inj_taken;
+  wire amo_flush_req;
+  wire amo_flush_done;
   wire init_done;
   wire areq_valid;
   wire areq_ready;
@@ -247,13 +256,11 @@ module mkh_home #(
   wire [LINE_W-1:0] aop_line;
   wire [AGENT_W-1:0] aop_agent;
   wire [TXN_W-1:0] aop_txn;
-  // Error and ECC logs are read by the register block, which this build does not contain.
-  // verilator lint_off UNUSEDSIGNAL
   wire aerr_valid;
   wire [AERR_W-1:0] aerr_code;
   wire [AGENT_W-1:0] aerr_src;
+  wire [TXN_W-1:0] aerr_txn;
   wire [ADDR_W-1:0] aerr_addr;
-  // verilator lint_on UNUSEDSIGNAL
   wire top_valid;
   wire top_ready;
   wire [DOP_W-1:0] top_kind;
@@ -333,14 +340,11 @@ module mkh_home #(
   wire mrd_valid;
   wire [TRK_W-1:0] mrd_trk;
   wire [LINE_W-1:0] mrd_line;
-  // Error and ECC logs are read by the register block, which this build does not contain.
-  // verilator lint_off UNUSEDSIGNAL
   wire ecc_valid;
   wire ecc_fatal;
   wire [SET_W-1:0] ecc_set;
   wire [WAY_W-1:0] ecc_way;
   wire [ECC_W-1:0] ecc_syndrome;
-  // verilator lint_on UNUSEDSIGNAL
   wire rdat_valid;
   wire rdat_ready;
   wire [TRK_W-1:0] rdat_trk;
@@ -355,13 +359,11 @@ module mkh_home #(
   wire wdat_ready;
   wire [DATA_W-1:0] wdat_data;
   wire [BE_W-1:0] wdat_strb;
-  // Error and ECC logs are read by the register block, which this build does not contain.
-  // verilator lint_off UNUSEDSIGNAL
   wire merr_valid;
   wire merr_write;
   wire [2-1:0] merr_resp;
+  wire [TRK_W-1:0] merr_trk;
   wire [LINE_W-1:0] merr_line;
-  // verilator lint_on UNUSEDSIGNAL
 
   mkh_mesh_port #(
       .NUM_CA  (NUM_CA),
@@ -474,6 +476,8 @@ module mkh_home #(
       .init_done(init_done),
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
+      .hold(admit_hold),
+      .quiet(admit_quiet),
       .s_areq_valid(areq_valid),
       .s_areq_ready(areq_ready),
       .s_areq_opcode(areq_opcode),
@@ -518,6 +522,7 @@ module mkh_home #(
       .aerr_valid(aerr_valid),
       .aerr_code(aerr_code),
       .aerr_src(aerr_src),
+      .aerr_txn(aerr_txn),
       .aerr_addr(aerr_addr)
   );
 
@@ -660,6 +665,10 @@ module mkh_home #(
       .s_aop_line(aop_line),
       .s_aop_agent(aop_agent),
       .s_aop_txn(aop_txn),
+      .s_rop_valid(rop_valid),
+      .s_rop_ready(rop_ready),
+      .s_rop_kind(rop_kind),
+      .s_rop_line(rop_line),
       .bw_set(bw_set),
       .bw_mask(bw_mask),
       .vic_free(vic_free),
@@ -705,7 +714,13 @@ module mkh_home #(
       .ecc_fatal(ecc_fatal),
       .ecc_set(ecc_set),
       .ecc_way(ecc_way),
-      .ecc_syndrome(ecc_syndrome)
+      .ecc_syndrome(ecc_syndrome),
+      .inj_valid(inj_valid),
+      .inj_mask(inj_mask),
+      .inj_taken(inj_taken),
+      .rres_valid(rres_valid),
+      .rres_set(rres_set),
+      .rres_again(rres_again)
   );
 
   mkh_snoop_eng #(
@@ -891,23 +906,68 @@ module mkh_home #(
       .merr_valid(merr_valid),
       .merr_write(merr_write),
       .merr_resp(merr_resp),
+      .merr_trk(merr_trk),
       .merr_line(merr_line)
   );
 
-  // APB UNTIL THE REGISTER BLOCK EXISTS
-  reg apb_ready_reg;
+  mkh_ras #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_ras (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_id),
+      .init_done(init_done),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq),
+      .cfg_low_weight(cfg_low_weight),
+      .cfg_high_reserve(cfg_high_reserve),
+      .admit_hold(admit_hold),
+      .admit_quiet(admit_quiet),
+      .trk_free(trk_free),
+      .vic_free(vic_free),
+      .aerr_valid(aerr_valid),
+      .aerr_code(aerr_code),
+      .aerr_src(aerr_src),
+      .aerr_txn(aerr_txn),
+      .aerr_addr(aerr_addr),
+      .merr_valid(merr_valid),
+      .merr_write(merr_write),
+      .merr_resp(merr_resp),
+      .merr_trk(merr_trk),
+      .merr_line(merr_line),
+      .ecc_valid(ecc_valid),
+      .ecc_fatal(ecc_fatal),
+      .ecc_set(ecc_set),
+      .ecc_way(ecc_way),
+      .ecc_syndrome(ecc_syndrome),
+      .inj_valid(inj_valid),
+      .inj_mask(inj_mask),
+      .inj_taken(inj_taken),
+      .m_rop_valid(rop_valid),
+      .m_rop_ready(rop_ready),
+      .m_rop_kind(rop_kind),
+      .m_rop_line(rop_line),
+      .rres_valid(rres_valid),
+      .rres_set(rres_set),
+      .rres_again(rres_again),
+      .amo_flush_req(amo_flush_req),
+      .amo_flush_done(amo_flush_done)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      apb_ready_reg <= 1'b0;
-    end else begin
-      apb_ready_reg <= s_apb_psel && s_apb_penable && !apb_ready_reg;
-    end
-  end
-
-  assign s_apb_pready = apb_ready_reg && !rst;
-  assign s_apb_pslverr = apb_ready_reg && !rst;
-  assign s_apb_prdata = {APB_DATA_W{1'b0}};
-  assign irq = 1'b0;
+  // No line can be home owned until the far-atomic engine is in the build.
+  assign amo_flush_done = amo_flush_req;
 
 endmodule

@@ -73,6 +73,7 @@ module mkh_mem_port #(
     merr_valid,
     merr_write,
     merr_resp,
+    merr_trk,
     merr_line
 );
   `include "mkh_defs.vh"
@@ -155,6 +156,7 @@ module mkh_mem_port #(
   output wire merr_valid;
   output wire merr_write;
   output wire [2-1:0] merr_resp;
+  output wire [TRK_W-1:0] merr_trk;
   output wire [LINE_W-1:0] merr_line;
 
   localparam MREQ_DEPTH = 4;
@@ -287,6 +289,7 @@ module mkh_mem_port #(
   reg merr_valid_reg;
   reg merr_write_reg;
   reg [1:0] merr_resp_reg;
+  reg [TRK_W-1:0] merr_trk_reg;
   reg [LINE_W-1:0] merr_line_reg;
   wire r_log;
   wire b_log;
@@ -685,21 +688,27 @@ module mkh_mem_port #(
   assign mwr_done_err   = mwr_done_err_reg;
 
   // ERROR LOG
+  // A read is reported once, at its first failing beat.
+  wire r_report = r_log && !rd_err_reg[r_id];
+
   always @(posedge clk) begin
     if (rst) begin
       merr_valid_reg <= 1'b0;
       merr_write_reg <= 1'b0;
       merr_resp_reg  <= AXI_RESP_OKAY;
+      merr_trk_reg   <= {TRK_W{1'b0}};
       merr_line_reg  <= {LINE_W{1'b0}};
     end else begin
-      merr_valid_reg <= r_log || b_log;
-      if (r_log) begin
+      merr_valid_reg <= r_report || b_log;
+      if (r_report) begin
         merr_write_reg <= 1'b0;
         merr_resp_reg  <= r_resp;
+        merr_trk_reg   <= r_id;
         merr_line_reg  <= entry_line_reg[r_id*LINE_W+:LINE_W];
       end else if (b_log) begin
         merr_write_reg <= 1'b1;
         merr_resp_reg  <= b_resp;
+        merr_trk_reg   <= b_id;
         merr_line_reg  <= entry_line_reg[b_id*LINE_W+:LINE_W];
       end
     end
@@ -708,6 +717,7 @@ module mkh_mem_port #(
   assign merr_valid = merr_valid_reg;
   assign merr_write = merr_write_reg;
   assign merr_resp  = merr_resp_reg;
+  assign merr_trk   = merr_trk_reg;
   assign merr_line  = merr_line_reg;
 
 endmodule

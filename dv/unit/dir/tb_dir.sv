@@ -107,6 +107,10 @@ module tb_dir;
       .s_aop_line       (s_aop_line),
       .s_aop_agent      (s_aop_agent),
       .s_aop_txn        (s_aop_txn),
+      .s_rop_valid      (1'b0),
+      .s_rop_ready      (),
+      .s_rop_kind       (DOP_SCRUB),
+      .s_rop_line       ({LINE_W{1'b0}}),
       .bw_set           (bw_set),
       .bw_mask          (bw_mask),
       .vic_free         (vic_free),
@@ -152,7 +156,13 @@ module tb_dir;
       .ecc_fatal        (ecc_fatal),
       .ecc_set          (ecc_set),
       .ecc_way          (ecc_way),
-      .ecc_syndrome     (ecc_syndrome)
+      .ecc_syndrome     (ecc_syndrome),
+      .inj_valid        (1'b0),
+      .inj_mask         ({CODE_W{1'b0}}),
+      .inj_taken        (),
+      .rres_valid       (),
+      .rres_set         (),
+      .rres_again       ()
   );
 
   always #5 clk = ~clk;
