@@ -70,8 +70,9 @@ Units
      - ``mkh_amo_*`` (not built yet)
      - Home buffer, resident-line CAM, ALU pipeline
    * - RAS and configuration
-     - ``mkh_ras`` (not built yet)
-     - APB registers, logs, interrupt, injection, scrub and flush
+     - ``mkh_ras.v``, ``mkh_ras_seq.v``
+     - APB registers, logs, interrupt, error injection, scrub and flush
+       sequencers
 
 Timing budget
 =============
@@ -158,7 +159,8 @@ D0 takes its op in this order of priority:
 2. Fix-up, removal and clear passes of active trackers.
 3. Woken chain heads and replays.
 4. Admission (new lookups and Evicts).
-5. Scrub, which also gets a forced slot every scrub interval.
+5. Scrub and flush ops from the RAS unit, only in cycles that no other
+   source wants.
 
 Tracker ops (2 and 3) reach D0 through a registered round-robin stage, so
 every tracker gets its turn. The order drains work in flight before it takes
@@ -310,6 +312,9 @@ Admission takes one request per cycle, in order, from the request buffer.
   grant while retries pend, and CreditGrant goes to the next agent in round
   robin within the class chosen by the low-class weight.
 - Until the atomic engine exists, atomics get Comp with ``STS_REQ_ERR``.
+- While a flush holds it (``admit_hold``), a new request that needs a
+  tracker gets RetryAck and no grant is committed. ``admit_quiet`` tells the
+  flush that no reservation and no grant is left.
 
 The round-robin pickers are rotating find-first trees, one mux level per index
 bit, so the pick stays within the cycle at 128 trackers and 272 agents.
@@ -416,12 +421,63 @@ write in 2.5 ns.
 RAS and configuration
 =====================
 
-This unit is specified but not built. It holds the registers of "Manukau-HN
-registers", counts and logs the ECC events from D4, the AXI errors from the
-memory port and the refusals from admission, and drives ``irq``. Its scrub
-sequencer issues ``DOP_SCRUB`` ops at the lowest D0 priority. Its flush
-sequencer stops admission, waits for the trackers to drain, and walks every
-set and way, creating a victim for every valid entry.
+The unit holds the registers of "Manukau-HN registers" and sits beside the
+pipeline rather than in it. Every signal that it sends to admission and the
+directory leaves a register, so it adds at most one gate to their paths (the
+admission hold and the injection mask).
+
+- APB. The decode and read mux work in the first cycle of the access phase,
+  and ``PREADY``, ``PSLVERR`` and ``PRDATA`` leave registers in the second.
+- Configuration. ``QOS`` drives ``cfg_low_weight`` and ``cfg_high_reserve``
+  of admission directly.
+- Logs. The ECC events come from D4, the memory errors from the memory port
+  (tracker, line, response, once per read) and the refusals from admission
+  (code, source, txn, address). Each event updates its count, log and
+  interrupt bit in the next cycle.
+- Error injection. ``ERR_INJECT`` holds a flip mask over the code word,
+  decoded when the register is written. The D4 commit XORs it into the code
+  word of the next entry write and returns ``inj_taken``, which clears
+  ``ARM``. The window keeps the clean entry.
+
+Scrub and flush share one op port into D0 (``s_rop``), which the directory
+serves only when neither tracker ops nor admission want the cycle. A scrub op
+(``DOP_SCRUB``) reads a row and does nothing else, so the D2 repair
+rewrites its error ways and D4 reports the event.
+
+The flush sequencer goes through four states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Work
+   * - Drain
+     - ``admit_hold`` is high. Admission retries new requests and sends no
+       grant. The state ends once every tracker is free and admission holds
+       no reservation (``admit_quiet``).
+   * - Engine
+     - ``amo_flush_req`` is high until the engine answers ``amo_flush_done``
+       and the trackers are free again.
+   * - Walk
+     - One ``DOP_FLUSH`` op per set, issued back to back.
+   * - Finish
+     - Waits for both victim trackers to be free, then sets ``DONE``.
+
+A flush op reads its row in D0 to D2 like any op. D3 takes the lowest valid
+way that no transaction holds, writes it invalid and creates a victim for the
+old entry, as a replacing miss does. The result tells the sequencer
+whether the set needs another op: more valid ways are left, a valid way was
+busy, or no victim tracker was free. Such a result rewinds the walk to that
+set. The ops issued behind it are repeated, which costs only cycles, because
+a flushed way reads invalid. The walk ends when the last set has been issued
+with no rewind and no op is in flight. With two victim trackers the walk
+takes about one cycle per set plus the victim time of every valid entry.
+
+A flush op carries tag zero, so its line compare with the op behind it means
+nothing, and D3 ignores the line patch from a flush op ahead. The way patch
+still applies, so an Evict right behind a flush op finds the way invalid and
+sees the new victim.
 
 Reset and init
 ==============

@@ -22,8 +22,8 @@ active-high reset ``rst``. There are no clock crossings.
 Build status
 ============
 
-The far-atomic engine and the RAS and configuration unit are specified here,
-but their RTL is not part of the current build. In the current build:
+The far-atomic engine is specified here, but its RTL is not part of the
+current build. In the current build:
 
 - Every AtomicAlu and AtomicCas that passes the opcode and address checks
   receives Comp with ``STS_REQ_ERR`` from admission and is reported with code
@@ -32,9 +32,8 @@ but their RTL is not part of the current build. In the current build:
   the tracker unit, which invalidate sharers, recall an owner and write dirty
   data back. No line is ever home owned, so the home-buffer part of the victim
   flow does not occur.
-- Every APB access completes with ``PSLVERR`` high and read data zero,
-  ``irq`` stays low, scrub, flush and error injection are absent, and
-  admission runs with the reset values of the QoS settings.
+- A flush has no home-buffer lines to write back, so its engine step ends at
+  once.
 
 Parameters
 ==========
@@ -437,8 +436,11 @@ Rules at the AXI port:
 APB slave
 ---------
 
-The APB slave has a 12-bit address and 32-bit data. A transfer completes
-after at most one wait state. ``PREADY`` is low in reset.
+The APB slave has a 12-bit address and 32-bit data. Every transfer has one
+wait state: ``PREADY`` is high in the second cycle of the access phase, with
+``PRDATA`` and ``PSLVERR``. A write takes effect at the end of the first cycle
+of the access phase. ``PREADY`` is low in reset, and the first transfer may
+have its setup phase in cycle 0 (see Reset).
 
 .. list-table::
    :header-rows: 1
@@ -479,8 +481,9 @@ after at most one wait state. ``PREADY`` is low in reset.
    * - ``s_apb_pslverr``
      - out
      - 1
-     - High in the access phase of an access to an unmapped address. The
-       write is ignored.
+     - High with ``PREADY`` for an access to an offset that the register map
+       does not list. Such a write is ignored. A write to a read-only
+       register or field completes without ``PSLVERR`` and changes nothing.
 
 Encodings
 =========
@@ -1850,7 +1853,8 @@ Reset
 The slice has one clock domain and one reset. A reset clears every control
 register: trackers, chains, queues, credit counters, pending retries, the
 snoop engine, the memory port and the APB registers, which take their reset
-values. RAM contents are not reset. A reset in mid-traffic drops every
+values. A scrub or flush in progress stops and is not resumed, and scrub
+starts again from set 0 once it is enabled. RAM contents are not reset. A reset in mid-traffic drops every
 transaction without a message, so the whole fabric (agents, mesh, memory) is
 reset together with the slice.
 
@@ -1882,7 +1886,8 @@ The home may delay traffic only in these ways:
   stops taking requests while the sweep runs, while the directory takes
   tracker ops ahead of new requests, and while an Evict at its head waits for
   completion space.
-- It answers a request that needs a tracker with RetryAck (see Retry and QoS).
+- It answers a request that needs a tracker with RetryAck (see Retry and QoS),
+  and every new request except Evict while a flush runs.
 - It issues an Evict to the directory only after reserving one of the
   ``ECOMP_DEPTH`` = 8 places of the Evict completion queue. The place is
   released when the Comp leaves on the response channel, so Evict completions
@@ -1942,7 +1947,8 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - 2 ``NUM_TRK`` + 8
      - One directory pass. D0 takes tracker ops round robin ahead of
        admission, every other tracker has at most two ops ahead, at most two
-       forced scrub slots fall in the window, and the pass has five stages.
+       scrub and flush ops take only cycles that no other source wants, and
+       the pass has five stages.
    * - ``O``
      - 3 ``NUM_TRK`` ``Tc``
      - One reply leaving the home. The response output alternates round robin
@@ -2015,6 +2021,10 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - ``J`` broadcast jobs active (at most ``NUM_TRK``), ``Nb`` snoops in the
        job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
        the channel with credits it takes ``Nb`` cycles.
+
+While a flush runs (see "Manukau-HN registers", section Flush), new requests
+get RetryAck and no grant is sent, so the retry and completion bounds above
+count from the end of the flush for requests that meet one.
 
 A lookup bounced because every way of its set is held has no reservation, so
 a newer miss can take the way that frees. The completion bound therefore

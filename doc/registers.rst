@@ -4,8 +4,13 @@ Manukau-HN registers
 
 The slice has one APB register block with a 12-bit byte address and 32-bit
 data. Registers are word aligned. Bits not listed read as zero and ignore
-writes. A write to a read-only register is ignored without an error. An access
-to an offset not listed returns ``PSLVERR``, and such a write changes nothing.
+writes. A write to a read-only register or field is ignored without an error.
+An access to an offset not listed returns ``PSLVERR`` with read data zero, and
+such a write changes nothing.
+
+An event that sets a log, a count or an interrupt bit in the same cycle as a
+write that clears that register is kept, so the register reads the event
+afterwards.
 
 Access types:
 
@@ -98,6 +103,11 @@ Map
      - WC
      - 0x0000_0000
      - Last uncorrected error
+   * - 0x04C
+     - ``ECC_FIRST_LOG``
+     - WC
+     - 0x0000_0000
+     - First error of either kind since the last clear
    * - 0x050
      - ``AXI_ERR_LOG``
      - WC
@@ -247,9 +257,17 @@ Scrub
 
 Scrub reads every directory set in turn, from set 0 upward and then around
 again, and rewrites each row in which it found an error. Corrected ways are
-written corrected, and uncorrectable ways are written invalid. Scrub uses D0
-cycles that no other source wants, and takes a forced slot once every
-``INTERVAL`` times 256 cycles, so that it cannot starve.
+written corrected, and uncorrectable ways are written invalid. Each read
+reports its error like any other directory op (see "Manukau-HN interface",
+section Errors).
+
+Scrub takes only D0 cycles that no tracker, admission or flush op wants, and
+never delays them. After each scrub op it waits ``INTERVAL`` times 256 cycles
+before it asks for the next one. With ``INTERVAL`` 0 it takes every free
+cycle. Because scrub has the lowest priority, a fully loaded directory can
+hold it back for as long as the load lasts. Scrub pauses while a flush runs
+and resumes at ``NEXT_SET`` afterwards. Clearing ``ENABLE`` stops it after the
+op in progress, and setting it again resumes at ``NEXT_SET``.
 
 .. list-table::
    :header-rows: 1
@@ -269,13 +287,13 @@ cycles that no other source wants, and takes a forced slot once every
      - [15:8]
      - ``INTERVAL``
      - 4
-     - Forced slot every ``INTERVAL`` times 256 cycles. 0 gives no forced
-       slot.
+     - Wait of ``INTERVAL`` times 256 cycles after each scrub op. 0 gives
+       no wait.
    * - ``SCRUB_STATUS``
      - [11:0]
      - ``NEXT_SET``
      - 0
-     - Next set that scrub reads
+     - Next set that scrub reads, ``SET_W`` bits
    * - ``SCRUB_STATUS``
      - [31:16]
      - ``PASSES``
@@ -286,11 +304,26 @@ Flush
 -----
 
 Writing 1 to ``START`` begins a flush. While it runs, admission answers every
-new request except Evict with RetryAck and sends no CreditGrant. The flush lets
-the trackers drain, victimizes every valid directory entry (invalidating
-sharers and writing dirty and home-owned lines to memory) and then sets
-``DONE``. Afterwards admission resumes, starting with grants for the retries
-that it refused. ``START`` is ignored while ``BUSY`` is set.
+new request (``granted`` 0) except Evict with RetryAck and sends no
+CreditGrant. A request with ``granted`` 1 that holds a reservation is still
+accepted, because its tracker was reserved before the flush began. Evicts are
+served as usual.
+
+The flush runs these steps in order:
+
+1. It waits until every tracker is free and no reservation for a grant is
+   left.
+2. It asks the far-atomic engine to write every home-buffer line back to
+   memory and clear it, and waits until that is done and the trackers are
+   free again.
+3. It walks every set and victimizes every valid entry, which invalidates the
+   sharers, recalls a dirty owner and writes dirty data to memory.
+4. It waits until the victim trackers are free, then sets ``DONE`` and the
+   ``FLUSH_DONE`` interrupt bit.
+
+Admission then resumes, starting with grants for the retries that it refused.
+``START`` is ignored while ``BUSY`` is set. When ``DONE`` is set the
+directory holds no valid entry.
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +354,9 @@ ECC logs
 --------
 
 Each directory ECC event (see "Manukau-HN interface", section Errors) adds one
-to its count and overwrites the log of its kind. Counts saturate at 0xFFFF.
+to its count and overwrites the log of its kind. ``ECC_FIRST_LOG`` takes the
+first event of either kind after reset or after a write to it, and keeps it
+until the next write. Counts saturate at 0xFFFF.
 
 .. list-table::
    :header-rows: 1
@@ -339,19 +374,23 @@ to its count and overwrites the log of its kind. Counts saturate at 0xFFFF.
      - [31:16]
      - ``UNCORRECTED``
      - Uncorrectable events
-   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``, ``ECC_FIRST_LOG``
      - [11:0]
      - ``SET``
-     - Set of the last event, ``SET_W`` bits
-   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - Set of the logged event, ``SET_W`` bits
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``, ``ECC_FIRST_LOG``
      - [15:12]
      - ``WAY``
-     - Way of the last event
-   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - Way of the logged event
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``, ``ECC_FIRST_LOG``
      - [23:16]
      - ``SYNDROME``
-     - Syndrome of the last event, ``ECC_W`` bits
-   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``
+     - Syndrome of the logged event, ``ECC_W`` bits
+   * - ``ECC_FIRST_LOG``
+     - [30]
+     - ``FATAL``
+     - 1 for an uncorrectable event
+   * - ``ECC_CE_LOG``, ``ECC_UE_LOG``, ``ECC_FIRST_LOG``
      - [31]
      - ``VALID``
      - An event was logged since the last clear
@@ -438,9 +477,14 @@ Error injection
 ---------------
 
 With ``ARM`` set, the next directory write of an entry flips one or two bits
-of the code word written to that way. The hardware clears ``ARM`` in the same
-cycle. A bit position at or above ``CODE_W`` flips nothing. The sweep, which
-runs only after reset, never takes an injection.
+of the code word stored in that way. An entry write is the one way that a
+lookup, Evict, removal, clear or flush op writes in D4. The rewrite of a way in
+error and the init sweep never take an injection. The hardware clears ``ARM``
+in the cycle after the write, unless a new write to ``ERR_INJECT`` arrives in
+that cycle. A bit position at or above ``CODE_W`` flips nothing.
+
+Ops that read the set before the write reached the RAM take the entry as
+written from the forwarding window. Every later op reads the flipped code word.
 
 .. list-table::
    :header-rows: 1

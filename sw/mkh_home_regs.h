@@ -14,6 +14,7 @@
 #define MKH_ECC_COUNT             0x040u
 #define MKH_ECC_CE_LOG            0x044u
 #define MKH_ECC_UE_LOG            0x048u
+#define MKH_ECC_FIRST_LOG         0x04Cu
 #define MKH_AXI_ERR_LOG           0x050u
 #define MKH_AXI_ERR_ADDR_LO       0x054u
 #define MKH_AXI_ERR_ADDR_HI       0x058u
@@ -94,13 +95,15 @@
 #define MKH_ECC_COUNT_UNCORRECTED_SHIFT 16u
 #define MKH_ECC_COUNT_UNCORRECTED_MASK  0xFFFF0000u
 
-/* shared by ECC_CE_LOG and ECC_UE_LOG */
+/* shared by ECC_CE_LOG, ECC_UE_LOG and ECC_FIRST_LOG, FATAL in ECC_FIRST_LOG only */
 #define MKH_ECC_LOG_SET_SHIFT      0u
 #define MKH_ECC_LOG_SET_MASK       0x00000FFFu
 #define MKH_ECC_LOG_WAY_SHIFT      12u
 #define MKH_ECC_LOG_WAY_MASK       0x0000F000u
 #define MKH_ECC_LOG_SYNDROME_SHIFT 16u
 #define MKH_ECC_LOG_SYNDROME_MASK  0x00FF0000u
+#define MKH_ECC_LOG_FATAL_SHIFT    30u
+#define MKH_ECC_LOG_FATAL_MASK     0x40000000u
 #define MKH_ECC_LOG_VALID_SHIFT    31u
 #define MKH_ECC_LOG_VALID_MASK     0x80000000u
 
