@@ -375,15 +375,15 @@ module mkh_ras #(
     if (rst) begin
       first_valid_reg <= 1'b0;
       first_fatal_reg <= 1'b0;
-      first_log_reg <= {ECC_LOG_W{1'b0}};
+      first_log_reg   <= {ECC_LOG_W{1'b0}};
     end else if (first_take) begin
       first_valid_reg <= 1'b1;
       first_fatal_reg <= ecc_fatal;
-      first_log_reg <= ecc_event;
+      first_log_reg   <= ecc_event;
     end else if (first_clear) begin
       first_valid_reg <= 1'b0;
       first_fatal_reg <= 1'b0;
-      first_log_reg <= {ECC_LOG_W{1'b0}};
+      first_log_reg   <= {ECC_LOG_W{1'b0}};
     end
   end
 
@@ -445,22 +445,22 @@ module mkh_ras #(
   always @(posedge clk) begin
     if (rst) begin
       req_log_valid_reg <= 1'b0;
-      req_log_code_reg <= {AERR_W{1'b0}};
-      req_log_txn_reg <= {TXN_W{1'b0}};
-      req_log_src_reg <= {LOG_SRC_W{1'b0}};
-      req_log_addr_reg <= {ADDR_W{1'b0}};
+      req_log_code_reg  <= {AERR_W{1'b0}};
+      req_log_txn_reg   <= {TXN_W{1'b0}};
+      req_log_src_reg   <= {LOG_SRC_W{1'b0}};
+      req_log_addr_reg  <= {ADDR_W{1'b0}};
     end else if (aerr_valid) begin
       req_log_valid_reg <= 1'b1;
-      req_log_code_reg <= aerr_code;
-      req_log_txn_reg <= aerr_txn;
-      req_log_src_reg <= {{(LOG_SRC_W - AGENT_W) {1'b0}}, aerr_src};
-      req_log_addr_reg <= aerr_addr;
+      req_log_code_reg  <= aerr_code;
+      req_log_txn_reg   <= aerr_txn;
+      req_log_src_reg   <= {{(LOG_SRC_W - AGENT_W) {1'b0}}, aerr_src};
+      req_log_addr_reg  <= aerr_addr;
     end else if (wr_req_err_log) begin
       req_log_valid_reg <= 1'b0;
-      req_log_code_reg <= {AERR_W{1'b0}};
-      req_log_txn_reg <= {TXN_W{1'b0}};
-      req_log_src_reg <= {LOG_SRC_W{1'b0}};
-      req_log_addr_reg <= {ADDR_W{1'b0}};
+      req_log_code_reg  <= {AERR_W{1'b0}};
+      req_log_txn_reg   <= {TXN_W{1'b0}};
+      req_log_src_reg   <= {LOG_SRC_W{1'b0}};
+      req_log_addr_reg  <= {ADDR_W{1'b0}};
     end
   end
 
@@ -517,8 +517,8 @@ module mkh_ras #(
   assign inj_mask  = inj_mask_reg;
 
   // INTERRUPTS
-  reg [NUM_IRQ-1:0] irq_status_reg;
-  reg [NUM_IRQ-1:0] irq_enable_reg;
+  reg  [NUM_IRQ-1:0] irq_status_reg;
+  reg  [NUM_IRQ-1:0] irq_enable_reg;
   wire [NUM_IRQ-1:0] irq_set;
 
   assign irq_set[IRQ_ECC_CE] = ecc_ce;
@@ -628,13 +628,13 @@ module mkh_ras #(
   // APB RESPONSE
   always @(posedge clk) begin
     if (rst) begin
-      apb_ready_reg <= 1'b0;
+      apb_ready_reg  <= 1'b0;
       apb_slverr_reg <= 1'b0;
-      apb_rdata_reg <= {APB_DATA_W{1'b0}};
+      apb_rdata_reg  <= {APB_DATA_W{1'b0}};
     end else begin
-      apb_ready_reg <= access;
+      apb_ready_reg  <= access;
       apb_slverr_reg <= access & ~mapped;
-      apb_rdata_reg <= (access & ~s_apb_pwrite) ? read_value : {APB_DATA_W{1'b0}};
+      apb_rdata_reg  <= (access & ~s_apb_pwrite) ? read_value : {APB_DATA_W{1'b0}};
     end
   end
 

@@ -115,8 +115,7 @@ module mkh_ras_seq #(
   // OP PORT
   wire in_walk = (state_reg == FST_WALK);
   wire walk_want = in_walk & ~walk_end_reg;
-  wire scrub_want = scrub_enable & (state_reg == FST_IDLE) &
-      (scrub_timer_reg == {TIMER_W{1'b0}});
+  wire scrub_want = scrub_enable & (state_reg == FST_IDLE) & (scrub_timer_reg == {TIMER_W{1'b0}});
 
   assign m_rop_valid = walk_want | scrub_want;
   assign m_rop_kind  = walk_want ? DOP_FLUSH : DOP_SCRUB;

@@ -125,19 +125,26 @@ module mkh_ras_sva #(
   assert property (@(posedge clk) disable iff (rst) amo_flush_req |-> admit_hold);
 
   a_finish_drained :
-  assert property (@(posedge clk) disable iff (rst) flush_finish |-> !flush_busy &&
-      $past(requests_drained) && $past(&vic_free));
+  assert property (@(posedge clk) disable iff (rst) flush_finish |-> !flush_busy && $past(
+      requests_drained
+  ) && $past(
+      &vic_free
+  ));
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (rst) flush_start |-> !flush_busy ##1 flush_busy);
 
   a_scrub_step :
   assert property (@(posedge clk) disable iff (rst) m_rop_valid && m_rop_ready &&
-      m_rop_kind == DOP_SCRUB |=> scrub_next_set == $past(scrub_next_set) + 1'b1);
+      m_rop_kind == DOP_SCRUB |=> scrub_next_set == $past(
+      scrub_next_set
+  ) + 1'b1);
 
   a_scrub_still :
   assert property (@(posedge clk) disable iff (rst) !(m_rop_valid && m_rop_ready &&
-      m_rop_kind == DOP_SCRUB) |=> scrub_next_set == $past(scrub_next_set));
+      m_rop_kind == DOP_SCRUB) |=> scrub_next_set == $past(
+      scrub_next_set
+  ));
 
   // COVER
   c_flush_done :
