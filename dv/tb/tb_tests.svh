@@ -947,10 +947,14 @@ endtask
 
 // RESET TESTS
 task automatic test_reset_only();
+  bit [APB_DATA_W-1:0] rdata;
+  bit slverr;
   wait_cycles(200);
   if (flits_seen[IN_SNP] + flits_seen[IN_RSP] + flits_seen[IN_DAT] != 0) fail("home sent flits with no request");
   if (memory.ar_count + memory.aw_count != 0) fail("home used the memory with no request");
-  apb_check_unmapped(0, 12'h004);
+  apb_access(0, 12'h004, '0, rdata, slverr);
+  if (slverr !== 1'b0 || rdata[8:0] !== 9'(NUM_CA) || rdata[20:16] !== 5'(NUM_IO) || rdata[27:24] !== 4'(NUM_PTRS))
+    fail($sformatf("PARAM0 read %h, PSLVERR %b", rdata, slverr));
   do_reset();
   wait_cycles(100);
   if (tb_credit_pulses[OUT_REQ] != 8) fail($sformatf("%0d request credits after the second reset",
