@@ -186,7 +186,7 @@ module mkh_ras #(
   localparam [31:0] MAX_RD_WORD = MAX_RD;
 
   // APB ACCESS
-  // Every transfer takes one wait state: the write and the read mux happen in the first
+  // Every transfer takes one wait state. The write and the read mux happen in the first
   // cycle of the access phase, and PREADY, PSLVERR and PRDATA leave registers in the second.
   reg apb_ready_reg;
   reg apb_slverr_reg;
