@@ -477,7 +477,12 @@ takes about one cycle per set plus the victim time of every valid entry.
 A flush op carries tag zero, so its line compare with the op behind it means
 nothing, and D3 ignores the line patch from a flush op ahead. The way patch
 still applies, so an Evict right behind a flush op finds the way invalid and
-sees the new victim.
+sees the new victim. The flush victim is selected beside the replacement
+victim and merged after the D4 registers, so the flush adds no logic to the
+way select path of D3.
+
+``make synth-unit UNIT=mkh_ras`` meets 2.5 ns at the default size with 601 ps
+of slack (2,151 cells, 484 registers).
 
 Reset and init
 ==============

@@ -162,9 +162,9 @@ module mkh_dir_resolve #(
   output reg [NUM_WAYS*CODE_W-1:0] d4_code_row;
   output reg d4_vc_valid;
   output reg [NUM_VIC-1:0] d4_vc_sel;
-  output reg [LINE_W-1:0] d4_vc_line;
-  output reg [STATE_W-1:0] d4_vc_state;
-  output reg [SHR_W-1:0] d4_vc_shr;
+  output wire [LINE_W-1:0] d4_vc_line;
+  output wire [STATE_W-1:0] d4_vc_state;
+  output wire [SHR_W-1:0] d4_vc_shr;
   output reg d4_ecc_valid;
   output reg d4_ecc_fatal;
   output reg [WAY_W-1:0] d4_ecc_way;
@@ -283,7 +283,15 @@ module mkh_dir_resolve #(
     end
   endgenerate
   wire [NUM_VIC-1:0] vic_pick = vic_usable & ~(vic_usable - 1'b1);
-  wire victim_match = (|vic_match) | (d4_vc_valid & (d4_vc_line == d3_line));
+  reg vc_flush_reg;
+  reg [LINE_W-1:0] vc_line_reg;
+  reg [LINE_W-1:0] fv_line_reg;
+  reg [STATE_W-1:0] vc_state_reg;
+  reg [SHR_W-1:0] vc_shr_reg;
+  reg [STATE_W-1:0] fv_state_reg;
+  reg [SHR_W-1:0] fv_shr_reg;
+  wire victim_match = (|vic_match) | (d4_vc_valid & ~vc_flush_reg & (vc_line_reg == d3_line)) |
+      (d4_vc_valid & vc_flush_reg & (fv_line_reg == d3_line));
 
   // BOUNCE
   wire bounce_match = is_lookup & victim_match;
@@ -449,6 +457,8 @@ module mkh_dir_resolve #(
       enc_remove = hit;
     end else if (is_clear) begin
       enc_clear = hit;
+    end else if (is_flush) begin
+      enc_clear = 1'b1;  // the written entry is all zeros, the line carries tag zero
     end
   end
 
@@ -463,18 +473,28 @@ module mkh_dir_resolve #(
   wire enc_any = enc_add | enc_remove | enc_owner | enc_clear;
   wire flush_go = d3_valid & is_flush & flush_any & (|vic_usable);
   wire flush_again = flush_more | (flush_any & ~(|vic_usable));
-  wire way_write = (live & have_way & enc_any) | flush_go;
+  wire way_write = (live & have_way & enc_any & ~is_flush) | flush_go;
   wire claim = live & is_lookup & have_way;
 
   // VICTIM ENTRY
-  wire [WAY_W-1:0] victim_way = is_flush ? flush_way : way_select;
-  wire victim_patched = ahead_write & (d4_way == victim_way);
+  wire victim_patched = ahead_write & (d4_way == way_select);
   wire [ENTRY_W-1:0] victim_entry = victim_patched ? d4_entry :
-      d3_code_row[victim_way*CODE_W+:ENTRY_W];
+      d3_code_row[way_select*CODE_W+:ENTRY_W];
   wire [LINE_W-1:0] victim_line;
   assign victim_line[LINE_TAG_LSB+:TAG_W] = victim_entry[ENT_TAG_LSB+:TAG_W];
   assign victim_line[LINE_SET_LSB+:SET_W] = set;
   assign victim_line[LINE_SLICE_LSB+:SLICE_W] = d3_line[LINE_SLICE_LSB+:SLICE_W];
+
+  // FLUSH VICTIM
+  // Kept apart from the replacement victim and merged after the D4 registers, so the flush
+  // way adds no mux to the way select path.
+  wire flush_patched = ahead_write & (d4_way == flush_way);
+  wire [ENTRY_W-1:0] flush_entry = flush_patched ? d4_entry :
+      d3_code_row[flush_way*CODE_W+:ENTRY_W];
+  wire [LINE_W-1:0] flush_line;
+  assign flush_line[LINE_TAG_LSB+:TAG_W] = flush_entry[ENT_TAG_LSB+:TAG_W];
+  assign flush_line[LINE_SET_LSB+:SET_W] = set;
+  assign flush_line[LINE_SLICE_LSB+:SLICE_W] = d3_line[LINE_SLICE_LSB+:SLICE_W];
 
   // ECC REPORT SELECT, fatal ways first
   wire [NUM_WAYS-1:0] report_pick = (|report_fatal) ? report_fatal : report;
@@ -515,6 +535,7 @@ module mkh_dir_resolve #(
       d4_plru_touch <= 1'b0;
       d4_fix <= {NUM_WAYS{1'b0}};
       d4_vc_valid <= 1'b0;
+      vc_flush_reg <= 1'b0;
       d4_ecc_valid <= 1'b0;
     end else begin
       d4_valid <= d3_valid;
@@ -523,6 +544,7 @@ module mkh_dir_resolve #(
       d4_plru_touch <= claim;
       d4_fix <= (live & ~is_init) ? fix : {NUM_WAYS{1'b0}};
       d4_vc_valid <= (live & need_victim) | flush_go;
+      vc_flush_reg <= flush_go;
       d4_ecc_valid <= live & ~is_init & (|report);
     end
   end
@@ -541,18 +563,25 @@ module mkh_dir_resolve #(
     d4_mem_rd <= m_mrd_valid;
     d4_mem_wr <= live & mem_wr;
     d4_way_valid <= live & (claim | ((is_remove | is_clear) & hit));
-    d4_way <= victim_way;
-    d4_entry <= is_flush ? {ENTRY_W{1'b0}} : new_entry;
+    d4_way <= is_flush ? flush_way : way_select;
+    d4_entry <= new_entry;
     d4_plru <= plru_next;
     d4_code_row <= d3_code_row;
     d4_vc_sel <= vic_pick;
-    d4_vc_line <= victim_line;
-    d4_vc_state <= victim_entry[ENT_STATE_LSB+:STATE_W];
-    d4_vc_shr <= victim_entry[ENT_SHR_LSB+:SHR_W];
+    vc_line_reg <= victim_line;
+    vc_state_reg <= victim_entry[ENT_STATE_LSB+:STATE_W];
+    vc_shr_reg <= victim_entry[ENT_SHR_LSB+:SHR_W];
+    fv_line_reg <= flush_line;
+    fv_state_reg <= flush_entry[ENT_STATE_LSB+:STATE_W];
+    fv_shr_reg <= flush_entry[ENT_SHR_LSB+:SHR_W];
     d4_ecc_fatal <= |report_fatal;
     d4_ecc_way <= report_way;
     d4_ecc_syndrome <= d3_syndrome[report_way*ECC_W+:ECC_W];
     d4_flush_again <= flush_again;
   end
+
+  assign d4_vc_line  = vc_flush_reg ? fv_line_reg : vc_line_reg;
+  assign d4_vc_state = vc_flush_reg ? fv_state_reg : vc_state_reg;
+  assign d4_vc_shr   = vc_flush_reg ? fv_shr_reg : vc_shr_reg;
 
 endmodule
