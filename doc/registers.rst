@@ -72,7 +72,7 @@ Map
      - ``SCRUB_CTRL``
      - RW
      - 0x0000_0400
-     - Scrub enable and forced-slot interval
+     - Scrub enable and wait interval
    * - 0x024
      - ``SCRUB_STATUS``
      - RO
