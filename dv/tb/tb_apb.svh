@@ -1,3 +1,5 @@
+`include "tb_regs.svh"
+
 // APB DRIVER
 int apb_accesses;
 
@@ -35,11 +37,50 @@ task automatic apb_access(input bit write, input bit [APB_ADDR_W-1:0] addr, inpu
   apb_accesses++;
 endtask
 
-// Every address is unmapped while the register block is not in the build.
 task automatic apb_check_unmapped(input bit write, input bit [APB_ADDR_W-1:0] addr);
   bit [APB_DATA_W-1:0] rdata;
   bit slverr;
   apb_access(write, addr, $urandom(), rdata, slverr);
-  if (slverr !== 1'b1) fail($sformatf("APB %s of %h ended without PSLVERR", write ? "write" : "read", addr));
-  if (rdata !== '0) fail($sformatf("APB %s of %h returned %h, expected zero", write ? "write" : "read", addr, rdata));
+  if (slverr !== 1'b1) fail($sformatf("APB %s of unmapped %h ended without PSLVERR", write ? "write" : "read", addr));
+  if (rdata !== '0) fail($sformatf("APB %s of unmapped %h returned %h, expected zero", write ? "write" : "read", addr,
+                                   rdata));
+endtask
+
+// MAPPED ACCESSES
+task automatic apb_read(input bit [APB_ADDR_W-1:0] addr, output bit [APB_DATA_W-1:0] rdata);
+  bit slverr;
+  apb_access(1'b0, addr, '0, rdata, slverr);
+  if (slverr !== 1'b0) fail($sformatf("APB read of register %h ended with PSLVERR", addr));
+endtask
+
+task automatic apb_write(input bit [APB_ADDR_W-1:0] addr, input bit [APB_DATA_W-1:0] wdata);
+  bit [APB_DATA_W-1:0] rdata;
+  bit slverr;
+  apb_access(1'b1, addr, wdata, rdata, slverr);
+  if (slverr !== 1'b0) fail($sformatf("APB write of register %h ended with PSLVERR", addr));
+  if (rdata !== '0) fail($sformatf("APB write of register %h returned read data %h", addr, rdata));
+endtask
+
+task automatic apb_expect(input bit [APB_ADDR_W-1:0] addr, input bit [APB_DATA_W-1:0] expected, input string label,
+                          input bit [APB_DATA_W-1:0] mask = '1);
+  bit [APB_DATA_W-1:0] rdata;
+  apb_read(addr, rdata);
+  if ((rdata & mask) !== (expected & mask))
+    fail($sformatf("%s: register %h reads %h, expected %h under mask %h", label, addr, rdata, expected, mask));
+endtask
+
+function automatic bit [APB_DATA_W-1:0] field(bit [31:0] value, bit [31:0] mask, bit [31:0] shift);
+  return (value << shift) & mask;
+endfunction
+
+function automatic bit [31:0] get_field(bit [APB_DATA_W-1:0] value, bit [31:0] mask, bit [31:0] shift);
+  return (value & mask) >> shift;
+endfunction
+
+// read-modify-write of one field
+task automatic apb_set_field(input bit [APB_ADDR_W-1:0] addr, input bit [31:0] mask, input bit [31:0] shift,
+                             input bit [31:0] value);
+  bit [APB_DATA_W-1:0] rdata;
+  apb_read(addr, rdata);
+  apb_write(addr, (rdata & ~mask) | field(value, mask, shift));
 endtask

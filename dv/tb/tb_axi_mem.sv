@@ -52,6 +52,7 @@ module tb_axi_mem #(
     int beat;
     int error_beats;  // bit per beat that returns the error
     int error_resp;
+    int mixed;  // beat 1 returns the other error code
   } read_t;
 
   typedef struct {
@@ -78,6 +79,8 @@ module tb_axi_mem #(
   int b_delay_max;
   int interleave;  // R beats of different IDs interleave
   int exokay_rate;  // per mille of successes answered EXOKAY
+  int error_beats_force;  // 1 to 3 fixes which beats of a failing read fail, 0 draws them
+  int mixed_error_rate;  // per mille of failing reads whose beat 1 has the other error code
 
   // STATE
   bit [511:0] mem[longint];
@@ -123,6 +126,8 @@ module tb_axi_mem #(
     b_delay_max = 10;
     interleave = 1;
     exokay_rate = 50;
+    error_beats_force = 0;
+    mixed_error_rate = 0;
   endfunction
 
   function automatic void complain(string text);
@@ -286,9 +291,14 @@ module tb_axi_mem #(
         rd.beat = 0;
         rd.error_beats = 0;
         rd.error_resp = 0;
+        rd.mixed = 0;
         if (ref_error(line) & 3) begin
-          rd.error_beats = $urandom_range(3, 1);
+          rd.error_beats = error_beats_force > 0 ? error_beats_force : $urandom_range(3, 1);
           rd.error_resp = (ref_error(line) & 1) ? 2 : 3;
+          if ($urandom_range(999, 0) < mixed_error_rate) begin
+            rd.error_beats = 3;
+            rd.mixed = 1;
+          end
         end
         reads.push_back(rd);
         ar_count++;
@@ -338,7 +348,7 @@ module tb_axi_mem #(
           rd = reads[r_current];
           rid <= rd.id[ID_W-1:0];
           rdata <= read_line(rd.line) >> (256 * rd.beat);
-          rresp <= ((rd.error_beats >> rd.beat) & 1) ? rd.error_resp[1:0] :
+          rresp <= ((rd.error_beats >> rd.beat) & 1) ? rd.error_resp[1:0] ^ {1'b0, rd.mixed[0] & rd.beat[0]} :
               ($urandom_range(999, 0) < exokay_rate ? 2'b01 : 2'b00);
           if ((rd.error_beats >> rd.beat) & 1) read_errors++;
           rlast <= rd.beat == 1;

@@ -46,6 +46,7 @@ int high_in_row;
 int last_granted[2];
 int qos_checks;
 longint last_retry_stamp;
+int qos_low_weight = QOS_LOW_WEIGHT_RESET;  // LOW_WEIGHT as last written
 
 function automatic void monitor_snoop(msg_t m);
   first_snp_stamp = first_snp_stamp == 0 ? m.stamp : first_snp_stamp;
@@ -123,10 +124,10 @@ function automatic string grant_problem(msg_t m);
   int second;
   // The count of high grants in a row may be off by one, because the mirror sees a low
   // RetryAck up to GRANT_SKEW messages after admission counted it.
-  if (m.qos == QOS_HIGH && class_pending(QOS_LOW) > 0 && high_in_row >= QOS_LOW_WEIGHT_RESET + 1)
+  if (m.qos == QOS_HIGH && class_pending(QOS_LOW) > 0 && high_in_row >= qos_low_weight + 1)
     return $sformatf("high grant to agent %0d is the %0d-th in a row while a low retry waits", m.tgt,
                      high_in_row + 1);
-  if (m.qos == QOS_LOW && class_pending(QOS_HIGH) > 0 && high_in_row < QOS_LOW_WEIGHT_RESET - 1)
+  if (m.qos == QOS_LOW && class_pending(QOS_HIGH) > 0 && high_in_row < qos_low_weight - 1)
     return $sformatf("low grant to agent %0d after %0d high grants while %0d high retries wait", m.tgt, high_in_row,
                      class_pending(QOS_HIGH));
   // the round-robin pointer starts nowhere in particular
@@ -204,7 +205,7 @@ function automatic longint bound_request(int retries);
   y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
   na = NUM_AGENTS_TB;
   c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
-  g = retries > 0 ? (QOS_LOW_WEIGHT_RESET + 1) * retries * na * (x + y + o) : 0;
+  g = retries > 0 ? (qos_low_weight > 1 ? qos_low_weight + 1 : 2) * retries * na * (x + y + o) : 0;
   return g + (c + 1) * (x + y + p);
 endfunction
 
