@@ -2,6 +2,8 @@
 
 // APB DRIVER
 int apb_accesses;
+int apb_other_waits;  // accesses without exactly one wait state
+int apb_early_errors;  // cycles with PSLVERR high while PREADY is low
 
 function automatic void apb_idle();
   s_apb_psel = 1'b0;
@@ -26,9 +28,11 @@ task automatic apb_access(input bit write, input bit [APB_ADDR_W-1:0] addr, inpu
   waits = 0;
   @(posedge clk);
   while (s_apb_pready !== 1'b1 && waits < 16) begin
+    if (s_apb_pslverr === 1'b1) apb_early_errors++;
     waits++;
     @(posedge clk);
   end
+  if (waits != 1) apb_other_waits++;
   rdata = s_apb_prdata;
   slverr = s_apb_pslverr;
   if (waits > 1) fail($sformatf("APB access to %h took %0d wait states, at most 1 allowed", addr, waits));

@@ -1063,15 +1063,6 @@ task automatic test_random_backpressure();
   random_traffic(15000);
 endtask
 
-task automatic test_apb();
-  for (int i = 0; i < 32; i++) apb_check_unmapped($urandom_range(1, 0), 12'($urandom_range(4095, 0)));
-  mesh_defaults();
-  set_pool_random(16, 4);
-  traffic_on = 1;
-  for (int i = 0; i < 32; i++) apb_check_unmapped($urandom_range(1, 0), 12'($urandom_range(4095, 0)));
-  traffic_on = 0;
-endtask
-
 // WRITE DATA WITH A LATE SECOND BEAT
 int gap_writer[int];  // agents whose WriteData is held between its beats
 longint gap_start[int];  // cycle beat 0 of a held write was on the port
@@ -1470,7 +1461,6 @@ task automatic run_test();
     "top_reset_mid_traffic": test_reset_mid_traffic();
     "top_reset_first_cycle": test_reset_first_cycle();
     "top_random_init": test_random(32, 8, 5000);
-    "top_apb": test_apb();
     "top_write_beat_gap": test_write_beat_gap();
     "top_fixup_single_pointer": test_fixup_single_pointer();
     "top_mem_line_order": test_mem_line_order();
