@@ -9,6 +9,7 @@ localparam int REG_WC = 4;
 localparam int REG_RO_W1C = 5;  // FLUSH_STATUS: BUSY read only, DONE write 1 to clear
 localparam int NUM_REGS = 24;
 localparam bit [31:0] COUNT_MAX = 32'hFFFF;
+localparam int RETRIES_PER_CLASS = 31;  // retried requests of one class an agent may have waiting
 localparam bit [31:0] IRQ_ALL = MKH_IRQ_ECC_CE_MASK | MKH_IRQ_ECC_UE_MASK | MKH_IRQ_AXI_RD_ERR_MASK |
     MKH_IRQ_AXI_WR_ERR_MASK | MKH_IRQ_REQ_ERR_MASK | MKH_IRQ_FLUSH_DONE_MASK;
 
@@ -935,7 +936,7 @@ task automatic test_err_count_saturate();
   while ((axi_read_fails < target || axi_write_fails < target) && !test_over) begin
     agent = NUM_CA + $urandom_range(NUM_IO - 1, 0);
     line = pool[$urandom_range(pool.size() - 1, 0)];
-    if (out_total[OUT_REQ] < 16 && outstanding[agent] < 32 && get_line(agent, line).busy_txn < 0) begin
+    if (out_total[OUT_REQ] < 16 && outstanding[agent] < RETRIES_PER_CLASS && get_line(agent, line).busy_txn < 0) begin
       if (axi_write_fails < target && (axi_read_fails >= target || $urandom_range(1, 0)))
         void'(issue(agent, REQ_WRITE_PARTIAL, line, -1, '1, random_line()));
       else void'(issue(agent, REQ_READ_ONCE, line));
@@ -1382,6 +1383,10 @@ task automatic class_burst(int qos, int count, output int most_reads);
   memory.max_reads_seen = 0;
   for (int i = 0; i < count; i++) begin
     agent = io_agent();
+    while (outstanding[agent] >= RETRIES_PER_CLASS) begin
+      wait_cycles(1);
+      agent = io_agent();
+    end
     keys.push_back(issue(agent, REQ_READ_ONCE, fresh_line(), qos));
     if (i % 8 == 7) wait_cycles(1);
   end
@@ -1404,7 +1409,7 @@ task automatic test_qos_weights();
     checks_before = qos_checks;
     keys.delete();
     for (int i = 0; i < 3 * NUM_TRK; i++) begin
-      agent = $urandom_range(NUM_AGENTS_TB - 1, 0);
+      do agent = $urandom_range(NUM_AGENTS_TB - 1, 0); while (outstanding[agent] >= RETRIES_PER_CLASS);
       if (agent < NUM_CA) keys.push_back(issue(agent, REQ_READ_SHARED, fresh_line(), $urandom_range(1, 0)));
       else keys.push_back(issue(agent, REQ_READ_ONCE, fresh_line(), $urandom_range(1, 0)));
       if (i % 8 == 7) wait_cycles(1);
