@@ -219,8 +219,9 @@ module mkh_admit_sva #(
   a_low_weight :
   assert property (@(posedge clk) disable iff (rst) commit_high |-> !(force_low && pend_any_low));
 
-  a_reserve_config :
-  assert property (@(posedge clk) disable iff (rst) cfg_high_reserve < NUM_REQ_TRK);
+  // Software may write any HIGH_RESERVE. One at or above the request trackers stops the low class.
+  a_reserve_stops_low :
+  assert property (@(posedge clk) disable iff (rst) cfg_high_reserve >= NUM_REQ_TRK |-> !commit_low);
 
 endmodule
 
