@@ -305,5 +305,5 @@ bind mkh_dir mkh_dir_sva #(
     .victim_taken (u_resolve.live & u_resolve.need_victim),
     .victim_busy  (u_resolve.busy[u_resolve.way_select]),
     .way_write    (u_resolve.way_write),
-    .have_way     (u_resolve.have_way)
+    .have_way     (u_resolve.have_way | u_resolve.flush_go)
 );
