@@ -483,6 +483,12 @@ survives with neither a killing test nor a closed proof
 kill them: ``top_victim_reservation``, ``top_random_errors``,
 ``top_axi_b_delay_errors``, ``top_write_beat_gap`` and ``top_mem_line_order``.
 
+The RAS unit joined later with four rows, M31 to M34, drawn before any run in
+proportion to its candidate lines (101 of 779). The mutant script, run on
+these four rows, kills M32, M33 and M34 with their first tests. M31 survived
+``top_regs``, which raises no ECC event, and its row now names
+``top_ecc_inject``, which kills it.
+
 Netlist runs
 ============
 
