@@ -279,6 +279,25 @@ Directed tests
        memory compared with the model.
    * - ``top_apb``
      - APB reads and writes at random addresses, idle and under traffic
+   * - ``top_fifth_sharer_broadcast``
+     - ``NUM_PTRS+1`` sharers put a line in counted mode, then a ReadUnique
+       from outside (or an Upgrade from a sharer) broadcasts SnpInv whose
+       answers are held up to 300 cycles. ReadShareds follow from the first
+       snoop on, halfway through the snoops, and after the last one while
+       answers are missing, the last from a sharer already invalidated. The
+       requester stores once it has the line. Every caching agent but the
+       requester must get exactly one SnpInv, the first reader must be
+       forwarded by the requester and every reader must get the stored data
+       without further snoops. A final ReadUnique must snoop exactly the
+       holders when they fit in the pointers, else every other caching agent.
+       Four cases: ``NUM_PTRS-1`` (at least 2) and ``NUM_PTRS+1`` readers,
+       each after a ReadUnique and after an Upgrade.
+   * - ``top_busy_set_bound``
+     - Every way of one set is held by a ReadShared whose forward is answered
+       up to 800 cycles late, then 20 ``NUM_WAYS`` misses to new lines of the
+       set follow, one every two cycles. The first miss must read memory
+       before every later one, and every miss must complete within the
+       completion bound, which includes the wait ``H`` on a held set.
 
 Random tests
 ------------

@@ -198,15 +198,16 @@ function automatic longint bound_x();
 endfunction
 
 function automatic longint bound_request(int retries);
-  longint x, y, p, o, c, g, na;
+  longint x, y, p, o, c, g, na, h;
   x = bound_x();
   p = 2 * NUM_TRK + 8;
   o = 3 * NUM_TRK * mesh_tc();
   y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
+  h = (NUM_TRK - 2) * (3 * x + y + 5 * p + 2 * NUM_TRK + 2);  // wait on a held or reserved set
   na = NUM_AGENTS_TB;
   c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
   g = retries > 0 ? (qos_low_weight > 1 ? qos_low_weight + 1 : 2) * retries * na * (x + y + o) : 0;
-  return g + (c + 1) * (x + y + p);
+  return g + (c + 1) * (x + y + h + p);
 endfunction
 
 function automatic longint bound_evict();

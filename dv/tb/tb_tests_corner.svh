@@ -1,9 +1,241 @@
 // Corner-case tests.
 
+// SHARED HELPERS
+// a caching agent that is not in the list
+function automatic int agent_outside(int used[$]);
+  int a;
+  do a = $urandom_range(NUM_CA - 1, 0); while (a inside {used});
+  return a;
+endfunction
+
+task automatic wait_snoops(longint line, int count, int limit = 20000);
+  longint start;
+  start = now;
+  while (snoops_of(line) < count && now - start < limit && !test_over) @(negedge clk);
+  if (snoops_of(line) < count)
+    fail($sformatf("line %h saw %0d snoops after %0d cycles, expected %0d", line, snoops_of(line), limit, count));
+endtask
+
+// snoops of a line sent to each agent by one transaction, from the trace
+function automatic void snoops_by(longint line, int key, output int count[int], output int kinds);
+  count.delete();
+  kinds = 0;
+  foreach (snoop_trace[i])
+    if (snoop_trace[i].line == line && snoop_trace[i].htxn == reqs[key].rhtxn &&
+        snoop_trace[i].stamp >= reqs[key].first_send && snoop_trace[i].stamp <= reqs[key].done_cycle) begin
+      count[snoop_trace[i].tgt] = count.exists(snoop_trace[i].tgt) ? count[snoop_trace[i].tgt] + 1 : 1;
+      kinds |= 1 << snoop_trace[i].op;
+    end
+endfunction
+
+// every agent of the expected list exactly once, nobody else
+function automatic void check_targets(string label, int count[int], int expected[$]);
+  foreach (count[a])
+    if (!(a inside {expected})) fail($sformatf("%s: agent %0d snooped %0d times, expected none", label, a, count[a]));
+    else if (count[a] != 1) fail($sformatf("%s: agent %0d snooped %0d times", label, a, count[a]));
+  foreach (expected[i])
+    if (!count.exists(expected[i])) fail($sformatf("%s: agent %0d was not snooped", label, expected[i]));
+endfunction
+
+function automatic void all_but(int excluded, output int list[$]);
+  list.delete();
+  for (int a = 0; a < NUM_CA; a++) if (a != excluded) list.push_back(a);
+endfunction
+
+// FIFTH SHARER DURING A BROADCAST
+// NUM_PTRS+1 sharers put the line in counted mode. A ReadUnique from outside, or an
+// Upgrade from a sharer, broadcasts SnpInv with slow answers. Readers arrive while
+// the snoops go out and while answers are missing, one of them a sharer that has
+// already been invalidated. A final ReadUnique shows which agents the entry holds.
+task automatic fifth_sharer_case(bit upgrade, int late);
+  longint line;
+  int sharers[$];
+  int used[$];
+  int readers[$];
+  int reader_keys[$];
+  int holders[$];
+  int expected[$];
+  int count[int];
+  int kinds;
+  int requester, final_agent, key, final_key;
+  int snoop_base;
+  longint last_snoop;
+  bit [511:0] written;
+  string label;
+
+  label = $sformatf("%s, %0d readers", upgrade ? "Upgrade" : "ReadUnique", late);
+  line = fresh_line();
+  make_sharers(line, NUM_PTRS + 1, sharers);
+  used = sharers;
+  requester = upgrade ? sharers[0] : agent_outside(used);
+  used.push_back(requester);
+  for (int i = 0; i < late - 1; i++) begin
+    readers.push_back(agent_outside(used));
+    used.push_back(readers[i]);
+  end
+  readers.push_back(sharers[1]);
+
+  snoop_trace.delete();
+  trace_on = 1;
+  answer_delay = 300;
+  snoop_base = snoops_of(line);
+  key = issue(requester, upgrade ? REQ_UPGRADE : REQ_READ_UNIQUE, line);
+
+  // first reader behind the first snoop, one more halfway, the rest once every snoop is out
+  wait_snoops(line, snoop_base + 1);
+  reader_keys.push_back(issue(readers[0], REQ_READ_SHARED, line));
+  if (late > 2) begin
+    wait_snoops(line, snoop_base + NUM_CA / 2);
+    reader_keys.push_back(issue(readers[1], REQ_READ_SHARED, line));
+  end
+  wait_snoops(line, snoop_base + NUM_CA - 1);
+  while (get_line(readers[late-1], line).state != LST_I && !test_over) @(negedge clk);
+  for (int i = reader_keys.size(); i < late; i++) reader_keys.push_back(issue(readers[i], REQ_READ_SHARED, line));
+
+  // the requester writes as soon as it has the line, before the first reader is forwarded
+  while (reqs[key].phase != RQ_DONE && !test_over) @(negedge clk);
+  do_store(requester, line);
+  written = get_line(requester, line).data;
+  answer_delay = 0;
+  foreach (reader_keys[i]) wait_done(reader_keys[i]);
+  wait_quiet();
+
+  // the broadcast: every caching agent but the requester, once
+  snoops_by(line, key, count, kinds);
+  all_but(requester, expected);
+  check_targets({label, ", broadcast"}, count, expected);
+  if (kinds != 1 << SNP_INV) fail($sformatf("%s: broadcast snoop types %b", label, kinds));
+  last_snoop = 0;
+  foreach (snoop_trace[i])
+    if (snoop_trace[i].line == line && snoop_trace[i].htxn == reqs[key].rhtxn &&
+        snoop_trace[i].stamp <= reqs[key].done_cycle && snoop_trace[i].stamp > last_snoop)
+      last_snoop = snoop_trace[i].stamp;
+  if (reqs[reader_keys[0]].first_send > last_snoop)
+    fail($sformatf("%s: first reader arrived in cycle %0d, after the last snoop in cycle %0d", label,
+                   reqs[reader_keys[0]].first_send, last_snoop));
+  if (reqs[reader_keys[late-1]].first_send <= last_snoop ||
+      reqs[reader_keys[late-1]].first_send >= reqs[key].done_cycle)
+    fail($sformatf("%s: last reader arrived in cycle %0d, outside the wait for answers (%0d to %0d)", label,
+                   reqs[reader_keys[late-1]].first_send, last_snoop, reqs[key].done_cycle));
+
+  // readers wait for the line, the first one is forwarded by the new owner
+  foreach (reader_keys[i]) begin
+    if (reqs[reader_keys[i]].first_send < reqs[key].first_send) fail("reader sent before the invalidation");
+    if (reqs[reader_keys[i]].rdata != written) fail($sformatf("%s: reader %0d did not get the written data", label,
+                                                               readers[i]));
+    if (reqs[reader_keys[i]].rstate != LST_S) fail($sformatf("%s: reader %0d granted %0d", label, readers[i],
+                                                              reqs[reader_keys[i]].rstate));
+    if (reqs[reader_keys[i]].rforwarded != (i == 0))
+      fail($sformatf("%s: reader %0d forwarded %0d", label, readers[i], reqs[reader_keys[i]].rforwarded));
+    snoops_by(line, reader_keys[i], count, kinds);
+    if (i == 0) begin
+      expected.delete();
+      expected.push_back(requester);
+      check_targets({label, ", first reader"}, count, expected);
+      if (kinds != 1 << SNP_FWD_SHARED) fail($sformatf("%s: first reader's snoop types %b", label, kinds));
+    end else if (count.size() != 0) fail($sformatf("%s: reader %0d caused snoops", label, readers[i]));
+  end
+
+  // the entry seen through a later invalidation
+  holders = readers;
+  holders.push_back(requester);
+  final_agent = agent_outside(used);
+  final_key = issue(final_agent, REQ_READ_UNIQUE, line);
+  wait_done(final_key);
+  wait_quiet();
+  snoops_by(line, final_key, count, kinds);
+  if (holders.size() <= NUM_PTRS) expected = holders;
+  else all_but(final_agent, expected);
+  check_targets({label, ", later ReadUnique"}, count, expected);
+  if (reqs[final_key].rdata != written) fail($sformatf("%s: later ReadUnique did not get the written data", label));
+  foreach (holders[i])
+    if (get_line(holders[i], line).state != LST_I) fail($sformatf("%s: agent %0d still holds the line", label,
+                                                                   holders[i]));
+  trace_on = 0;
+  $display("  case %s: broadcast of %0d snoops ended in cycle %0d, readers sent from cycle %0d to %0d, %0d holders",
+           label, NUM_CA - 1, last_snoop - reset_end, reqs[reader_keys[0]].first_send - reset_end,
+           reqs[reader_keys[late-1]].first_send - reset_end, holders.size());
+endtask
+
+task automatic test_fifth_sharer_broadcast();
+  mesh_quiet_knobs();
+  fifth_sharer_case(0, NUM_PTRS > 1 ? NUM_PTRS - 1 : 2);
+  fifth_sharer_case(1, NUM_PTRS > 1 ? NUM_PTRS - 1 : 2);
+  fifth_sharer_case(0, NUM_PTRS + 1);
+  fifth_sharer_case(1, NUM_PTRS + 1);
+endtask
+
+// MISSES ON A HELD SET
+// Every way of a set is held by a forward whose answer is slow, and a stream of misses
+// to new lines of the set follows. The first miss must get the first way that frees,
+// and every request must complete within the completion bound.
+longint corner_ar[longint];
+bit corner_ar_on;
+
+always @(posedge clk)
+  if (!rst && corner_ar_on && m_axi_arvalid && !corner_ar.exists(longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])))
+    corner_ar[longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])] = now - 1;
+
+task automatic test_busy_set_bound();
+  longint filled[$];
+  int owners[$];
+  longint misses[$];
+  int miss_keys[$];
+  int holder_keys[$];
+  int set, base, key;
+  longint worst, limit;
+  int over;
+
+  mesh_quiet_knobs();
+  set = $urandom_range(NUM_SETS - 1, 0);
+  fill_set(set, NUM_WAYS, filled, owners);
+
+  // hold every way with a forward answered late
+  answer_delay = 800;
+  foreach (filled[i]) begin
+    base = snoops_of(filled[i]);
+    holder_keys.push_back(issue(other_agent(owners[i]), REQ_READ_SHARED, filled[i]));
+    wait_snoops(filled[i], base + 1);
+  end
+  wait_cycles(2);
+  answer_delay = 0;
+
+  corner_ar.delete();
+  corner_ar_on = 1;
+  for (int i = 0; i < 20 * NUM_WAYS; i++) begin
+    misses.push_back(line_in_set(set));
+    miss_keys.push_back(issue(i % NUM_CA, REQ_READ_SHARED, misses[i]));
+    wait_cycles(2);
+  end
+  foreach (miss_keys[i]) wait_done(miss_keys[i], 400000);
+  wait_quiet();
+  corner_ar_on = 0;
+
+  // the first miss takes the first way that frees
+  if (!corner_ar.exists(misses[0])) fail("the first miss read no memory");
+  foreach (misses[i])
+    if (i > 0 && corner_ar.exists(misses[i]) && corner_ar.exists(misses[0]) && corner_ar[misses[i]] < corner_ar[misses[0]])
+      fail($sformatf("miss %0d read memory in cycle %0d, before the first miss in cycle %0d", i,
+                     corner_ar[misses[i]] - reset_end, corner_ar[misses[0]] - reset_end));
+
+  worst = 0;
+  over = 0;
+  foreach (miss_keys[i]) begin
+    key = miss_keys[i];
+    limit = bound_request(reqs[key].retries);
+    if (reqs[key].done_cycle - reqs[key].first_send > worst) worst = reqs[key].done_cycle - reqs[key].first_send;
+    if (reqs[key].done_cycle - reqs[key].first_send > limit) over++;
+  end
+  $display("misses %0d, longest %0d cycles, bound without retries %0d", miss_keys.size(), worst, bound_request(0));
+  if (over) fail($sformatf("%0d misses exceeded the completion bound", over));
+endtask
+
 // TEST SELECTION
 task automatic run_test_corner(string name, output bit found);
   found = 1'b1;
   case (name)
+    "top_fifth_sharer_broadcast": test_fifth_sharer_broadcast();
+    "top_busy_set_bound": test_busy_set_bound();
     default: found = 1'b0;
   endcase
 endtask
