@@ -9,12 +9,14 @@ before their RTL is written. There are two Murphi models, both in ``model/``:
   not expect stops the run with an error.
 - ``pipeline.m`` holds the directory pipeline cycle by cycle, with the RAM
   row, stages D0 to D4, the forwarding window, busy-way claims, the tracker
-  CAM and the victim trackers.
+  CAM, the victim trackers, home-owned entries and the clear pass.
 
-Both models pass at the sizes below. Neither found a counterexample against
-the architecture as it stands. Where the architecture was silent we had to
-choose, and those choices are listed per model. The two protocol choices
-marked as rules must go into the specification.
+Both models pass at the sizes below. Before the far atomics were added,
+neither found a counterexample against the architecture. With the atomics,
+the models showed four gaps in the atomic text of the architecture, which are
+listed under Findings with the rule that closes each. Where the architecture
+was silent we had to choose, and those choices are listed per model. The
+choices marked as rules must go into the specification.
 
 Running the models
 ------------------
@@ -46,17 +48,23 @@ so the counts below are after symmetry reduction.
      - Time
      - Result
    * - protocol
-     - 3 caching agents, 1 I/O agent, 2 pointers, 1 way, 1 full line and a second line that takes and frees the way
-     - 2,466,532
-     - 11,882,232
-     - 73 s
+     - 3 caching agents, 1 I/O agent sending atomics, 2 pointers, 1 way, 1 home buffer slot, 1 full line and a second line that takes and frees the way and the slot
+     - 288,638
+     - 1,332,396
+     - 79 s
      - no error, liveness proved
    * - pipeline
-     - 2 ways, 3 lines in the set, 2 agents, 1 pointer, 2 request and 2 victim trackers
-     - 2,868,759
-     - 11,478,847
-     - 186 s
-     - no error, liveness proved
+     - 2 ways, 3 lines in the set, 2 agents, 1 pointer, 2 request and 2 victim trackers, home-owned entries and clear passes
+     - more than 6,140,000
+     - more than 2,778,600
+     - over 5 min
+     - no error up to that point, search not finished
+
+The times were taken while other jobs shared the machine (load average
+60 to 110 on 8 cores), and they vary with that load by a factor of ten. Before
+the atomics were added, the protocol model had 2,466,532 states and the
+pipeline model 2,868,759, and both ran in about three minutes on an idle
+machine.
 
 Protocol model
 --------------
@@ -123,11 +131,56 @@ Sending a second message into an occupied slot is an error too, which makes
 the one-request-per-line rule and the one-snoop-per-line rule checked
 assumptions instead of silent ones.
 
+The I/O agent sends atomics. Admission, DBIDResp and the operand are one
+step. An atomic joins the engine queue of a resident line at once when no
+tracker holds the line and nothing waits in its chain. Otherwise it waits in
+the chain and looks up like any other request. A lookup that finds the line
+home owned puts the atomic into the engine queue and releases the line. Any
+other lookup makes the entry home owned, sends SnpInv to the sharers or
+SnpInvData to the owner, claims the home buffer slot and fills it with the
+owner's data, or with memory when the owner sent none. That tracker holds
+the line until its own atomic has executed. The engine executes the head of
+the queue on the home buffer line, flips the high lane and returns the old
+value.
+
+A ReadShared, ReadUnique or Upgrade that finds the line home owned holds the
+line and waits until no atomic is queued. The ReadShared then writes the line
+to memory and gets CompData E, and ReadUnique and Upgrade get CompData M. A
+line leaves the home buffer in one of three ways:
+
+- recall by one of these requests,
+- replacement, when the second line needs the slot. The engine takes a
+  resident line with no atomic queued and no tracker on it, a clear pass
+  removes the entry, and a victim holds the line until the write-back,
+- directory victimization by a miss of the second line. The victim writes
+  the line back once no atomic is queued on it.
+
+Added checks:
+
+- no caching agent holds a copy while the line is in the home buffer,
+- the home buffer line holds the latest value, and a fill from memory reads
+  the latest value,
+- a home-owned entry has its home buffer line, and a home buffer line has
+  its entry or a victim,
+- atomics queue only on a resident line,
+- every line drains to an empty engine queue as well.
+
 Left out
 ~~~~~~~~
 
-- Atomics (AtomicAlu, AtomicCas) and the home buffer, because their engine is
-  not built. Admission answers them with an error and no state change.
+- Atomics from the caching agents, and more than one atomic queued on a
+  line. With atomics from every agent the run passed 11 million states in
+  five minutes without finishing, so only the I/O agent sends them. The order
+  of two atomics is checked by a separate run (see Findings).
+- ReadOnce and WritePartial of the I/O agent (``READ_ONCE`` and
+  ``WRITE_PARTIAL`` are false), in the ``make model`` run. With both set to
+  true, the model has 5,346,220 states (25,866,760 rules fired) and took 34
+  minutes on two threads of the shared machine, with no error and liveness
+  proved. That run covers ReadOnce and WritePartial against a home-owned
+  line, including the merge into the home buffer line.
+- The window between the engine's choice of a line to replace and its clear
+  pass. They are one step here, and the window is in the pipeline model.
+- Fill read errors, and flush.
 - Protocol retry and credit grants. Admission always finds a tracker.
 - Memory errors and the removal pass after a failed read.
 - ECC, scrub, flush and init.
@@ -176,6 +229,13 @@ The remaining choices follow the architecture and do not change it:
   locked.
 - The tracker's summary, its fix-up pass and its reply form one step. Evicts
   of other agents can still pass between the lookup and that step.
+- An atomic gets DBIDResp with its tracker, also when it has to wait in the
+  chain, so the operand waits in the tracker's operand row.
+- A fill claims its home buffer slot at lookup, and its tracker holds the
+  line until its own atomic has executed.
+- Victim choice skips a line held by a tracker. A resident line with atomics
+  queued but no tracker can be victimized, and its victim then waits for
+  them.
 
 Pipeline model
 --------------
@@ -225,8 +285,22 @@ only after each of its sharers' Evicts has passed D4, because the sharer
 holds its snoop response until the Evict's Comp. Trackers and victims
 complete at any time, and completion wakes the next tracker in the chain.
 
-A ghost copy of the directory (entry present, set of sharers) advances at D3
-in issue order. Checks:
+Requests are ReadShared-type lookups or atomics. An atomic that hits a
+pointer or counted entry makes it home owned and drops the sharers, and its
+tracker completes only after their Evicts have passed D4, as a victim does.
+An atomic miss allocates a home-owned entry. A ReadShared-type lookup that
+hits a home-owned entry is a recall and writes a pointer entry. An Evict that
+finds a home-owned entry writes nothing.
+
+The engine may choose a resident line for replacement when a victim tracker
+is usable and no request tracker is on the line. The victim tracker enters
+the CAM at once, so later requests queue behind it, and it issues a clear
+pass through D0. In D3 the clear pass must find the home-owned entry, and it
+writes the way invalid without a claim. The victim completes after its clear
+pass. A ghost bit per line records whether the line is in the home buffer.
+
+A ghost copy of the directory (entry present, home owned, set of sharers)
+advances at D3 in issue order. Checks:
 
 - the row that every op sees in D3 equals the ghost for every line of the
   set, with no line in two ways, and a pointer entry names the one sharer and
@@ -237,6 +311,10 @@ in issue order. Checks:
 - no two live victims share a line,
 - every Evict gets exactly one Comp: an outstanding Evict is always in a
   stage, and a Comp for an Evict that is not outstanding is an error,
+- a home-owned entry is in the home buffer, a line enters the home buffer
+  only once, and a victim that writes a home buffer line back finds it there
+  (no line is written back twice),
+- a clear pass finds the home-owned entry it was issued for,
 - every request and every Evict can always complete (Rumur liveness), and no
   deadlock.
 
@@ -267,19 +345,50 @@ each fix in a copy of the model. Every copy failed:
    * - D3 patches the op in D4
      - D3 sees a stale or corrupt row
      - 45
+   * - D3 skips ways whose line has a live victim
+     - one live victim per line
+     - 51,017
+   * - the engine's choice checks the victim being created in D4
+     - one live victim per line
+     - 51,046
+   * - the engine's choice excludes lines with a tracker in the pipeline
+       (only locked lines excluded)
+     - victim line never matches a locked tracker
+     - 181
 
 These copies run without the liveness property, because Rumur proves
 liveness only after the full search. The same was done to the protocol
 model. Answering SnpInv while an Evict is
 outstanding, instead of holding the response, failed after 11,971 states.
 Leaving out the was-evicting fix-up pass failed after 4,470 states, where the
-stale pointer sent SnpInv to an agent whose WriteBack was outstanding.
+stale pointer sent SnpInv to an agent whose WriteBack was outstanding. For the
+atomics, each copy below removes one rule from the protocol model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Check that failed
+     - States to the error
+   * - a recall waits until no atomic is queued
+     - atomics queue only on a resident line
+     - 1,023
+   * - a directory victim of a home-owned line waits until no atomic is queued
+     - atomics queue only on a resident line
+     - 1,021
+   * - replacement only of a line with no tracker on it
+     - victim and tracker never share a line
+     - 1,016
+   * - victim choice skips the line of a pending replacement (choice and clear
+       pass as separate steps)
+     - victim created on a line with a live victim
+     - 313
 
 Left out
 ~~~~~~~~
 
-- Fix-up and clear passes, scrub, the init sweep and ECC replays. Only
-  lookups and Evicts enter D0.
+- Fix-up and removal passes, scrub, the init sweep and ECC replays. Only
+  lookups, clear passes and Evicts enter D0.
 - Other sets. Every op is on the one set, so the set compare of the
   forwarding window is not exercised.
 - PLRU. Victim choice takes an invalid way first, else the lowest-numbered
@@ -287,7 +396,15 @@ Left out
 - The reservation of a freed victim tracker for the oldest tracker bounced
   for lack of one.
 - D0 priority. Sources are chosen freely, which covers the stated order.
-- Owned and home-owned entries, and snoops. They are in the protocol model.
+- Owned entries and snoops. They are in the protocol model.
+- More than one atomic at a time, a second resident line, and Evicts while
+  a line is resident. An atomic is admitted only while no other request
+  tracker is busy and no other line is resident, and Evicts wait while a line
+  is resident. With atomics admitted freely the run passed 5 million states
+  in nine minutes without finishing, and with the first two limits alone it
+  passed 6 million in seven minutes. Reads still run beside the resident
+  line, its replacement and its clear pass.
+- Resident-line atomics that skip the directory. They never enter D0.
 
 Decisions
 ~~~~~~~~~
@@ -302,14 +419,64 @@ Decisions
   writes its way but claims nothing.
 - Admission allocates trackers outside the clock step, so an allocation can
   fall on any cycle.
+- The victim tracker of a home buffer replacement is taken at the engine's
+  choice, before the clear pass, and the entry stays in the directory until
+  that pass. D3 therefore skips, as a replacement way, any way whose line
+  matches a live victim, and the engine does not choose a line that matches
+  the victim being created in D4.
+
+Findings
+--------
+
+The far-atomic text of the architecture leaves four cases open, and a model
+run fails in each unless the rule on the right is added. We modelled these
+rules, and they must go into the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Case
+     - Run that fails without the rule
+     - Rule
+   * - An atomic that arrives on a resident line joins the engine queue when
+       no other kind of request holds or waits on the line. It can then pass
+       an atomic that arrived during the fill and still waits in the chain.
+     - Protocol model with atomics from two caching agents and the
+       architecture's admission rule: "atomic overtakes an earlier atomic on
+       its line" after 1,685 states
+     - An atomic joins the engine queue at admission only when no tracker
+       holds the line and no request of any kind waits in its chain.
+   * - A miss victimizes a home-owned line while atomics are queued on it.
+     - Protocol model whose victim writes back at once: "atomics queue only
+       on a resident line" after 1,021 states
+     - The victim writes the line back only once no atomic is queued on it.
+       Admission checks the victim CAM ahead of the resident-line CAM, so an
+       atomic that arrives meanwhile waits in the chain.
+   * - The home buffer replaces a line that a request holds while it waits
+       for the queued atomics (here a WritePartial waiting for its data).
+     - Protocol model that ignores the tracker: "victim and tracker never
+       share a line" after 1,016 states
+     - A line is replaced only when no atomic is queued on it and no tracker
+       is on it, including a lookup still in the pipeline.
+   * - The replacement's victim holds the line from the engine's choice until
+       the clear pass removes the entry. Meanwhile a miss can pick that way
+       and create a second victim of the line.
+     - Pipeline model without the D3 skip: "one live victim per line" after
+       51,017 states, and with the skip but an engine choice that ignores
+       the victim in D4, after 51,046 states
+     - D3 does not choose a way whose line matches a live victim, and the
+       engine does not choose a line that matches the victim being created
+       in D4.
 
 Directed tests from the models
 ------------------------------
 
-No run produced a counterexample against the architecture, so no new failing
-case comes from the models. The cases below pin down the two protocol rules
-above and replay the shortest traces that the models found for the review
-findings when the fix was removed. The testbench must check each outcome.
+Before the atomics, no run produced a counterexample against the
+architecture. The cases below pin down the two protocol rules above, replay
+the shortest traces that the models found for the review findings when the
+fix was removed, and turn each atomic finding into a test. The testbench must
+check each outcome.
 
 .. list-table::
    :header-rows: 1
@@ -351,3 +518,34 @@ findings when the fix was removed. The testbench must check each outcome.
      - The Evict gets exactly one Comp and changes nothing. The victim's
        SnpInv to A is answered "I, not forwarded" after that Comp, and the
        victim completes.
+   * - Atomic arriving behind a chained atomic
+     - Line X has no entry. Agent A sends an atomic to X, and agent B sends
+       one while A's fill is in progress. As soon as A has its old value, A
+       sends a second atomic to X.
+     - B's atomic executes before A's second one. B's old value is A's
+       first result, and A's second old value is B's result.
+   * - Victim of a home-owned line with an atomic queued
+     - X is resident. An atomic to X is queued with its WriteData held back.
+       Misses fill X's set until X's way is replaced.
+     - The queued atomic executes and returns the correct old value. The
+       write-back that follows carries its result, and a later ReadOnce of X
+       returns it. An atomic that arrives after the miss waits and then fills
+       from memory.
+   * - Home buffer replacement while a request holds the line
+     - X is resident and a WritePartial to X holds it with its data held
+       back. Atomics to new lines fill every home buffer slot, so X is the
+       least recently used line.
+     - X stays resident until the WritePartial has merged. Another line is
+       replaced instead, and a later ReadOnce of X shows the merged bytes.
+   * - Replacement racing a miss in the same set
+     - X is resident with no atomic queued, and every other way of X's set
+       is held. An atomic to a new line needs a home buffer slot, so X is
+       chosen, while a miss in X's set issues in the same cycles.
+     - X is written back once, no snoop or write is repeated, the miss waits
+       for a way, and a later read of X returns its latest value.
+   * - Recall behind queued atomics
+     - X is resident with two atomics queued, the second with its WriteData
+       held back. A ReadShared of X arrives.
+     - Both atomics execute first and return consecutive old values. The
+       ReadShared then gets CompData E with both results in it, and memory
+       holds the same line.

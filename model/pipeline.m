@@ -29,7 +29,7 @@ type
   end;
 
   -- One pointer slot, so the second sharer turns the entry to counted mode.
-  EntryState: enum { E_INV, E_PTR, E_CNT };
+  EntryState: enum { E_INV, E_PTR, E_CNT, E_HOME };
   Entry: record
     state: EntryState;
     tag: Line;
@@ -48,19 +48,22 @@ type
   end;
 
   Bounce: enum { B_NONE, B_NO_VICTIM, B_SET_BUSY, B_VICTIM_MATCH };
-  OpKind: enum { K_LOOKUP, K_EVICT };
+  OpKind: enum { K_LOOKUP, K_EVICT, K_CLEAR };
 
   NewVictim: record
     valid: boolean;
     vic: VicTrk;
     line: Line;
     sharers: Sharers;
+    home: boolean;
   end;
 
   Stage: record
     valid: boolean;
     kind: OpKind;
-    trk: ReqTrk;
+    trk: ReqTrk;         -- lookup
+    vic: VicTrk;         -- clear pass
+    atomic: boolean;
     line: Line;
     agent: Agent;
     row: Row;            -- D1 to D3
@@ -68,27 +71,36 @@ type
     write: WayWrite;     -- D4
     bounce: Bounce;      -- D4
     victim: NewVictim;   -- D4
+    dropped: Sharers;    -- D4, sharers an atomic invalidates
   end;
 
   TrkState: enum { T_FREE, T_WAIT, T_PEND, T_PIPE, T_LOCK };
   Tracker: record
     state: TrkState;
+    atomic: boolean;
     line: Line;
     agent: Agent;
     way: Way;
     pred: TrkId;         -- waits for this tracker or victim to release the line
+    sharers: Sharers;    -- invalidated by an atomic
   end;
 
+  -- A home buffer replacement holds its victim tracker from the engine's
+  -- choice. Its clear pass then removes the entry.
+  ClearState: enum { C_NONE, C_PEND, C_PIPE, C_DONE };
   Victim: record
     live: boolean;
     line: Line;
     sharers: Sharers;
+    home: boolean;       -- writes a home buffer line back
+    pass: ClearState;
   end;
 
   AgentState: enum { A_NONE, A_REQ, A_HELD, A_EVICT };
 
   Truth: record
     present: boolean;
+    home: boolean;
     sharers: Sharers;
   end;
 
@@ -103,6 +115,7 @@ var
   vic: array [VicTrk] of Victim;
   agent: array [Line] of array [Agent] of AgentState;
   truth: array [Line] of Truth;
+  resident: array [Line] of boolean;    -- line in the home buffer
 
 -- ENTRY HELPERS
 
@@ -182,12 +195,17 @@ begin
           end;
         end;
       end;
+      if (row[w].state = E_HOME) != truth[l].home then
+        return false;
+      end;
       if row[w].state = E_PTR then
         if sharer_count(truth[l].sharers) != 1 | !truth[l].sharers[row[w].ptr] then
           return false;
         end;
-      elsif row[w].count != sharer_count(truth[l].sharers) then
-        return false;
+      elsif row[w].state = E_CNT then
+        if row[w].count != sharer_count(truth[l].sharers) then
+          return false;
+        end;
       end;
     end;
   end;
@@ -212,6 +230,9 @@ end;
 
 procedure remove_sharer(var e: Entry; a: Agent);
 begin
+  if e.state = E_HOME then
+    return;
+  end;
   if e.state = E_PTR then
     if e.ptr = a then
       clear_entry(e);
@@ -244,6 +265,19 @@ begin
     end;
   end;
   return false;
+end;
+
+function victim_usable(v: VicTrk): boolean;
+begin
+  if vic[v].live then
+    return false;
+  end;
+  if d4.valid then
+    if d4.victim.valid then
+      return d4.victim.vic != v;
+    end;
+  end;
+  return true;
 end;
 
 function free_victim(): VicSel;
@@ -296,22 +330,48 @@ begin
   end;
 
   l := d3.line;
-  a := d3.agent;
   out.valid := true;
   out.kind := d3.kind;
   out.line := l;
-  out.agent := a;
   out.bounce := B_NONE;
   out.write.valid := false;
   out.victim.valid := false;
+  w := find_way(row, l);
+
+  -- The clear pass owns the line through its victim, so the entry must
+  -- still be the home-owned one that the engine chose.
+  if d3.kind = K_CLEAR then
+    out.vic := d3.vic;
+    if w < 0 then
+      error "clear pass finds no entry";
+    end;
+    if row[w].state != E_HOME then
+      error "clear pass finds an entry that is not home owned";
+    end;
+    clear_entry(row[w]);
+    out.write.valid := true;
+    out.write.way := w;
+    out.write.entry := row[w];
+    out.write.claim := false;
+    truth[l].present := false;
+    truth[l].home := false;
+    undefine truth[l].sharers;
+    return;
+  end;
+
+  a := d3.agent;
+  out.agent := a;
   if d3.kind = K_LOOKUP then
     out.trk := d3.trk;
+    out.atomic := d3.atomic;
+    for b: Agent do
+      out.dropped[b] := false;
+    end;
   end;
-  w := find_way(row, l);
 
   -- Evicts never bounce. On a victim match or a miss they change nothing.
   if d3.kind = K_EVICT then
-    if w >= 0 & !victim_match(l) then
+    if w >= 0 & !victim_match(l) & row[w].state != E_HOME then
       remove_sharer(row[w], a);
       out.write.valid := true;
       out.write.way := w;
@@ -332,7 +392,32 @@ begin
   end;
 
   if w >= 0 then
-    add_sharer(row[w], a);
+    if d3.atomic then
+      if row[w].state != E_HOME then
+        if resident[l] then
+          error "line enters the home buffer twice";
+        end;
+        resident[l] := true;
+        out.dropped := truth[l].sharers;
+        undefine row[w];
+        row[w].state := E_HOME;
+        row[w].tag := l;
+        truth[l].home := true;
+        for b: Agent do
+          truth[l].sharers[b] := false;
+        end;
+      end;
+    elsif row[w].state = E_HOME then
+      -- recall
+      resident[l] := false;
+      undefine row[w];
+      row[w].state := E_PTR;
+      row[w].tag := l;
+      row[w].ptr := a;
+      truth[l].home := false;
+    else
+      add_sharer(row[w], a);
+    end;
   else
     for x: Way do
       if w < 0 & row[x].state = E_INV then
@@ -341,7 +426,7 @@ begin
     end;
     if w < 0 then
       for x: Way do
-        if w < 0 & !mask[x] then
+        if w < 0 & !mask[x] & !victim_match(row[x].tag) then
           w := x;
         end;
       end;
@@ -358,19 +443,32 @@ begin
       out.victim.vic := v.vic;
       out.victim.line := row[w].tag;
       out.victim.sharers := truth[row[w].tag].sharers;
+      out.victim.home := truth[row[w].tag].home;
       truth[row[w].tag].present := false;
+      truth[row[w].tag].home := false;
       undefine truth[row[w].tag].sharers;
     end;
     undefine row[w];
-    row[w].state := E_PTR;
     row[w].tag := l;
-    row[w].ptr := a;
+    if d3.atomic then
+      if resident[l] then
+        error "line enters the home buffer twice";
+      end;
+      resident[l] := true;
+      row[w].state := E_HOME;
+    else
+      row[w].state := E_PTR;
+      row[w].ptr := a;
+    end;
     truth[l].present := true;
+    truth[l].home := d3.atomic;
     for b: Agent do
       truth[l].sharers[b] := false;
     end;
   end;
-  truth[l].sharers[a] := true;
+  if !d3.atomic then
+    truth[l].sharers[a] := true;
+  end;
   out.write.valid := true;
   out.write.way := w;
   out.write.entry := row[w];
@@ -448,7 +546,9 @@ begin
     ram[d4.write.way] := d4.write.entry;
   end;
 
-  if d4.kind = K_EVICT then
+  if d4.kind = K_CLEAR then
+    vic[d4.vic].pass := C_DONE;
+  elsif d4.kind = K_EVICT then
     if agent[d4.line][d4.agent] != A_EVICT then
       error "Comp for an Evict that is not outstanding";
     end;
@@ -461,6 +561,7 @@ begin
     if d4.bounce = B_NONE then
       trk[t].state := T_LOCK;
       trk[t].way := d4.write.way;
+      trk[t].sharers := d4.dropped;
     else
       v := live_victim_on(d4.line);
       if d4.bounce = B_VICTIM_MATCH & v.valid then
@@ -477,6 +578,8 @@ begin
       vic[nv.vic].live := true;
       vic[nv.vic].line := nv.line;
       vic[nv.vic].sharers := nv.sharers;
+      vic[nv.vic].home := nv.home;
+      vic[nv.vic].pass := C_NONE;
       for u: ReqTrk do
         if trk[u].state = T_PEND then
           if trk[u].line = nv.line then
@@ -492,7 +595,7 @@ end;
 
 -- Issue is a D0 choice: a bubble, a tracker lookup or an Evict from
 -- admission. Stages are evaluated from the registers of the cycle.
-procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; l: Line; a: Agent);
+procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; v: VicTrk; l: Line; a: Agent);
 var
   n1: Stage;
   n2: Stage;
@@ -534,9 +637,14 @@ begin
     n1.kind := kind;
     if kind = K_LOOKUP then
       n1.trk := t;
+      n1.atomic := trk[t].atomic;
       n1.line := trk[t].line;
       n1.agent := trk[t].agent;
       trk[t].state := T_PIPE;
+    elsif kind = K_CLEAR then
+      n1.vic := v;
+      n1.line := vic[v].line;
+      vic[v].pass := C_PIPE;
     else
       n1.line := l;
       n1.agent := a;
@@ -565,10 +673,11 @@ rule "clock, bubble"
 ==>
 var
   t: ReqTrk;
+  v: VicTrk;
   l: Line;
   a: Agent;
 begin
-  clock(K_LOOKUP, false, t, l, a);
+  clock(K_LOOKUP, false, t, v, l, a);
 end;
 
 ruleset t: ReqTrk do
@@ -576,21 +685,47 @@ ruleset t: ReqTrk do
     trk[t].state = T_PEND
   ==>
   var
+    v: VicTrk;
     l: Line;
     a: Agent;
   begin
-    clock(K_LOOKUP, true, t, l, a);
+    clock(K_LOOKUP, true, t, v, l, a);
   end;
+end;
+
+ruleset v: VicTrk do
+  rule "clock, clear pass"
+    vic[v].live & vic[v].pass = C_PEND
+  ==>
+  var
+    t: ReqTrk;
+    l: Line;
+    a: Agent;
+  begin
+    clock(K_CLEAR, true, t, v, l, a);
+  end;
+end;
+
+-- Evicts wait while a line is in the home buffer, also to bound the run.
+function none_resident(): boolean;
+begin
+  for x: Line do
+    if resident[x] then
+      return false;
+    end;
+  end;
+  return true;
 end;
 
 ruleset l: Line; a: Agent do
   rule "clock, Evict"
-    agent[l][a] = A_HELD
+    agent[l][a] = A_HELD & none_resident()
   ==>
   var
     t: ReqTrk;
+    v: VicTrk;
   begin
-    clock(K_EVICT, true, t, l, a);
+    clock(K_EVICT, true, t, v, l, a);
   end;
 end;
 
@@ -598,14 +733,32 @@ end;
 
 -- A new request joins the tail of its line's chain, which is the other
 -- request tracker on the line if there is one, else a live victim.
-ruleset t: ReqTrk; l: Line; a: Agent do
+-- To bound the run, an atomic is admitted only while no other request
+-- tracker is busy, and only on the resident line if there is one.
+function atomic_allowed(l: Line): boolean;
+begin
+  for u: ReqTrk do
+    if trk[u].state != T_FREE then
+      return false;
+    end;
+  end;
+  for x: Line do
+    if x != l & resident[x] then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
   rule "request admitted"
-    trk[t].state = T_FREE & agent[l][a] = A_NONE
+    trk[t].state = T_FREE & agent[l][a] = A_NONE & (!atomic | atomic_allowed(l))
   ==>
   var
     v: VicSel;
   begin
     undefine trk[t];
+    trk[t].atomic := atomic;
     trk[t].line := l;
     trk[t].agent := a;
     trk[t].state := T_PEND;
@@ -624,14 +777,29 @@ ruleset t: ReqTrk; l: Line; a: Agent do
   end;
 end;
 
+-- An atomic that invalidated sharers waits for their answers, which an
+-- evicting sharer holds until its Evict's Comp.
 ruleset t: ReqTrk do
   rule "tracker completes"
     trk[t].state = T_LOCK
+    & (!trk[t].atomic
+       | forall a: Agent do
+           !(trk[t].sharers[a] & agent[trk[t].line][a] = A_EVICT)
+         end)
   ==>
   var
     me: TrkId;
   begin
-    agent[trk[t].line][trk[t].agent] := A_HELD;
+    if trk[t].atomic then
+      for a: Agent do
+        if trk[t].sharers[a] & agent[trk[t].line][a] = A_HELD then
+          agent[trk[t].line][a] := A_NONE;
+        end;
+      end;
+      agent[trk[t].line][trk[t].agent] := A_NONE;
+    else
+      agent[trk[t].line][trk[t].agent] := A_HELD;
+    end;
     undefine me;
     me.victim := false;
     me.req := t;
@@ -646,6 +814,7 @@ end;
 ruleset v: VicTrk do
   rule "victim completes"
     vic[v].live
+    & (vic[v].pass = C_NONE | vic[v].pass = C_DONE)
     & forall a: Agent do
         !(vic[v].sharers[a] & agent[vic[v].line][a] = A_EVICT)
       end
@@ -658,12 +827,38 @@ ruleset v: VicTrk do
         agent[vic[v].line][a] := A_NONE;
       end;
     end;
+    if vic[v].home then
+      if !resident[vic[v].line] then
+        error "home buffer line written back twice";
+      end;
+      resident[vic[v].line] := false;
+    end;
     undefine me;
     me.victim := true;
     me.vic := v;
     wake(me, vic[v].line);
     undefine vic[v];
     vic[v].live := false;
+  end;
+end;
+
+-- The engine replaces a resident line with no transaction on it. Its victim
+-- tracker goes into the CAM at once, so later requests queue behind it.
+ruleset v: VicTrk; l: Line do
+  rule "home buffer replacement"
+    resident[l] & victim_usable(v) & !victim_match(l)
+    & forall t: ReqTrk do
+        trk[t].state = T_FREE | trk[t].line != l
+      end
+  ==>
+    undefine vic[v];
+    vic[v].live := true;
+    vic[v].line := l;
+    for a: Agent do
+      vic[v].sharers[a] := false;
+    end;
+    vic[v].home := true;
+    vic[v].pass := C_PEND;
   end;
 end;
 
@@ -693,6 +888,8 @@ startstate
     end;
     undefine truth[l];
     truth[l].present := false;
+    truth[l].home := false;
+    resident[l] := false;
   end;
 end;
 
@@ -710,6 +907,11 @@ invariant "victim line never matches a locked tracker"
     forall t: ReqTrk do
       (vic[v].live & trk[t].state = T_LOCK) -> vic[v].line != trk[t].line
     end
+  end;
+
+invariant "a home-owned entry is in the home buffer"
+  forall l: Line do
+    truth[l].home -> resident[l]
   end;
 
 invariant "a locked line keeps its entry"

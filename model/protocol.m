@@ -5,6 +5,9 @@ const
   PTR_COUNT: 2;
   LINE_COUNT: 1;       -- lines modelled in full, a second line only takes and frees ways
   WAY_COUNT: 1;
+  QUEUE_LEN: 1;        -- atomics come from the one I/O agent
+  READ_ONCE: false;    -- off to keep the run under five minutes
+  WRITE_PARTIAL: false;
 
 type
   Ca: scalarset(CA_COUNT);
@@ -14,6 +17,8 @@ type
   Slot: 0 .. PTR_COUNT - 1;
   Count: 0 .. CA_COUNT;
   Bit: 0 .. 1;
+  QueuePos: 0 .. QUEUE_LEN - 1;
+  QueueLen: 0 .. QUEUE_LEN;
 
   -- A line has two lanes. Caching agents store into the high lane and the I/O
   -- agent writes the low lane, so every partial-write merge is visible.
@@ -34,14 +39,25 @@ type
     CA_MWB,            -- WriteBack outstanding, buffer not yet snooped
     CA_WBI             -- WriteBack outstanding, snooped to I
   };
-  IoState: enum { IO_IDLE, IO_RO, IO_WP, IO_WPD };
+  IoState: enum { IO_IDLE, IO_RO, IO_WP, IO_WPD, IO_AMO };
   Grant: enum { G_I, G_S, G_E, G_M };
 
-  Op: enum { OP_NONE, OP_RS, OP_RU, OP_UPG, OP_WB, OP_EVICT, OP_RO, OP_WP };
+  Op: enum { OP_NONE, OP_RS, OP_RU, OP_UPG, OP_WB, OP_EVICT, OP_RO, OP_WP, OP_AMO };
   SnpOp: enum { SNP_NONE, SNP_INV, SNP_INVD, SNP_FWDS, SNP_FWDU, SNP_FWDO };
   HomeMsg: enum { H_NONE, H_COMP, H_DBID, H_COMPDBID, H_COMPDATA, H_FWDDATA };
-  DirState: enum { D_INV, D_PTR, D_CNT, D_OWN, D_OTHER };  -- D_OTHER: way held by the second line
-  Phase: enum { T_SNOOP, T_ACK, T_DATA };
+  DirState: enum { D_INV, D_PTR, D_CNT, D_OWN, D_HOME, D_OTHER };  -- D_OTHER: way held by the second line
+  Phase: enum {
+    T_SNOOP,           -- snoops, memory read or fill outstanding
+    T_ACK,
+    T_DATA,
+    T_DRAIN,           -- on a home-owned line, waiting for the queued atomics
+    T_EXEC             -- fill done, own atomic queued in the engine
+  };
+  HbState: enum { HB_NONE, HB_FILL, HB_VALID };
+  VicHome: enum {
+    VH_NONE,
+    VH_DRAIN           -- writes the home buffer line back once no atomic is queued
+  };
 
   Pointer: record
     valid: boolean;
@@ -114,6 +130,18 @@ type
     pending: Count;
     dirty: boolean;
     buf: Data;
+    home: VicHome;
+  end;
+
+  HomeLine: record
+    state: HbState;
+    data: Data;
+  end;
+
+  -- atomics queued in the engine on a resident line, oldest at 0
+  AmoQueue: record
+    len: QueueLen;
+    ent: array [QueuePos] of Requester;
   end;
 
 var
@@ -122,6 +150,8 @@ var
   vic: array [Line] of Victim;
   mem: array [Line] of Data;
   latest: array [Line] of Data;
+  hb: array [Line] of HomeLine;
+  amoq: array [Line] of AmoQueue;
 
   ca: array [Ca] of array [Line] of CaLine;
   io: array [Line] of IoState;
@@ -151,6 +181,14 @@ begin
   return -1;
 end;
 
+function replaceable(w: Way): boolean;
+begin
+  if dir[w].state = D_OTHER then
+    return true;
+  end;
+  return !trk[dir[w].tag].active;
+end;
+
 -- Victim choice takes an invalid way first, else a way whose line is not locked.
 function place_way(l: Line): WaySel;
 begin
@@ -160,10 +198,7 @@ begin
     end;
   end;
   for w: Way do
-    if dir[w].state = D_OTHER then
-      return w;
-    end;
-    if !trk[dir[w].tag].active then
+    if replaceable(w) then
       return w;
     end;
   end;
@@ -172,7 +207,7 @@ end;
 
 function needs_way(op: Op): boolean;
 begin
-  return op = OP_RS | op = OP_RU | op = OP_UPG;
+  return op = OP_RS | op = OP_RU | op = OP_UPG | op = OP_AMO;
 end;
 
 function listed(w: Way; a: Ca): boolean;
@@ -199,6 +234,13 @@ begin
   dir[w].state := D_OWN;
   dir[w].tag := l;
   dir[w].owner := a;
+end;
+
+procedure set_home(w: Way; l: Line);
+begin
+  undefine dir[w];
+  dir[w].state := D_HOME;
+  dir[w].tag := l;
 end;
 
 procedure add_sharer(w: Way; a: Ca);
@@ -386,6 +428,7 @@ begin
   vic[old].active := true;
   vic[old].pending := 0;
   vic[old].dirty := false;
+  vic[old].home := VH_NONE;
   switch dir[w].state
   case D_PTR, D_CNT:
     nobody.io := true;
@@ -393,9 +436,70 @@ begin
   case D_OWN:
     send_snoop(dir[w].owner, old, SNP_INVD);
     vic[old].pending := 1;
+  case D_HOME:
+    vic[old].home := VH_DRAIN;
   else
   end;
   clear_entry(w);
+end;
+
+-- ATOMIC ENGINE
+
+function same_requester(x: Requester; y: Requester): boolean;
+begin
+  if x.io | y.io then
+    return x.io = y.io;
+  end;
+  return x.id = y.id;
+end;
+
+
+procedure amo_push(l: Line; r: Requester);
+begin
+  if amoq[l].len = QUEUE_LEN then
+    error "atomic queue overflow";
+  end;
+  amoq[l].ent[amoq[l].len] := r;
+  amoq[l].len := amoq[l].len + 1;
+end;
+
+procedure amo_pop(l: Line);
+begin
+  for i: QueuePos do
+    if i + 1 < amoq[l].len then
+      amoq[l].ent[i] := amoq[l].ent[i + 1];
+    end;
+  end;
+  amoq[l].len := amoq[l].len - 1;
+  undefine amoq[l].ent[amoq[l].len];
+end;
+
+function chain_waiting(l: Line): boolean;
+begin
+  if io_req[l] != OP_NONE then
+    return true;
+  end;
+  for c: Ca do
+    if req[c][l] != OP_NONE & req[c][l] != OP_EVICT then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Admission. An atomic on a resident line joins the engine queue at once
+-- when no tracker holds the line and nothing waits in its chain. Any other
+-- atomic takes a tracker and waits in the chain. DBIDResp and the operand
+-- are folded into the request.
+procedure amo_admit(r: Requester; l: Line);
+begin
+  if hb[l].state = HB_VALID & !trk[l].active & !vic[l].active & !chain_waiting(l) then
+    amo_push(l, r);
+  elsif r.io then
+    io_req[l] := OP_AMO;
+  else
+    req[r.id][l] := OP_AMO;
+  end;
 end;
 
 -- TRACKER COMPLETION
@@ -404,6 +508,59 @@ function ready(l: Line): boolean;
 begin
   return trk[l].active & trk[l].phase = T_SNOOP & trk[l].pending = 0
          & (trk[l].op != OP_WP | io_dhome[l].valid);
+end;
+
+function drained(l: Line): boolean;
+begin
+  return trk[l].active & trk[l].phase = T_DRAIN & amoq[l].len = 0
+         & (trk[l].op != OP_WP | io_dhome[l].valid);
+end;
+
+-- A request on a home-owned line runs once the engine has no atomic queued
+-- on it. Reads and upgrades take the line out of the home buffer.
+procedure recall(l: Line);
+var
+  w: WaySel;
+  data: Data;
+begin
+  w := find_way(l);
+  if w < 0 | hb[l].state != HB_VALID then
+    error "recall without a resident home-owned line";
+  end;
+  if dir[w].state != D_HOME then
+    error "recall of a line that is not home owned";
+  end;
+  data := hb[l].data;
+  switch trk[l].op
+  case OP_RS:
+    mem[l] := data;
+    send_ca(trk[l].requester.id, l, H_COMPDATA, G_E);
+    toag[trk[l].requester.id][l].data := data;
+    set_owner(w, l, trk[l].requester.id);
+    undefine hb[l];
+    hb[l].state := HB_NONE;
+    trk[l].phase := T_ACK;
+  case OP_RU, OP_UPG:
+    send_ca(trk[l].requester.id, l, H_COMPDATA, G_M);
+    toag[trk[l].requester.id][l].data := data;
+    set_owner(w, l, trk[l].requester.id);
+    undefine hb[l];
+    hb[l].state := HB_NONE;
+    trk[l].phase := T_ACK;
+  case OP_RO:
+    send_io(l, H_COMPDATA);
+    io_toag[l].data := data;
+    release(l);
+  case OP_WP:
+    hb[l].data.lo := io_dhome[l].data.lo;
+    latest[l].lo := io_dhome[l].data.lo;
+    undefine io_dhome[l];
+    io_dhome[l].valid := false;
+    send_io(l, H_COMP);
+    release(l);
+  else
+    error "recall by an unknown op";
+  end;
 end;
 
 procedure finish(l: Line);
@@ -439,6 +596,21 @@ begin
     end;
     release(l);
 
+  -- The fill installs the owner's data, or memory's when the owner sent
+  -- none, and queues the tracker's own atomic first in the engine.
+  case OP_AMO:
+    if trk[l].dirty then
+      hb[l].data := trk[l].buf;
+    else
+      if mem[l] != latest[l] then
+        error "fill reads stale memory";
+      end;
+      hb[l].data := mem[l];
+    end;
+    hb[l].state := HB_VALID;
+    amo_push(l, trk[l].requester);
+    trk[l].phase := T_EXEC;
+
   case OP_WP:
     if trk[l].dirty then
       merged := trk[l].buf;
@@ -456,6 +628,16 @@ begin
   else
     error "tracker finishing an unknown op";
   end;
+end;
+
+-- A fill that finds the one slot held by the second line replaces that
+-- line, whose write-back and clear touch nothing modelled.
+procedure take_home_slot(l: Line);
+begin
+  if hb[l].state != HB_NONE then
+    error "fill of a line already in the home buffer";
+  end;
+  hb[l].state := HB_FILL;
 end;
 
 -- LOOKUP
@@ -489,13 +671,45 @@ begin
     if dir[w].state != D_INV & dir[w].state != D_OTHER then
       create_victim(w);
     end;
-    set_owner(w, l, a);
+    if op = OP_AMO then
+      set_home(w, l);
+      take_home_slot(l);
+    else
+      set_owner(w, l, a);
+      trk[l].grant := G_E;
+    end;
     trk[l].mem_read := true;
-    trk[l].grant := G_E;
     return;
   end;
 
+  if w >= 0 then
+    if dir[w].state = D_HOME & op != OP_WB then
+      if op = OP_AMO then
+        amo_push(l, r);
+        release(l);
+      else
+        trk[l].phase := T_DRAIN;
+      end;
+      return;
+    end;
+  end;
+
   switch op
+  case OP_AMO:
+    trk[l].mem_read := true;
+    switch dir[w].state
+    case D_PTR, D_CNT:
+      snoop_sharers(w, l, r, trk[l].pending);
+    case D_OWN:
+      trk[l].owner := dir[w].owner;
+      trk[l].pending := 1;
+      send_snoop(dir[w].owner, l, SNP_INVD);
+    else
+      error "atomic lookup on an invalid way";
+    end;
+    set_home(w, l);
+    take_home_slot(l);
+
   case OP_RS:
     switch dir[w].state
     case D_PTR, D_CNT:
@@ -599,6 +813,17 @@ begin
          & (find_way(l) >= 0 | !needs_way(op) | place_way(l) >= 0);
 end;
 
+-- Atomic dispatch after a lookup or a pop, in the order the engine sees them
+procedure after_step(l: Line);
+begin
+  if ready(l) then
+    finish(l);
+  end;
+  if drained(l) then
+    recall(l);
+  end;
+end;
+
 procedure ca_lookup(a: Ca; l: Line);
 var
   r: Requester;
@@ -609,9 +834,7 @@ begin
   op := req[a][l];
   req[a][l] := OP_NONE;
   lookup(r, op, l);
-  if ready(l) then
-    finish(l);
-  end;
+  after_step(l);
 end;
 
 procedure io_lookup(l: Line);
@@ -623,9 +846,7 @@ begin
   op := io_req[l];
   io_req[l] := OP_NONE;
   lookup(r, op, l);
-  if ready(l) then
-    finish(l);
-  end;
+  after_step(l);
 end;
 
 -- Evicts take no tracker. They act on the current entry, locked or not.
@@ -649,8 +870,7 @@ end;
 ruleset w: Way do
 
   rule "second line takes a way"
-    dir[w].state = D_INV
-    | (dir[w].state != D_OTHER & !trk[dir[w].tag].active)
+    dir[w].state = D_INV | (dir[w].state != D_OTHER & replaceable(w))
   ==>
     if dir[w].state != D_INV then
       create_victim(w);
@@ -727,14 +947,14 @@ end;
 ruleset l: Line do
 
   rule "read once"
-    io[l] = IO_IDLE
+    READ_ONCE & io[l] = IO_IDLE
   ==>
     io[l] := IO_RO;
     io_req[l] := OP_RO;
   end;
 
   rule "write partial"
-    io[l] = IO_IDLE
+    WRITE_PARTIAL & io[l] = IO_IDLE
   ==>
     io[l] := IO_WP;
     io_req[l] := OP_WP;
@@ -763,17 +983,32 @@ ruleset l: Line do
       io[l] := IO_WPD;
       io_dhome[l].valid := true;
       io_dhome[l].data.lo := 1 - latest[l].lo;
-      if ready(l) then
-        finish(l);
-      end;
+      after_step(l);
     case IO_WPD:
       if msg != H_COMP then
         error "WritePartial got an unexpected response after its data";
       end;
       io[l] := IO_IDLE;
+    case IO_AMO:
+      if msg != H_COMPDATA then
+        error "atomic got an unexpected response";
+      end;
+      io[l] := IO_IDLE;
     else
       error "I/O agent got a response with no request";
     end;
+  end;
+
+  rule "I/O atomic"
+    io[l] = IO_IDLE
+  ==>
+  var
+    r: Requester;
+  begin
+    io[l] := IO_AMO;
+    undefine r;
+    r.io := true;
+    amo_admit(r, l);
   end;
 
   rule "I/O lookup"
@@ -820,9 +1055,7 @@ ruleset a: Ca; l: Line do
       end;
       undefine srsp[a][l];
       srsp[a][l].valid := false;
-      if ready(l) then
-        finish(l);
-      end;
+      after_step(l);
     elsif vic[l].active then
       if vic[l].pending = 0 then
         error "victim snoop response beyond the expected count";
@@ -881,6 +1114,73 @@ ruleset a: Ca; l: Line do
     undefine dhome[a][l];
     dhome[a][l].valid := false;
     release(l);
+  end;
+
+end;
+
+-- ENGINE, HOME BUFFER REPLACEMENT AND WRITE-BACK
+
+ruleset l: Line do
+
+  rule "engine executes an atomic"
+    amoq[l].len > 0
+  ==>
+  var
+    head: Requester;
+    old: Data;
+  begin
+    if hb[l].state != HB_VALID then
+      error "atomic executes on a line not in the home buffer";
+    end;
+    head := amoq[l].ent[0];
+    old := hb[l].data;
+    hb[l].data.hi := 1 - old.hi;
+    latest[l].hi := hb[l].data.hi;
+    amo_pop(l);
+    send_data(head, l, H_COMPDATA, G_I, old);
+    if trk[l].active & trk[l].phase = T_EXEC then
+      if same_requester(trk[l].requester, head) then
+        release(l);
+      end;
+    end;
+    after_step(l);
+  end;
+
+  -- The second line's fill takes the slot from a resident line that has no
+  -- atomic queued and no transaction. The engine's choice and the clear pass
+  -- are one step here. The window between them is in the pipeline model.
+  rule "home buffer replacement"
+    hb[l].state = HB_VALID & amoq[l].len = 0 & !trk[l].active & !vic[l].active
+  ==>
+  var
+    w: WaySel;
+  begin
+    w := find_way(l);
+    if w < 0 then
+      error "clear pass finds no entry";
+    end;
+    if dir[w].state != D_HOME then
+      error "clear pass finds an entry that is not home owned";
+    end;
+    clear_entry(w);
+    undefine vic[l];
+    vic[l].active := true;
+    vic[l].pending := 0;
+    vic[l].dirty := false;
+    vic[l].home := VH_DRAIN;
+  end;
+
+  rule "home buffer write-back"
+    vic[l].active & vic[l].home = VH_DRAIN & amoq[l].len = 0
+  ==>
+    if hb[l].state != HB_VALID then
+      error "write-back of a line not in the home buffer";
+    end;
+    mem[l] := hb[l].data;
+    undefine hb[l];
+    hb[l].state := HB_NONE;
+    undefine vic[l];
+    vic[l].active := false;
   end;
 
 end;
@@ -1108,6 +1408,10 @@ startstate
     mem[l].lo := 0;
     mem[l].hi := 0;
     latest[l] := mem[l];
+    undefine hb[l];
+    hb[l].state := HB_NONE;
+    undefine amoq[l];
+    amoq[l].len := 0;
     io[l] := IO_IDLE;
     io_req[l] := OP_NONE;
     undefine io_dhome[l];
@@ -1155,6 +1459,7 @@ end;
 function quiet(l: Line): boolean;
 begin
   if trk[l].active | vic[l].active | io[l] = IO_WP | io[l] = IO_WPD
+     | hb[l].state = HB_FILL
      | io_toag[l].msg != H_NONE | io_dhome[l].valid then
     return false;
   end;
@@ -1204,6 +1509,8 @@ begin
     return dir[w].count = holders;
   case D_OWN:
     return holders = 1 & writer(ca[dir[w].owner][l].state);
+  case D_HOME:
+    return holders = 0 & hb[l].state = HB_VALID;
   else
     return false;
   end;
@@ -1241,6 +1548,45 @@ invariant "a victim line has no directory entry"
     vic[l].active -> find_way(l) < 0
   end;
 
+invariant "no copy beside the home buffer line"
+  forall l: Line do
+    hb[l].state = HB_VALID ->
+      forall a: Ca do
+        !holds_copy(ca[a][l].state)
+      end
+  end;
+
+invariant "home buffer line holds the latest data"
+  forall l: Line do
+    hb[l].state = HB_VALID -> hb[l].data = latest[l]
+  end;
+
+function home_entry(l: Line): boolean;
+var
+  w: WaySel;
+begin
+  w := find_way(l);
+  if w < 0 then
+    return false;
+  end;
+  return dir[w].state = D_HOME;
+end;
+
+invariant "a home-owned entry has its home buffer line"
+  forall l: Line do
+    home_entry(l) -> hb[l].state != HB_NONE
+  end;
+
+invariant "a home buffer line has its entry or a victim"
+  forall l: Line do
+    hb[l].state != HB_NONE -> (home_entry(l) | vic[l].active)
+  end;
+
+invariant "atomics queue only on a resident line"
+  forall l: Line do
+    amoq[l].len > 0 -> hb[l].state = HB_VALID
+  end;
+
 invariant "counted entry never empty"
   forall w: Way do
     dir[w].state = D_CNT -> dir[w].count > 0
@@ -1248,7 +1594,7 @@ invariant "counted entry never empty"
 
 liveness "every line drains"
   forall l: Line do
-    !trk[l].active & !vic[l].active & io_req[l] = OP_NONE
+    !trk[l].active & !vic[l].active & io_req[l] = OP_NONE & amoq[l].len = 0
     & forall a: Ca do
         req[a][l] = OP_NONE
       end

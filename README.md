@@ -116,6 +116,9 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
   and its equivalence proof rests on a directory property proved only to
   depth 22. Two other survivors are waived with their reasons.
 - Line and branch coverage is not collected yet.
+- `make model-pipeline` does not finish within its five-minute limit on the
+  shared build machine since home-owned entries and the clear pass were added
+  to the pipeline model (see the models document, Results).
 
 ## Running
 
