@@ -11,7 +11,9 @@ before their RTL is written. There are two Murphi models, both in ``model/``:
   row, stages D0 to D4, the forwarding window, busy-way claims, the tracker
   CAM, the victim trackers, home-owned entries and the clear pass.
 
-Both models pass at the sizes below. Before the far atomics were added,
+Both models pass at the sizes below, but the pipeline model takes longer
+than the five minutes that ``make model`` allows, so ``make model-pipeline``
+fails on its time limit. Before the far atomics were added,
 neither found a counterexample against the architecture. With the atomics,
 the models showed four gaps in the atomic text of the architecture, which are
 listed under Findings with the rule that closes each. Where the architecture
@@ -55,16 +57,16 @@ so the counts below are after symmetry reduction.
      - no error, liveness proved
    * - pipeline
      - 2 ways, 3 lines in the set, 2 agents, 1 pointer, 2 request and 2 victim trackers, home-owned entries and clear passes
-     - more than 6,140,000
-     - more than 2,778,600
-     - over 5 min
-     - no error up to that point, search not finished
+     - 6,453,920
+     - 24,757,044
+     - 739 s
+     - no error, liveness proved
 
 The times were taken while other jobs shared the machine (load average
-60 to 110 on 8 cores), and they vary with that load by a factor of ten. Before
-the atomics were added, the protocol model had 2,466,532 states and the
-pipeline model 2,868,759, and both ran in about three minutes on an idle
-machine.
+60 to 110 on 8 cores), and they vary with that load by a factor of ten. The
+pipeline run was started by hand without the time limit. Before the atomics
+were added, the protocol model had 2,466,532 states and the pipeline model
+2,868,759, and both ran within about three minutes on an idle machine.
 
 Protocol model
 --------------

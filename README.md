@@ -118,7 +118,8 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
 - Line and branch coverage is not collected yet.
 - `make model-pipeline` does not finish within its five-minute limit on the
   shared build machine since home-owned entries and the clear pass were added
-  to the pipeline model (see the models document, Results).
+  to the pipeline model (see "Protocol and pipeline models", Running the
+  models).
 
 ## Running
 
