@@ -349,14 +349,14 @@ each fix in a copy of the model. Every copy failed:
      - 45
    * - D3 skips ways whose line has a live victim
      - one live victim per line
-     - 51,017
+     - 18,225
    * - the engine's choice checks the victim being created in D4
      - one live victim per line
-     - 51,046
+     - 18,232
    * - the engine's choice excludes lines with a tracker in the pipeline
        (only locked lines excluded)
      - victim line never matches a locked tracker
-     - 181
+     - 113
 
 These copies run without the liveness property, because Rumur proves
 liveness only after the full search. The same was done to the protocol
@@ -364,7 +364,8 @@ model. Answering SnpInv while an Evict is
 outstanding, instead of holding the response, failed after 11,971 states.
 Leaving out the was-evicting fix-up pass failed after 4,470 states, where the
 stale pointer sent SnpInv to an agent whose WriteBack was outstanding. For the
-atomics, each copy below removes one rule from the protocol model:
+atomics, each copy below removes one rule from the protocol model, with
+ReadOnce and WritePartial on:
 
 .. list-table::
    :header-rows: 1
@@ -465,8 +466,8 @@ rules, and they must go into the specification.
        the clear pass removes the entry. Meanwhile a miss can pick that way
        and create a second victim of the line.
      - Pipeline model without the D3 skip: "one live victim per line" after
-       51,017 states, and with the skip but an engine choice that ignores
-       the victim in D4, after 51,046 states
+       18,225 states, and with the skip but an engine choice that ignores
+       the victim in D4, after 18,232 states
      - D3 does not choose a way whose line matches a live victim, and the
        engine does not choose a line that matches the victim being created
        in D4.
