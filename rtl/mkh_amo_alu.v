@@ -1,0 +1,93 @@
+// Far-atomic execute stage: one 128-bit lane in, the updated lane out.
+// The shared include and parameter list carry values this unit does not use.
+// verilator lint_off UNUSEDPARAM
+module mkh_amo_alu #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    op,
+    cas,
+    size,
+    word,
+    lane_mask,
+    old_lane,
+    operand_lane,
+    compare_lane,
+    operand_value,
+    new_lane,
+    old_masked
+);
+  `include "mkh_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam LANE_BYTES = AMO_LANE_W / 8;
+  localparam VALUE_W = 64;
+  localparam WORD_W = 32;
+
+  input wire [AMO_OP_W-1:0] op;
+  input wire cas;
+  input wire [AMO_SIZE_W-1:0] size;
+  input wire [1:0] word;  // 32-bit word of the lane that holds the operand
+  input wire [LANE_BYTES-1:0] lane_mask;
+  input wire [AMO_LANE_W-1:0] old_lane;
+  input wire [AMO_LANE_W-1:0] operand_lane;  // operand or swap value in place
+  input wire [AMO_LANE_W-1:0] compare_lane;  // compare value moved onto the operand
+  input wire [VALUE_W:0] operand_value;  // operand at bit 0, extended by one bit
+  output reg [AMO_LANE_W-1:0] new_lane;
+  output wire [AMO_LANE_W-1:0] old_masked;
+
+  // BIT MASK
+  reg [AMO_LANE_W-1:0] bit_mask;
+  integer byte_index;
+
+  always @(*) begin
+    for (byte_index = 0; byte_index < LANE_BYTES; byte_index = byte_index + 1) begin
+      bit_mask[byte_index*8+:8] = {8{lane_mask[byte_index]}};
+    end
+  end
+
+  assign old_masked = old_lane & bit_mask;
+
+  // OLD VALUE AT BIT 0
+  // MIN and MAX sign-extend, the rest zero-extend, so one signed compare
+  // of 65 bits orders both kinds at either size.
+  wire signed_op = !cas && ((op == AMO_MIN) || (op == AMO_MAX));
+  wire is_64 = (size == AMO_SIZE_64);
+  wire [WORD_W-1:0] old_word = old_lane[word*WORD_W+:WORD_W];
+  wire [VALUE_W-1:0] old_dword = word[1] ? old_lane[127:64] : old_lane[63:0];
+  wire [VALUE_W-1:0] old_value = is_64 ? old_dword :
+      {{WORD_W{signed_op & old_word[WORD_W-1]}}, old_word};
+  wire [VALUE_W:0] old_extended = {signed_op & old_value[VALUE_W-1], old_value};
+
+  // ARITHMETIC
+  wire [VALUE_W-1:0] sum = old_value + operand_value[VALUE_W-1:0];
+  wire old_less = $signed(old_extended) < $signed(operand_value);
+  wire compare_equal = ((old_lane ^ compare_lane) & bit_mask) == {AMO_LANE_W{1'b0}};
+
+  // RESULT
+  reg [AMO_LANE_W-1:0] candidate;
+
+  always @(*) begin
+    if (cas) begin
+      candidate = compare_equal ? operand_lane : old_lane;
+    end else begin
+      case (op)
+        AMO_SWAP: candidate = operand_lane;
+        AMO_ADD: candidate = is_64 ? {2{sum}} : {4{sum[WORD_W-1:0]}};
+        AMO_AND: candidate = old_lane & operand_lane;
+        AMO_OR: candidate = old_lane | operand_lane;
+        AMO_XOR: candidate = old_lane ^ operand_lane;
+        AMO_MIN, AMO_MINU: candidate = old_less ? old_lane : operand_lane;
+        AMO_MAX, AMO_MAXU: candidate = old_less ? operand_lane : old_lane;
+        default: candidate = old_lane;
+      endcase
+    end
+    new_lane = (candidate & bit_mask) | (old_lane & ~bit_mask);
+  end
+
+endmodule
