@@ -14,6 +14,7 @@ run_one() {
   case $suite in
     top) files="-f dv/tb/tb.f dv/model/mkh_ref.c --top tb_home" ;;
     dir) files="-f dv/unit/dir/dir.f --top tb_dir" ;;
+    amo) files="-f dv/unit/amo_exec/amo_exec.f --top tb_amo_exec" ;;
     *) echo "FAIL" >"$build/$suite.$name.$cfg.$seed.result"; return ;;
   esac
   for p in ${!cfg_var-}; do params="$params -G$p"; done

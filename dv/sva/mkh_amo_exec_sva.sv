@@ -1,0 +1,270 @@
+module mkh_amo_exec_sva #(
+    parameter NUM_CA      = 64,
+    parameter NUM_IO      = 16,
+    parameter NUM_PTRS    = 4,
+    parameter NUM_TRK     = 64,
+    parameter NUM_SETS    = 4096,
+    parameter NUM_WAYS    = 16,
+    parameter MAX_RD      = 48,
+    parameter AMO_RES_LAT = 3,
+    parameter AMO_RD_LAT  = 2
+) (
+    clk,
+    rst,
+    s_iss_valid,
+    s_iss_slot,
+    s_iss_offset,
+    s_iss_cas,
+    s_iss_op,
+    s_iss_size,
+    s_iss_trk,
+    m_res_valid,
+    m_res_trk,
+    m_res_beat,
+    m_res_be,
+    m_res_data,
+    s_wr_valid,
+    s_wr_ready,
+    s_wr_slot,
+    s_wr_beat,
+    s_wr_data,
+    s_rd_valid,
+    s_rd_ready,
+    s_rd_slot,
+    s_rd_beat,
+    s_rd_tag,
+    m_rd_valid,
+    m_rd_tag,
+    busy,
+    ram_rd_en,
+    ram_rd_addr,
+    ram_wr_en,
+    ram_wr_addr,
+    ram_wr_mask
+);
+  `include "mkh_defs.vh"
+
+  localparam BUF_ROW_W = AMO_SLOT_W + 1;
+
+  input wire clk;
+  input wire rst;
+  input wire s_iss_valid;
+  input wire [AMO_SLOT_W-1:0] s_iss_slot;
+  input wire [OFFSET_W-1:0] s_iss_offset;
+  input wire s_iss_cas;
+  input wire [AMO_OP_W-1:0] s_iss_op;
+  input wire [AMO_SIZE_W-1:0] s_iss_size;
+  input wire [TRK_W-1:0] s_iss_trk;
+  input wire m_res_valid;
+  input wire [TRK_W-1:0] m_res_trk;
+  input wire m_res_beat;
+  input wire [BE_W-1:0] m_res_be;
+  input wire [DATA_W-1:0] m_res_data;
+  input wire s_wr_valid;
+  input wire s_wr_ready;
+  input wire [AMO_SLOT_W-1:0] s_wr_slot;
+  input wire s_wr_beat;
+  input wire [DATA_W-1:0] s_wr_data;
+  input wire s_rd_valid;
+  input wire s_rd_ready;
+  input wire [AMO_SLOT_W-1:0] s_rd_slot;
+  input wire s_rd_beat;
+  input wire [TRK_W-1:0] s_rd_tag;
+  input wire m_rd_valid;
+  input wire [TRK_W-1:0] m_rd_tag;
+  input wire [AMO_LINES-1:0] busy;
+  input wire ram_rd_en;
+  input wire [BUF_ROW_W-1:0] ram_rd_addr;
+  input wire ram_wr_en;
+  input wire [BUF_ROW_W-1:0] ram_wr_addr;
+  input wire [DATA_W-1:0] ram_wr_mask;
+
+  wire wr_take = s_wr_valid && s_wr_ready;
+  wire rd_take = s_rd_valid && s_rd_ready;
+
+  // EXPECTED BYTE ENABLES of the issued atomic
+  wire [4:0] iss_bytes = (s_iss_size == AMO_SIZE_32) ? 5'd4 :
+      (s_iss_size == AMO_SIZE_64) ? 5'd8 : 5'd16;
+  wire [BE_W-1:0] iss_be = ((BE_W'(1) << iss_bytes) - 1'b1) << s_iss_offset[4:0];
+
+  reg [DATA_W-1:0] res_bit_mask;
+  integer byte_index;
+
+  always @(*) begin
+    for (byte_index = 0; byte_index < BE_W; byte_index = byte_index + 1) begin
+      res_bit_mask[byte_index*8+:8] = {8{m_res_be[byte_index]}};
+    end
+  end
+
+  // ISSUE RULES
+  // op is ignored with CAS, 128 bits only with CAS, natural alignment
+  a_iss_op :
+  assert property (@(posedge clk) disable iff (rst)
+      s_iss_valid |-> s_iss_cas || (s_iss_op <= AMO_MAXU));
+
+  a_iss_size :
+  assert property (@(posedge clk) disable iff (rst)
+      s_iss_valid |-> (s_iss_size == AMO_SIZE_32) || (s_iss_size == AMO_SIZE_64) ||
+      (s_iss_cas && (s_iss_size == AMO_SIZE_128)));
+
+  a_iss_aligned :
+  assert property (@(posedge clk) disable iff (rst)
+      s_iss_valid |-> (s_iss_offset[3:0] & (iss_bytes[3:0] - 1'b1)) == 4'd0);
+
+  a_iss_known :
+  assert property (@(posedge clk) disable iff (rst) s_iss_valid |-> !$isunknown(
+      {s_iss_slot, s_iss_offset, s_iss_cas, s_iss_size, s_iss_trk}
+  ));
+
+  // ONE RESULT PER ISSUE
+  // A reset before the lane write drops the atomic, and disable iff ends
+  // the attempt with it.
+  a_result_follows_issue :
+  assert property (@(posedge clk) disable iff (rst)
+      s_iss_valid |-> ##AMO_RES_LAT m_res_valid && (m_res_trk == $past(
+      s_iss_trk, AMO_RES_LAT
+  )) && (m_res_beat == $past(
+      s_iss_offset[5], AMO_RES_LAT
+  )) && (m_res_be == $past(
+      iss_be, AMO_RES_LAT
+  )));
+
+  a_result_has_issue :
+  assert property (@(posedge clk) disable iff (rst) m_res_valid |-> $past(
+      s_iss_valid && !rst, AMO_RES_LAT
+  ) && !$past(
+      rst, 1
+  ) && !$past(
+      rst, 2
+  ));
+
+  a_result_zero_elsewhere :
+  assert property (@(posedge clk) disable iff (rst)
+      m_res_valid |-> (m_res_data & ~res_bit_mask) == {DATA_W{1'b0}});
+
+  a_result_known :
+  assert property (@(posedge clk) disable iff (rst) m_res_valid |-> !$isunknown(m_res_data));
+
+  // LANE WRITE
+  // Each atomic writes exactly its own bytes in the result cycle, and a beat
+  // write waits in that cycle.
+  a_lane_write :
+  assert property (@(posedge clk) disable iff (rst)
+      m_res_valid |-> ram_wr_en && !s_wr_ready && (ram_wr_addr[0] == m_res_beat) &&
+      (ram_wr_mask == res_bit_mask));
+
+  a_wr_ready_only_for_lane :
+  assert property (@(posedge clk) disable iff (rst) !s_wr_ready |-> m_res_valid);
+
+  a_beat_write :
+  assert property (@(posedge clk) disable iff (rst)
+      wr_take |-> ram_wr_en && (ram_wr_addr == {s_wr_slot, s_wr_beat}) &&
+      (ram_wr_mask == {DATA_W{1'b1}}));
+
+  // READ PORT
+  a_rd_ready :
+  assert property (@(posedge clk) s_rd_ready == (!rst && !s_iss_valid));
+
+  a_issue_reads_row :
+  assert property (@(posedge clk) disable iff (rst)
+      s_iss_valid |-> ram_rd_en && (ram_rd_addr == {s_iss_slot, s_iss_offset[5]}));
+
+  a_read_row :
+  assert property (@(posedge clk) disable iff (rst)
+      rd_take |-> ram_rd_en && (ram_rd_addr == {s_rd_slot, s_rd_beat}));
+
+  a_read_data :
+  assert property (@(posedge clk) disable iff (rst)
+      rd_take |-> ##AMO_RD_LAT m_rd_valid && (m_rd_tag == $past(
+      s_rd_tag, AMO_RD_LAT
+  )));
+
+  a_read_has_request :
+  assert property (@(posedge clk) disable iff (rst) m_rd_valid |-> $past(
+      rd_take, AMO_RD_LAT
+  ) && !$past(
+      rst, 1
+  ));
+
+  // INPUT HANDSHAKES
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_wr_valid && !s_wr_ready |=> s_wr_valid && $stable(
+      s_wr_slot
+  ) && $stable(
+      s_wr_beat
+  ) && $stable(
+      s_wr_data
+  ));
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rd_valid && !s_rd_ready |=> s_rd_valid && $stable(
+      s_rd_slot
+  ) && $stable(
+      s_rd_beat
+  ) && $stable(
+      s_rd_tag
+  ));
+
+  // ENGINE ORDERING RULES
+  // No beat write to a line with an atomic in the pipeline or issued in the
+  // same cycle.
+  a_wr_line_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      wr_take |-> !busy[s_wr_slot] && !(s_iss_valid && (s_iss_slot == s_wr_slot)));
+
+  // BUSY LINES
+  // busy is set from the cycle after issue up to the lane write, and falls
+  // only after a lane write to that line.
+  genvar line;
+  generate
+    for (line = 0; line < AMO_LINES; line = line + 1) begin : g_line
+      wire issued_here = s_iss_valid && !rst && (s_iss_slot == line);
+      wire lane_write_here = m_res_valid && (ram_wr_addr[BUF_ROW_W-1:1] == line);
+
+      a_busy_after_issue :
+      assert property (@(posedge clk) disable iff (rst) issued_here |=> busy[line] [* AMO_RES_LAT]);
+
+      a_busy_has_issue :
+      assert property (@(posedge clk) disable iff (rst) busy[line] |-> $past(
+          issued_here, 1
+      ) || $past(
+          issued_here, 2
+      ) || $past(
+          issued_here, 3
+      ));
+
+      a_busy_falls_after_write :
+      assert property (@(posedge clk) disable iff (rst) $past(
+          busy[line] && !rst
+      ) && !busy[line] |-> $past(
+          lane_write_here
+      ));
+    end
+  endgenerate
+
+  // RESET
+  a_idle_in_reset :
+  assert property (@(posedge clk)
+      rst |-> !m_res_valid && !m_rd_valid && !s_wr_ready && !s_rd_ready &&
+      (busy == {AMO_LINES{1'b0}}) && !ram_wr_en);
+
+  a_outputs_known :
+  assert property (@(posedge clk) !$isunknown(
+      {m_res_valid, m_rd_valid, s_wr_ready, s_rd_ready, busy}
+  ));
+
+endmodule
+
+bind mkh_amo_exec mkh_amo_exec_sva #(
+    .NUM_CA     (NUM_CA),
+    .NUM_IO     (NUM_IO),
+    .NUM_PTRS   (NUM_PTRS),
+    .NUM_TRK    (NUM_TRK),
+    .NUM_SETS   (NUM_SETS),
+    .NUM_WAYS   (NUM_WAYS),
+    .MAX_RD     (MAX_RD),
+    .AMO_RES_LAT(AMO_RES_LAT),
+    .AMO_RD_LAT (AMO_RD_LAT)
+) u_amo_exec_sva (.*);
