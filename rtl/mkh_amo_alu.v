@@ -65,8 +65,17 @@ module mkh_amo_alu #(
   wire [VALUE_W:0] old_extended = {signed_op & old_value[VALUE_W-1], old_value};
 
   // ARITHMETIC
-  wire [VALUE_W-1:0] sum = old_value + operand_value[VALUE_W-1:0];
-  wire old_less = $signed(old_extended) < $signed(operand_value);
+  // Add and compare in 32-bit halves, the upper half chosen by the lower
+  // carry or order, to keep the carry chains short enough for one stage.
+  wire [WORD_W:0] sum_low = {1'b0, old_value[WORD_W-1:0]} + {1'b0, operand_value[WORD_W-1:0]};
+  wire [WORD_W-1:0] sum_high = old_value[VALUE_W-1:WORD_W] + operand_value[VALUE_W-1:WORD_W];
+  wire [WORD_W-1:0] sum_high_carry = sum_high + 1'b1;
+  wire [VALUE_W-1:0] sum = {sum_low[WORD_W] ? sum_high_carry : sum_high, sum_low[WORD_W-1:0]};
+
+  wire high_less = $signed(old_extended[VALUE_W:WORD_W]) < $signed(operand_value[VALUE_W:WORD_W]);
+  wire high_equal = old_extended[VALUE_W:WORD_W] == operand_value[VALUE_W:WORD_W];
+  wire low_less = old_extended[WORD_W-1:0] < operand_value[WORD_W-1:0];
+  wire old_less = high_less || (high_equal && low_less);
   wire compare_equal = ((old_lane ^ compare_lane) & bit_mask) == {AMO_LANE_W{1'b0}};
 
   // RESULT
