@@ -216,31 +216,41 @@ module mkh_amo_exec_sva #(
 
   // BUSY LINES
   // busy is set from the cycle after issue up to the lane write, and falls
-  // only after a lane write to that line.
+  // only after a lane write to that line. The history is kept in registers
+  // because Verilator 5.052 returned zero for $past of per-line nets declared
+  // in the generate loop.
+  wire [AMO_LINES-1:0] issued_now = (s_iss_valid && !rst) ? ({{(AMO_LINES - 1) {1'b0}}, 1'b1} <<
+                                                              s_iss_slot) : {AMO_LINES{1'b0}};
+  wire [AMO_LINES-1:0] lane_write_now = m_res_valid ?
+      ({{(AMO_LINES - 1) {1'b0}}, 1'b1} << ram_wr_addr[BUF_ROW_W-1:1]) : {AMO_LINES{1'b0}};
+  reg [AMO_LINES-1:0] issued_1;
+  reg [AMO_LINES-1:0] issued_2;
+  reg [AMO_LINES-1:0] issued_3;
+  reg [AMO_LINES-1:0] lane_write_1;
+  reg [AMO_LINES-1:0] busy_1;
+
+  always @(posedge clk) begin
+    issued_1 <= issued_now;
+    issued_2 <= issued_1;
+    issued_3 <= issued_2;
+    lane_write_1 <= lane_write_now;
+    busy_1 <= rst ? {AMO_LINES{1'b0}} : busy;
+  end
+
   genvar line;
   generate
     for (line = 0; line < AMO_LINES; line = line + 1) begin : g_line
-      wire issued_here = s_iss_valid && !rst && (s_iss_slot == line);
-      wire lane_write_here = m_res_valid && (ram_wr_addr[BUF_ROW_W-1:1] == line);
-
       a_busy_after_issue :
-      assert property (@(posedge clk) disable iff (rst) issued_here |=> busy[line] [* AMO_RES_LAT]);
+      assert property (@(posedge clk) disable iff (rst)
+          issued_now[line] |=> busy[line] [* AMO_RES_LAT]);
 
       a_busy_has_issue :
-      assert property (@(posedge clk) disable iff (rst) busy[line] |-> $past(
-          issued_here, 1
-      ) || $past(
-          issued_here, 2
-      ) || $past(
-          issued_here, 3
-      ));
+      assert property (@(posedge clk) disable iff (rst)
+          busy[line] |-> issued_1[line] || issued_2[line] || issued_3[line]);
 
       a_busy_falls_after_write :
-      assert property (@(posedge clk) disable iff (rst) $past(
-          busy[line] && !rst
-      ) && !busy[line] |-> $past(
-          lane_write_here
-      ));
+      assert property (@(posedge clk) disable iff (rst)
+          busy_1[line] && !busy[line] |-> lane_write_1[line]);
     end
   endgenerate
 
