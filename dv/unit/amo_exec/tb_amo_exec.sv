@@ -380,19 +380,27 @@ module tb_amo_exec;
     issued++;
   endtask
 
+  // Checks and model run once per cycle at the falling edge, halfway
+  // between the input change after one rising edge and the next one.
+  bit running = 1'b0;
+  bit write_taken;
+  bit read_taken;
+
+  always @(negedge clk) begin
+    logic [AMO_LINES-1:0] lines;
+    if (running) begin
+      // before check_outputs() retires the atomic of this cycle
+      write_taken = !rst && !lane_write_now();
+      read_taken = !rst && !s_iss_valid;
+      lines = model_busy();
+      check_outputs();
+      apply_inputs(s_wr_valid && write_taken, lines);
+    end
+  end
+
   // A refused beat write or read stays on the port until it is taken, and
   // reset drops it.
   task automatic step();
-    bit write_taken;
-    bit read_taken;
-    logic [AMO_LINES-1:0] lines;
-    #4;
-    // before check_outputs() retires the atomic of this cycle
-    write_taken = !rst && !lane_write_now();
-    read_taken = !rst && !s_iss_valid;
-    lines = model_busy();
-    check_outputs();
-    apply_inputs(s_wr_valid && write_taken, lines);
     @(posedge clk);
     #1;
     cycle++;
@@ -783,7 +791,9 @@ module tb_amo_exec;
     if (dut.AMO_RES_LAT != RES_LAT || dut.AMO_RD_LAT != RD_LAT)
       fail("latencies differ from the bench");
 
+    @(posedge clk);
     #1;
+    running = 1'b1;
     repeat (3) step();
     rst = 1'b0;
 
