@@ -125,6 +125,7 @@ module tb_amo_exec;
   int resets = 0;
   int cas_hits = 0;
   int cas_misses = 0;
+  int same_row_pairs = 0;  // beat read and beat write of one row in one cycle
   int near_pairs[1:4];  // consecutive atomics on one lane, by issue distance
 
   // model of the home buffer, one entry per row of 32 bytes
@@ -235,8 +236,9 @@ module tb_amo_exec;
   endfunction
 
   // STIMULUS
-  // Each cycle the test sets the inputs, then step() checks the outputs of
-  // that cycle, applies what was accepted to the model and moves on.
+  // Each cycle the test sets the inputs and calls step(). The process at the
+  // falling edge checks the outputs of that cycle and applies what was
+  // accepted to the model.
   task automatic issue(input int slot, input int offset, input bit cas,
                        input logic [AMO_OP_W-1:0] op, input logic [AMO_SIZE_W-1:0] size,
                        input logic [DATA_W-1:0] operand);
@@ -320,7 +322,9 @@ module tb_amo_exec;
     if (s_wr_valid && s_iss_valid && (s_iss_slot == s_wr_slot)) fail("bench wrote the issued line");
     if (s_rd_valid && lines[s_rd_slot]) fail("bench read a busy line");
     if (s_rd_valid && s_iss_valid && (s_iss_slot == s_rd_slot)) fail("bench read the issued line");
-    if (s_rd_valid && write_taken && (s_rd_slot == s_wr_slot)) fail("bench read the written line");
+    if (s_rd_valid && !s_iss_valid && write_taken && (s_rd_slot == s_wr_slot) &&
+        (s_rd_beat == s_wr_beat))
+      same_row_pairs++;
 
     // read before the write of the same cycle
     if (s_rd_valid && !s_iss_valid) begin
@@ -729,6 +733,8 @@ module tb_amo_exec;
       slot = free_slot(-1);
       if (slot >= 0) read_beat(slot * 2 + rnd(2));
     end
+    // a read of the row being written returns the data from before the write
+    if (!s_rd_valid && s_wr_valid && rnd(8) == 0) read_beat(s_wr_slot * 2 + s_wr_beat);
     step();
   endtask
 
@@ -746,6 +752,7 @@ module tb_amo_exec;
     fill_all();
     for (int phase = 0; phase < 8; phase++) random_phase(ops_target / 8);
     read_all();
+    if (same_row_pairs == 0) fail("no read and write of one row in one cycle");
     for (int d = 1; d <= 3; d++) begin
       if (near_pairs[d] == 0) fail($sformatf("no atomics on one lane %0d cycles apart", d));
     end
@@ -809,10 +816,10 @@ module tb_amo_exec;
 
     if (checked < 100) fail($sformatf("only %0d checks made", checked));
     $display(
-        "%s seed %0d: %0d atomics, %0d results, %0d writes (%0d refused), %0d reads (%0d refused), %0d checks, lane pairs at distance 1/2/3/4 %0d/%0d/%0d/%0d, CAS %0d equal %0d not, %0d resets, %0d dropped",
+        "%s seed %0d: %0d atomics, %0d results, %0d writes (%0d refused), %0d reads (%0d refused), %0d checks, lane pairs at distance 1/2/3/4 %0d/%0d/%0d/%0d, CAS %0d equal %0d not, %0d same-row read and write, %0d resets, %0d dropped",
         test_name, seed, issued, results, writes, refused_writes, reads, refused_reads, checked,
-        near_pairs[1], near_pairs[2], near_pairs[3], near_pairs[4], cas_hits, cas_misses, resets,
-        dropped);
+        near_pairs[1], near_pairs[2], near_pairs[3], near_pairs[4], cas_hits, cas_misses,
+        same_row_pairs, resets, dropped);
     if (errors != 0) begin
       $display("TEST %s FAILED (%0d errors)", test_name, errors);
       $fatal(1, "%s: %0d errors", test_name, errors);
