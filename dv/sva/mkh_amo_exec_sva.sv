@@ -208,11 +208,12 @@ module mkh_amo_exec_sva #(
   ));
 
   // ENGINE ORDERING RULES
-  // No beat write to a line with an atomic in the pipeline or issued in the
-  // same cycle.
+  // No beat write to a line with an atomic in the pipeline, nor to the row
+  // an atomic reads in the same cycle.
   a_wr_line_idle :
   assert property (@(posedge clk) disable iff (rst)
-      wr_take |-> !busy[s_wr_slot] && !(s_iss_valid && (s_iss_slot == s_wr_slot)));
+      wr_take |-> !busy[s_wr_slot] &&
+      !(s_iss_valid && ({s_iss_slot, s_iss_offset[5]} == {s_wr_slot, s_wr_beat})));
 
   // BUSY LINES
   // busy is set from the cycle after issue up to the lane write, and falls

@@ -126,6 +126,7 @@ module tb_amo_exec;
   int cas_hits = 0;
   int cas_misses = 0;
   int same_row_pairs = 0;  // beat read and beat write of one row in one cycle
+  int other_beat_writes = 0;  // beat write to the other row of a line issued in one cycle
   int near_pairs[1:4];  // consecutive atomics on one lane, by issue distance
 
   // model of the home buffer, one entry per row of 32 bytes
@@ -319,7 +320,9 @@ module tb_amo_exec;
 
     // the stimulus must keep the rules the engine keeps
     if (s_wr_valid && lines[s_wr_slot]) fail("bench wrote a busy line");
-    if (s_wr_valid && s_iss_valid && (s_iss_slot == s_wr_slot)) fail("bench wrote the issued line");
+    if (s_wr_valid && s_iss_valid && (s_iss_slot == s_wr_slot) && (s_iss_offset[5] == s_wr_beat))
+      fail("bench wrote the issued row");
+    if (write_taken && s_iss_valid && (s_iss_slot == s_wr_slot)) other_beat_writes++;
     if (s_rd_valid && lines[s_rd_slot]) fail("bench read a busy line");
     if (s_rd_valid && s_iss_valid && (s_iss_slot == s_rd_slot)) fail("bench read the issued line");
     if (s_rd_valid && !s_iss_valid && write_taken && (s_rd_slot == s_wr_slot) &&
@@ -723,6 +726,13 @@ module tb_amo_exec;
               slot * 2 + offset / 32, offset, cas, size));
       end
     end
+    // now and then a fill of the other beat of the line being issued
+    if (!s_wr_valid && s_iss_valid && !lane_write_now() && rnd(8) == 0) begin
+      logic [AMO_LINES-1:0] lines = model_busy();
+      if (!lines[s_iss_slot] && !(s_rd_valid && s_rd_slot == s_iss_slot)) begin
+        write_beat(s_iss_slot * 2 + !s_iss_offset[5], rnd_beat());
+      end
+    end
     if (!s_wr_valid && rnd(100) < write_rate) begin
       slot = free_slot(-1);
       // now and then a write into a lane write, which waits a cycle
@@ -734,7 +744,9 @@ module tb_amo_exec;
       if (slot >= 0) read_beat(slot * 2 + rnd(2));
     end
     // a read of the row being written returns the data from before the write
-    if (!s_rd_valid && s_wr_valid && rnd(8) == 0) read_beat(s_wr_slot * 2 + s_wr_beat);
+    if (!s_rd_valid && s_wr_valid && !(s_iss_valid && s_iss_slot == s_wr_slot) && rnd(8) == 0) begin
+      read_beat(s_wr_slot * 2 + s_wr_beat);
+    end
     step();
   endtask
 
@@ -753,6 +765,7 @@ module tb_amo_exec;
     for (int phase = 0; phase < 8; phase++) random_phase(ops_target / 8);
     read_all();
     if (same_row_pairs == 0) fail("no read and write of one row in one cycle");
+    if (other_beat_writes == 0) fail("no beat write beside an atomic on the same line");
     for (int d = 1; d <= 3; d++) begin
       if (near_pairs[d] == 0) fail($sformatf("no atomics on one lane %0d cycles apart", d));
     end
@@ -816,10 +829,10 @@ module tb_amo_exec;
 
     if (checked < 100) fail($sformatf("only %0d checks made", checked));
     $display(
-        "%s seed %0d: %0d atomics, %0d results, %0d writes (%0d refused), %0d reads (%0d refused), %0d checks, lane pairs at distance 1/2/3/4 %0d/%0d/%0d/%0d, CAS %0d equal %0d not, %0d same-row read and write, %0d resets, %0d dropped",
+        "%s seed %0d: %0d atomics, %0d results, %0d writes (%0d refused), %0d reads (%0d refused), %0d checks, lane pairs at distance 1/2/3/4 %0d/%0d/%0d/%0d, CAS %0d equal %0d not, %0d same-row read and write, %0d writes beside an issue, %0d resets, %0d dropped",
         test_name, seed, issued, results, writes, refused_writes, reads, refused_reads, checked,
         near_pairs[1], near_pairs[2], near_pairs[3], near_pairs[4], cas_hits, cas_misses,
-        same_row_pairs, resets, dropped);
+        same_row_pairs, other_beat_writes, resets, dropped);
     if (errors != 0) begin
       $display("TEST %s FAILED (%0d errors)", test_name, errors);
       $fatal(1, "%s: %0d errors", test_name, errors);
