@@ -59,7 +59,7 @@ module mkh_amo_alu #(
   wire signed_op = !cas && ((op == AMO_MIN) || (op == AMO_MAX));
   wire is_64 = (size == AMO_SIZE_64);
   wire [WORD_W-1:0] old_word = old_lane[word*WORD_W+:WORD_W];
-  wire [VALUE_W-1:0] old_dword = word[1] ? old_lane[127:64] : old_lane[63:0];
+  wire [VALUE_W-1:0] old_dword = old_lane[word[1]*VALUE_W+:VALUE_W];
   wire [VALUE_W-1:0] old_value = is_64 ? old_dword :
       {{WORD_W{signed_op & old_word[WORD_W-1]}}, old_word};
   wire [VALUE_W:0] old_extended = {signed_op & old_value[VALUE_W-1], old_value};

@@ -57,6 +57,12 @@ module mkh_amo_exec #(
   localparam VALUE_W = 64;
   localparam WORD_W = 32;
   localparam POS_W = OFFSET_W - 2;  // beat, lane half, 32-bit word
+  localparam WORD_BYTES = WORD_W / 8;
+  localparam VALUE_BYTES = VALUE_W / 8;
+  localparam [LANE_BYTES-1:0] WORD_MASK = {{(LANE_BYTES - WORD_BYTES) {1'b0}}, {WORD_BYTES{1'b1}}};
+  localparam [LANE_BYTES-1:0] DWORD_MASK = {
+    {(LANE_BYTES - VALUE_BYTES) {1'b0}}, {VALUE_BYTES{1'b1}}
+  };
 
   input wire clk;
   input wire rst;
@@ -246,12 +252,14 @@ module mkh_amo_exec #(
   wire [AMO_LANE_W-1:0] operand_high = load_operand_reg[DATA_W-1:AMO_LANE_W];
   wire [AMO_LANE_W-1:0] load_operand_lane = load_half ? operand_high : operand_low;
   wire [AMO_LANE_W-1:0] load_other_lane = load_half ? operand_low : operand_high;
-  wire [AMO_LANE_W-1:0] dword_swapped = {load_operand_lane[63:0], load_operand_lane[127:64]};
+  wire [AMO_LANE_W-1:0] dword_swapped = {
+    load_operand_lane[0+:VALUE_W], load_operand_lane[VALUE_W+:VALUE_W]
+  };
   wire [AMO_LANE_W-1:0] word_swapped = {
-    load_operand_lane[95:64],
-    load_operand_lane[127:96],
-    load_operand_lane[31:0],
-    load_operand_lane[63:32]
+    load_operand_lane[2*WORD_W+:WORD_W],
+    load_operand_lane[3*WORD_W+:WORD_W],
+    load_operand_lane[0+:WORD_W],
+    load_operand_lane[WORD_W+:WORD_W]
   };
   wire [AMO_LANE_W-1:0] load_compare_lane = load_is_128 ? load_other_lane :
       load_is_64 ? dword_swapped : word_swapped;
@@ -259,8 +267,7 @@ module mkh_amo_exec #(
   wire [1:0] load_word = load_pos_reg[1:0];
   wire load_signed = !load_cas_reg && ((load_op_reg == AMO_MIN) || (load_op_reg == AMO_MAX));
   wire [WORD_W-1:0] operand_word = load_operand_lane[load_word*WORD_W+:WORD_W];
-  wire [VALUE_W-1:0] operand_dword = load_word[1] ? load_operand_lane[127:64] :
-      load_operand_lane[63:0];
+  wire [VALUE_W-1:0] operand_dword = load_operand_lane[load_word[1]*VALUE_W+:VALUE_W];
   wire [VALUE_W-1:0] operand_value = load_is_64 ? operand_dword :
       {{WORD_W{load_signed & operand_word[WORD_W-1]}}, operand_word};
 
@@ -271,9 +278,9 @@ module mkh_amo_exec #(
     if (load_is_128) begin
       load_mask = {LANE_BYTES{1'b1}};
     end else if (load_is_64) begin
-      load_mask = load_word[1] ? 16'hff00 : 16'h00ff;
+      load_mask = DWORD_MASK << (load_word[1] * VALUE_BYTES);
     end else begin
-      load_mask = 16'h000f << (load_word * 4);
+      load_mask = WORD_MASK << (load_word * WORD_BYTES);
     end
   end
 
