@@ -57,6 +57,9 @@ module mkh_amo_exec #(
   localparam VALUE_W = 64;
   localparam WORD_W = 32;
   localparam POS_W = OFFSET_W - 2;  // beat, lane half, 32-bit word
+  localparam POS_BEAT = 3;
+  localparam POS_HALF = 2;
+  localparam BEAT_BIT = OFFSET_W - 1;  // addr[5] of the atomic
   localparam WORD_BYTES = WORD_W / 8;
   localparam VALUE_BYTES = VALUE_W / 8;
   localparam [LANE_BYTES-1:0] WORD_MASK = {{(LANE_BYTES - WORD_BYTES) {1'b0}}, {WORD_BYTES{1'b1}}};
@@ -190,7 +193,7 @@ module mkh_amo_exec #(
   // Issue owns the read port, so a beat read waits in any cycle with an issue.
   assign s_rd_ready  = !rst && !s_iss_valid;
   assign ram_rd_en   = iss_take || rd_take;
-  assign ram_rd_addr = s_iss_valid ? {s_iss_slot, s_iss_offset[5]} : {s_rd_slot, s_rd_beat};
+  assign ram_rd_addr = s_iss_valid ? {s_iss_slot, s_iss_offset[BEAT_BIT]} : {s_rd_slot, s_rd_beat};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -213,14 +216,14 @@ module mkh_amo_exec #(
   end
 
   // LANE OF THE LOADED ROW
-  wire [BUF_ROW_W-1:0] load_row = {load_slot_reg, load_pos_reg[3]};
-  wire load_half = load_pos_reg[2];
+  wire [BUF_ROW_W-1:0] load_row = {load_slot_reg, load_pos_reg[POS_BEAT]};
+  wire load_half = load_pos_reg[POS_HALF];
   wire [AMO_LANE_W-1:0] ram_lane = load_half ? ram_rd_data[DATA_W-1:AMO_LANE_W] :
       ram_rd_data[AMO_LANE_W-1:0];
 
   wire [BUF_ROW_W-1:0] commit_row = {commit_slot_reg, commit_beat_reg};
-  wire [BUF_ROW_W-1:0] exec_row = {exec_slot_reg, exec_pos_reg[3]};
-  wire exec_half = exec_pos_reg[2];
+  wire [BUF_ROW_W-1:0] exec_row = {exec_slot_reg, exec_pos_reg[POS_BEAT]};
+  wire exec_half = exec_pos_reg[POS_HALF];
 
   wire retire_hit = retire_valid_reg && (retire_row_reg == load_row) &&
       (retire_half_reg == load_half);
@@ -359,8 +362,8 @@ module mkh_amo_exec #(
   always @(posedge clk) begin
     if (exec_valid_reg) begin
       commit_slot_reg <= exec_slot_reg;
-      commit_beat_reg <= exec_pos_reg[3];
-      commit_half_reg <= exec_pos_reg[2];
+      commit_beat_reg <= exec_pos_reg[POS_BEAT];
+      commit_half_reg <= exec_pos_reg[POS_HALF];
       commit_trk_reg  <= exec_trk_reg;
       commit_mask_reg <= exec_mask_reg;
       commit_lane_reg <= exec_new_lane;
