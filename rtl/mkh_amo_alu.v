@@ -93,10 +93,7 @@ module mkh_amo_alu #(
         AMO_XOR: candidate = old_lane ^ operand_lane;
         AMO_MIN, AMO_MINU: candidate = old_less ? old_lane : operand_lane;
         AMO_MAX, AMO_MAXU: candidate = old_less ? operand_lane : old_lane;
-        // Codes above AMO_MAXU never issue, so coverage skips this arm.
-        // verilator coverage_off
         default: candidate = old_lane;
-        // verilator coverage_on
       endcase
     end
     new_lane = (candidate & bit_mask) | (old_lane & ~bit_mask);
