@@ -31,6 +31,8 @@ module mkh_admit #(
     probe_line,
     probe_hit,
     probe_tail,
+    probe_tail_amo,
+    amo_probe_hit,
     trk_free,
     alloc_valid,
     alloc_trk,
@@ -39,6 +41,7 @@ module mkh_admit #(
     alloc_txn,
     alloc_addr,
     alloc_qos,
+    alloc_res,
     alloc_amo_op,
     alloc_amo_size,
     alloc_pred_valid,
@@ -97,6 +100,8 @@ module mkh_admit #(
   output wire [LINE_W-1:0] probe_line;
   input wire probe_hit;
   input wire [TRK_W-1:0] probe_tail;
+  input wire probe_tail_amo;
+  input wire amo_probe_hit;  // the line is resident in the home buffer
 
   // tracker allocation
   // The victim trackers' bits belong to the directory's victim choice.
@@ -110,6 +115,7 @@ module mkh_admit #(
   output wire [TXN_W-1:0] alloc_txn;
   output wire [ADDR_W-1:0] alloc_addr;
   output wire alloc_qos;
+  output wire alloc_res;
   output wire [AMO_OP_W-1:0] alloc_amo_op;
   output wire [AMO_SIZE_W-1:0] alloc_amo_size;
   output wire alloc_pred_valid;
@@ -178,11 +184,18 @@ module mkh_admit #(
   wire op_io_only = (s_areq_opcode == REQ_READ_ONCE) || (s_areq_opcode == REQ_WRITE_PARTIAL);
 
   // ERROR CHECKS
-  // Source and opcode first, then the slice. Every atomic is refused until the atomic engine
-  // exists, malformed ones included, so they all log AERR_ATOMIC.
+  // Source and opcode first, then the slice, then the atomic operation, size and alignment.
+  wire op_cas = s_areq_opcode == REQ_ATOMIC_CAS;
+  wire amo_size_ok = op_cas ? (s_areq_amo_size != 2'd3) :
+      ((s_areq_amo_size == AMO_SIZE_32) || (s_areq_amo_size == AMO_SIZE_64));
+  wire amo_op_ok = op_cas || (s_areq_amo_op <= AMO_MAXU);
+  wire [3:0] amo_low = s_areq_addr[3:0];
+  wire amo_aligned = (s_areq_amo_size == AMO_SIZE_32) ? (amo_low[1:0] == 2'b00) :
+      (s_areq_amo_size == AMO_SIZE_64) ? (amo_low[2:0] == 3'b000) : (amo_low == 4'b0000);
+  wire amo_ok = amo_op_ok && amo_size_ok && amo_aligned;
   wire opcode_ok = src_known && (op_atomic || (src_caching ? op_caching_only : op_io_only));
   wire slice_ok = req_line[LINE_SLICE_LSB+:SLICE_W] == slice_id;
-  wire req_error = !opcode_ok || !slice_ok || op_atomic;
+  wire req_error = !opcode_ok || !slice_ok || (op_atomic && !amo_ok);
   wire [AERR_W-1:0] error_code = !opcode_ok ? AERR_OPCODE : !slice_ok ? AERR_ADDR : AERR_ATOMIC;
 
   // STATE
@@ -259,7 +272,10 @@ module mkh_admit #(
   wire take_alloc = req_fire && !req_error && !op_evict && tracker_ok;
   wire take_retry = req_fire && !req_error && !op_evict && !tracker_ok;
   wire take_resv = req_fire && use_resv;
-  wire take_lookup = take_alloc && !probe_hit;
+  // An atomic on a resident line whose tail, if any, is an atomic too joins the
+  // engine's queue and needs no lookup.
+  wire take_res = op_atomic && amo_probe_hit && (!probe_hit || probe_tail_amo);
+  wire take_lookup = take_alloc && !probe_hit && !take_res;
 
   // FREE TRACKER CHOICE
   // The free count guarantees a free tracker on every allocation, and only the checker reads this.
@@ -288,6 +304,7 @@ module mkh_admit #(
   assign alloc_txn = s_areq_txn;
   assign alloc_addr = s_areq_addr;
   assign alloc_qos = s_areq_qos;
+  assign alloc_res = take_res;
   assign alloc_amo_op = s_areq_amo_op;
   assign alloc_amo_size = s_areq_amo_size;
   assign alloc_pred_valid = take_alloc && probe_hit;

@@ -14,6 +14,7 @@ module mkh_dbuf #(
     rst,
     alloc_valid,
     alloc_trk,
+    alloc_amo,
     s_dati_valid,
     s_dati_opcode,
     s_dati_htxn,
@@ -51,7 +52,19 @@ module mkh_dbuf #(
     m_wdat_valid,
     m_wdat_ready,
     m_wdat_data,
-    m_wdat_strb
+    m_wdat_strb,
+    s_erd_valid,
+    s_erd_ready,
+    s_erd_trk,
+    s_erd_beat,
+    m_erd_valid,
+    m_erd_ready,
+    m_erd_data,
+    s_ewr_valid,
+    s_ewr_ready,
+    s_ewr_trk,
+    s_ewr_beat,
+    s_ewr_data
 );
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -62,6 +75,7 @@ module mkh_dbuf #(
   // allocation clears the requester-byte mask
   input wire alloc_valid;
   input wire [TRK_W-1:0] alloc_trk;
+  input wire alloc_amo;  // the operand beat of an atomic goes to the engine
 
   // data in, always accepted
   input wire s_dati_valid;
@@ -111,6 +125,20 @@ module mkh_dbuf #(
   output wire [DATA_W-1:0] m_wdat_data;
   output wire [BE_W-1:0] m_wdat_strb;
 
+  // far-atomic engine reads and writes
+  input wire s_erd_valid;
+  output wire s_erd_ready;
+  input wire [TRK_W-1:0] s_erd_trk;
+  input wire s_erd_beat;
+  output wire m_erd_valid;
+  input wire m_erd_ready;
+  output wire [DATA_W-1:0] m_erd_data;
+  input wire s_ewr_valid;
+  output wire s_ewr_ready;
+  input wire [TRK_W-1:0] s_ewr_trk;
+  input wire s_ewr_beat;
+  input wire [DATA_W-1:0] s_ewr_data;
+
   localparam BUF_ROWS = 2 * NUM_TRK;
   localparam ROW_ADDR_W = TRK_W + 1;
   localparam BUF_QUEUE_DEPTH = 2;  // requests waiting for the RAM
@@ -123,17 +151,24 @@ module mkh_dbuf #(
   localparam CD_OUT_W = CD_META_W + DATA_W;
   localparam WD_REQ_W = TRK_W + 2;
   localparam WD_OUT_W = BE_W + DATA_W;
-  localparam CLIENT_CD = 0;
-  localparam CLIENT_WD = 1;
+  localparam ED_REQ_W = TRK_W + 1;
+  localparam CLIENTS = 3;
+  localparam [1:0] CLIENT_CD = 2'd0;
+  localparam [1:0] CLIENT_WD = 2'd1;
+  localparam [1:0] CLIENT_ED = 2'd2;
 
   // REQUESTER-BYTE MASK
   reg [BUF_ROWS*BE_W-1:0] mask_reg;
   wire [BUF_ROWS*BE_W-1:0] mask_next;
 
   // WRITE PORT
-  wire dati_write;
   wire [ROW_ADDR_W-1:0] dati_row;
   wire [ROW_ADDR_W-1:0] rdat_row;
+  wire [ROW_ADDR_W-1:0] ewr_row;
+  wire dati_is_write;
+  wire dati_operand;  // an atomic operand, kept by the engine
+  wire dati_line;
+  reg [NUM_TRK-1:0] amo_reg;
   wire [BE_W-1:0] dati_held;
   wire [BE_W-1:0] rdat_held;
   wire write_en;
@@ -174,15 +209,22 @@ module mkh_dbuf #(
   wire wd_room;
   wire cd_eligible;
   wire wd_eligible;
-  wire [1:0] read_grant;
-  wire read_grant_idx;
+  wire ed_head_valid;
+  wire [ED_REQ_W-1:0] ed_head;
+  wire [ROW_ADDR_W-1:0] ed_row;
+  wire ed_inflight;
+  wire ed_room;
+  wire ed_eligible;
+  wire ed_pop;
+  wire [CLIENTS-1:0] read_grant;
+  wire [1:0] read_grant_idx;
   wire read_en;
   wire [ROW_ADDR_W-1:0] read_row;
   wire [DATA_W-1:0] read_data;
 
   // READ PIPELINE
   reg read_valid_reg;
-  reg read_client_reg;
+  reg [1:0] read_client_reg;
   reg [CD_META_W-1:0] read_meta_reg;
   reg [BE_W-1:0] read_strb_reg;
 
@@ -193,6 +235,7 @@ module mkh_dbuf #(
   wire wd_out_valid;
   wire [WD_OUT_W-1:0] wd_out;
   wire [OUT_COUNT_W-1:0] wd_out_count;
+  wire [OUT_COUNT_W-1:0] ed_out_count;
 
   // BUSY
   reg [NUM_TRK*PEND_W-1:0] pend_reg;
@@ -211,7 +254,7 @@ module mkh_dbuf #(
     for (row = 0; row < BUF_ROWS; row = row + 1) begin : g_mask
       localparam [ROW_ADDR_W-1:0] ROW_ID = row;
       wire clear = alloc_valid && (alloc_trk == ROW_ID[ROW_ADDR_W-1:1]);
-      wire set = s_dati_valid && dati_write && (dati_row == ROW_ID);
+      wire set = s_dati_valid && dati_line && (dati_row == ROW_ID);
       assign mask_next[row*BE_W+:BE_W] = clear ? {BE_W{1'b0}} :
           set ? (mask_reg[row*BE_W+:BE_W] | s_dati_be) : mask_reg[row*BE_W+:BE_W];
     end
@@ -225,20 +268,41 @@ module mkh_dbuf #(
     end
   end
 
+  // ATOMIC TRACKERS
+  always @(posedge clk) begin
+    if (rst) begin
+      amo_reg <= {NUM_TRK{1'b0}};
+    end else if (alloc_valid) begin
+      amo_reg[alloc_trk] <= alloc_amo;
+    end
+  end
+
   // WRITE SELECT
-  // Data in always takes the port. Memory read data waits with ready low.
-  assign dati_write = s_dati_opcode == DATI_WRITE;
+  // Data in always takes the port, then the engine. Memory read data waits with
+  // ready low. An atomic operand is not written here and leaves the mask empty,
+  // so the fill that follows writes the whole line.
+  assign dati_is_write = s_dati_opcode == DATI_WRITE;
+  assign dati_operand = dati_is_write && amo_reg[s_dati_htxn];
+  assign dati_line = dati_is_write && !dati_operand;
+  wire dati_take = s_dati_valid && !dati_operand;
+  wire ewr_take = s_ewr_valid && s_ewr_ready;
+  wire rdat_take = s_rdat_valid && s_rdat_ready;
+  wire [BE_W-1:0] ewr_held;
+
   assign dati_row = {s_dati_htxn, s_dati_beat};
   assign rdat_row = {s_rdat_trk, s_rdat_beat};
+  assign ewr_row = {s_ewr_trk, s_ewr_beat};
   assign dati_held = mask_reg[dati_row*BE_W+:BE_W];
   assign rdat_held = mask_reg[rdat_row*BE_W+:BE_W];
-  assign s_rdat_ready = !rst && !s_dati_valid;
+  assign ewr_held = mask_reg[ewr_row*BE_W+:BE_W];
+  assign s_rdat_ready = !rst && !s_dati_valid && !s_ewr_valid;
+  assign s_ewr_ready = !rst && !s_dati_valid;
 
-  assign write_en = s_dati_valid || s_rdat_valid;
-  assign write_row = s_dati_valid ? dati_row : rdat_row;
-  assign write_data = s_dati_valid ? s_dati_data : s_rdat_data;
-  assign write_bytes = s_dati_valid ? (dati_write ? s_dati_be : (s_dati_be & ~dati_held)) :
-      ~rdat_held;
+  assign write_en = dati_take || ewr_take || rdat_take;
+  assign write_row = dati_take ? dati_row : ewr_take ? ewr_row : rdat_row;
+  assign write_data = dati_take ? s_dati_data : ewr_take ? s_ewr_data : s_rdat_data;
+  assign write_bytes = dati_take ? (dati_line ? s_dati_be : (s_dati_be & ~dati_held)) :
+      ewr_take ? ~ewr_held : ~rdat_held;
 
   generate
     for (byte_idx = 0; byte_idx < BE_W; byte_idx = byte_idx + 1) begin : g_bits
@@ -301,10 +365,35 @@ module mkh_dbuf #(
   assign wd_accept = s_wrd_valid && wd_queue_ready;
   assign {wd_head_trk, wd_head_beat, wd_head_partial} = wd_head;
 
+  // ENGINE READ REQUESTS
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(BUF_QUEUE_DEPTH+1)-1:0] ed_queue_count;
+  wire ed_out_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mkh_fifo #(
+      .WIDTH(ED_REQ_W),
+      .DEPTH(BUF_QUEUE_DEPTH)
+  ) u_ed_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_erd_valid),
+      .s_ready(s_erd_ready),
+      .s_data({s_erd_trk, s_erd_beat}),
+      .m_valid(ed_head_valid),
+      .m_ready(ed_pop),
+      .m_data(ed_head),
+      .count(ed_queue_count)
+  );
+
   // READ ARBITRATION
   // A read is held while the write port writes its row, because the RAM
   // returns the old contents for a same-cycle write. Output room counts the
   // beat still in the read pipeline.
+  assign ed_row = ed_head;
+  assign ed_inflight = read_valid_reg && (read_client_reg == CLIENT_ED);
+  assign ed_room = (ed_out_count + {{OUT_COUNT_W - 1{1'b0}}, ed_inflight}) < OUT_LIMIT;
+  assign ed_eligible = ed_head_valid && ed_room && !(write_en && (write_row == ed_row));
   assign cd_row = {cd_head_trk, cd_beat_reg};
   assign wd_row = {wd_head_trk, wd_head_beat};
   assign cd_inflight = read_valid_reg && (read_client_reg == CLIENT_CD);
@@ -315,18 +404,19 @@ module mkh_dbuf #(
   assign wd_eligible = wd_head_valid && wd_room && !(write_en && (write_row == wd_row));
 
   mkh_rr_arb #(
-      .N(2)
+      .N(CLIENTS)
   ) u_read_arb (
       .clk(clk),
       .rst(rst),
-      .req({wd_eligible, cd_eligible}),
+      .req({ed_eligible, wd_eligible, cd_eligible}),
       .advance(read_en),
       .grant(read_grant),
       .grant_idx(read_grant_idx)
   );
 
   assign read_en  = |read_grant;
-  assign read_row = read_grant[CLIENT_WD] ? wd_row : cd_row;
+  assign read_row = read_grant[CLIENT_WD] ? wd_row : read_grant[CLIENT_ED] ? ed_row : cd_row;
+  assign ed_pop = read_grant[CLIENT_ED];
   assign cd_pop   = read_grant[CLIENT_CD] && cd_beat_reg;
   assign wd_pop   = read_grant[CLIENT_WD];
   assign wd_strb  = wd_head_partial ? mask_reg[wd_row*BE_W+:BE_W] : {BE_W{1'b1}};
@@ -343,7 +433,7 @@ module mkh_dbuf #(
   always @(posedge clk) begin
     if (rst) begin
       read_valid_reg  <= 1'b0;
-      read_client_reg <= 1'b0;
+      read_client_reg <= CLIENT_CD;
     end else begin
       read_valid_reg  <= read_en;
       read_client_reg <= read_grant_idx;
@@ -380,6 +470,22 @@ module mkh_dbuf #(
       cd_out[CD_OUT_W-1:DATA_W];
   assign m_cdat_data = cd_out[DATA_W-1:0];
   assign m_cdat_be = {BE_W{1'b1}};
+
+  // ENGINE DATA OUT
+  mkh_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_ed_out (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(ed_inflight),
+      .s_ready(ed_out_ready),
+      .s_data(read_data),
+      .m_valid(m_erd_valid),
+      .m_ready(m_erd_ready),
+      .m_data(m_erd_data),
+      .count(ed_out_count)
+  );
 
   // WRITE DATA OUT
   mkh_fifo #(

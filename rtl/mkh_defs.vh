@@ -218,6 +218,7 @@ localparam [DOP_W-1:0] DOP_CLEAR = 3'd3;
 localparam [DOP_W-1:0] DOP_SCRUB = 3'd4;
 localparam [DOP_W-1:0] DOP_INIT = 3'd5;
 localparam [DOP_W-1:0] DOP_FLUSH = 3'd6;
+localparam [DOP_W-1:0] DOP_REPLACE = 3'd7;  // home buffer replacement, 3'd6 is the flush walk's
 
 // reply the tracker owes its requester after a lookup
 localparam RPL_W = 3;
@@ -226,6 +227,9 @@ localparam [RPL_W-1:0] RPL_COMP_DATA = 3'd1;
 localparam [RPL_W-1:0] RPL_COMP = 3'd2;
 localparam [RPL_W-1:0] RPL_COMP_DBID = 3'd3;
 localparam [RPL_W-1:0] RPL_FWD = 3'd4;
+localparam [RPL_W-1:0] RPL_AMO_FILL = 3'd5;
+localparam [RPL_W-1:0] RPL_AMO_HIT = 3'd6;
+localparam [RPL_W-1:0] RPL_RECALL = 3'd7;
 
 // reasons for a bounce
 localparam BNC_W = 2;
@@ -258,6 +262,14 @@ localparam AXI_RESP_DECERR = 2'b11;
 localparam AMO_LINES = 32;
 localparam AMO_SLOT_W = $clog2(AMO_LINES);
 localparam AMO_LANE_W = 128;  // widest operand, CAS 128
+
+// engine jobs asked for by trackers
+localparam AJOB_W = 3;
+localparam [AJOB_W-1:0] AJOB_BIND = 3'd0;
+localparam [AJOB_W-1:0] AJOB_FILL = 3'd1;
+localparam [AJOB_W-1:0] AJOB_COPY = 3'd2;
+localparam [AJOB_W-1:0] AJOB_COPY_RELEASE = 3'd3;
+localparam [AJOB_W-1:0] AJOB_MERGE = 3'd4;
 
 // CONFIGURATION
 localparam QOS_WEIGHT_W = 4;

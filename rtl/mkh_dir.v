@@ -29,6 +29,9 @@ module mkh_dir #(
     s_aop_line,
     s_aop_agent,
     s_aop_txn,
+    s_eop_valid,
+    s_eop_ready,
+    s_eop_line,
     s_rop_valid,
     s_rop_ready,
     s_rop_kind,
@@ -110,6 +113,9 @@ module mkh_dir #(
   input wire [LINE_W-1:0] s_aop_line;
   input wire [AGENT_W-1:0] s_aop_agent;
   input wire [TXN_W-1:0] s_aop_txn;
+  input wire s_eop_valid;  // home buffer replacement
+  output wire s_eop_ready;
+  input wire [LINE_W-1:0] s_eop_line;
   input wire s_rop_valid;  // scrub and flush, lowest priority
   output wire s_rop_ready;
   input wire [DOP_W-1:0] s_rop_kind;
@@ -249,17 +255,24 @@ module mkh_dir #(
   assign init_done   = init_done_reg;
 
   // D0 ARBITRATION
-  // Tracker ops win over admission, so admission ready looks at the other stream only.
+  // Tracker ops win, then replacements, admission, and scrub and flush, so each ready looks at
+  // the streams above it.
+  // A replacement carries the top victim tracker's index, which no reservation names.
+  localparam [TRK_W-1:0] EOP_TRK = NUM_REQ_TRK[TRK_W-1:0] + 1'b1;
+
   assign s_top_ready = init_done_reg;
-  assign s_aop_ready = init_done_reg & ~s_top_valid;
-  assign s_rop_ready = init_done_reg & ~s_top_valid & ~s_aop_valid;
+  assign s_eop_ready = init_done_reg & ~s_top_valid;
+  assign s_aop_ready = init_done_reg & ~s_top_valid & ~s_eop_valid;
+  assign s_rop_ready = init_done_reg & ~s_top_valid & ~s_eop_valid & ~s_aop_valid;
 
   wire top_fire = s_top_valid & s_top_ready;
+  wire eop_fire = s_eop_valid & s_eop_ready;
   wire aop_fire = s_aop_valid & s_aop_ready;
   wire rop_fire = s_rop_valid & s_rop_ready;
 
-  assign ram_rd_en = top_fire | aop_fire | rop_fire;
+  assign ram_rd_en = top_fire | eop_fire | aop_fire | rop_fire;
   assign ram_rd_addr = top_fire ? s_top_line[LINE_SET_LSB+:SET_W] :
+      eop_fire ? s_eop_line[LINE_SET_LSB+:SET_W] :
       aop_fire ? s_aop_line[LINE_SET_LSB+:SET_W] : s_rop_line[LINE_SET_LSB+:SET_W];
 
   // D1 REGISTERS
@@ -297,6 +310,13 @@ module mkh_dir #(
       d1_line_reg <= s_top_line;
       d1_agent_reg <= s_top_agent;
       d1_txn_reg <= s_top_txn;
+    end else if (eop_fire) begin
+      d1_kind_reg <= DOP_REPLACE;
+      d1_trk_reg <= EOP_TRK;
+      d1_opcode_reg <= {REQ_OP_W{1'b0}};
+      d1_line_reg <= s_eop_line;
+      d1_agent_reg <= {AGENT_W{1'b0}};
+      d1_txn_reg <= {TXN_W{1'b0}};
     end else if (aop_fire) begin
       d1_kind_reg <= s_aop_kind;
       d1_trk_reg <= s_aop_trk;

@@ -178,6 +178,7 @@ module mkh_dir_resolve #(
   wire is_clear = (d3_kind == DOP_CLEAR);
   wire is_init = (d3_kind == DOP_INIT);
   wire is_flush = (d3_kind == DOP_FLUSH);
+  wire is_replace = (d3_kind == DOP_REPLACE);
 
   wire req_read_shared = (d3_opcode == REQ_READ_SHARED);
   wire req_read_unique = (d3_opcode == REQ_READ_UNIQUE);
@@ -185,6 +186,7 @@ module mkh_dir_resolve #(
   wire req_write_back = (d3_opcode == REQ_WRITE_BACK);
   wire req_read_once = (d3_opcode == REQ_READ_ONCE);
   wire req_write_partial = (d3_opcode == REQ_WRITE_PARTIAL);
+  wire req_atomic = (d3_opcode == REQ_ATOMIC_ALU) || (d3_opcode == REQ_ATOMIC_CAS);
 
   wire [SET_W-1:0] set = d3_line[LINE_SET_LSB+:SET_W];
   wire [TAG_W-1:0] tag = d3_line[LINE_TAG_LSB+:TAG_W];
@@ -266,7 +268,7 @@ module mkh_dir_resolve #(
     end
   end
 
-  wire need_alloc = is_lookup & ~hit & (req_read_shared | req_read_unique | req_upgrade);
+  wire need_alloc = is_lookup & ~hit & (req_read_shared | req_read_unique | req_upgrade | req_atomic);
   wire need_victim = need_alloc & ~any_free;
   assign way_select = hit ? hit_way : any_free ? free_way : plru_way;
 
@@ -293,11 +295,17 @@ module mkh_dir_resolve #(
   wire victim_match = (|vic_match) | (d4_vc_valid & ~vc_flush_reg & (vc_line_reg == d3_line)) |
       (d4_vc_valid & vc_flush_reg & (fv_line_reg == d3_line));
 
+  // HOME BUFFER REPLACEMENT
+  // The line leaves through a victim tracker. A line that is no longer home owned,
+  // is held, or finds no victim tracker stays, and the engine tries again.
+  wire replace_go = is_replace & hit & (hit_state == DIR_HOME) & ~busy[hit_way] & ~victim_match &
+      (|vic_usable);
+
   // BOUNCE
   wire bounce_match = is_lookup & victim_match;
   wire bounce_busy = need_victim & ~plru_valid;
   wire bounce_no_victim = need_victim & ~(|vic_usable);
-  wire bounce = bounce_match | bounce_busy | bounce_no_victim;
+  wire bounce = bounce_match | bounce_busy | bounce_no_victim | (is_replace & ~replace_go);
   wire [BNC_W-1:0] bounce_why = bounce_match ? BNC_VICTIM_MATCH :
                                 bounce_busy ? BNC_SET_BUSY : BNC_NO_VICTIM;
 
@@ -306,6 +314,7 @@ module mkh_dir_resolve #(
   reg enc_remove;
   reg enc_owner;
   reg enc_clear;
+  reg enc_home;
   wire [STATE_W-1:0] cur_state = hit ? hit_state : DIR_INV;
   wire [SHR_W-1:0] cur_shr = hit ? hit_shr : {SHR_W{1'b0}};
   wire [STATE_W-1:0] new_state;
@@ -330,7 +339,7 @@ module mkh_dir_resolve #(
       .op_add        (enc_add),
       .op_remove     (enc_remove),
       .op_owner      (enc_owner),
-      .op_home       (1'b0),
+      .op_home       (enc_home),
       .op_clear      (enc_clear),
       .state_in      (cur_state),
       .shr_in        (cur_shr),
@@ -352,6 +361,7 @@ module mkh_dir_resolve #(
   wire st_ptr = (cur_state == DIR_PTR);
   wire st_cnt = (cur_state == DIR_CNT);
   wire st_own = (cur_state == DIR_OWN);
+  wire st_home = (cur_state == DIR_HOME);
 
   reg snoop;
   reg snoop_no_excl;
@@ -365,6 +375,7 @@ module mkh_dir_resolve #(
     enc_remove = 1'b0;
     enc_owner = 1'b0;
     enc_clear = 1'b0;
+    enc_home = 1'b0;
     snoop = 1'b0;
     snoop_no_excl = 1'b0;
     m_djob_opcode = SNP_INV;
@@ -374,7 +385,11 @@ module mkh_dir_resolve #(
     grant = LST_I;
     if (is_lookup) begin
       if (req_read_shared) begin
-        if (st_inv) begin
+        if (st_home) begin
+          enc_owner = 1'b1;
+          reply = RPL_RECALL;
+          grant = LST_E;
+        end else if (st_inv) begin
           enc_owner = 1'b1;
           mem_rd = 1'b1;
           reply = RPL_COMP_DATA;
@@ -397,7 +412,11 @@ module mkh_dir_resolve #(
         end
       end else if (req_read_unique | req_upgrade) begin
         grant = LST_E;
-        if (st_inv) begin
+        if (st_home) begin
+          enc_owner = 1'b1;
+          reply = RPL_RECALL;
+          grant = LST_M;
+        end else if (st_inv) begin
           enc_owner = 1'b1;
           mem_rd = 1'b1;
           reply = RPL_COMP_DATA;
@@ -433,7 +452,9 @@ module mkh_dir_resolve #(
           reply = RPL_COMP;
         end
       end else if (req_read_once) begin
-        if (st_own & ~member) begin
+        if (st_home) begin
+          reply = RPL_RECALL;
+        end else if (st_own & ~member) begin
           snoop = 1'b1;
           m_djob_opcode = SNP_FWD_ONCE;
           reply = RPL_FWD;
@@ -442,13 +463,28 @@ module mkh_dir_resolve #(
           reply  = RPL_COMP_DATA;
         end
       end else if (req_write_partial) begin
-        mem_wr = 1'b1;
-        reply  = RPL_COMP;
+        mem_wr = ~st_home;
+        reply  = st_home ? RPL_RECALL : RPL_COMP;
         if (st_ptr | st_cnt | st_own) begin
           enc_clear = 1'b1;
           snoop = tgt_any;
           snoop_no_excl = 1'b1;
           if (st_own) m_djob_opcode = SNP_INV_DATA;
+        end
+      end else if (req_atomic) begin
+        if (st_home) begin
+          reply = RPL_AMO_HIT;
+        end else begin
+          enc_home = 1'b1;
+          reply = RPL_AMO_FILL;
+          snoop = tgt_any;
+          snoop_no_excl = 1'b1;
+          if (st_own) begin
+            m_djob_opcode = SNP_INV_DATA;
+            mem_rd = ~tgt_any;
+          end else begin
+            mem_rd = 1'b1;
+          end
         end
       end
     end else if (is_evict) begin
@@ -459,6 +495,8 @@ module mkh_dir_resolve #(
       enc_clear = hit;
     end else if (is_flush) begin
       enc_clear = 1'b1;  // the written entry is all zeros, the line carries tag zero
+    end else if (is_replace) begin
+      enc_clear = replace_go;
     end
   end
 
@@ -470,7 +508,7 @@ module mkh_dir_resolve #(
 
   wire live = d3_valid & ~bounce;
   wire have_way = hit | need_alloc;
-  wire enc_any = enc_add | enc_remove | enc_owner | enc_clear;
+  wire enc_any = enc_add | enc_remove | enc_owner | enc_clear | enc_home;
   wire flush_go = d3_valid & is_flush & flush_any & (|vic_usable);
   wire flush_again = flush_more | (flush_any & ~(|vic_usable));
   wire way_write = (live & have_way & enc_any & ~is_flush) | flush_go;
@@ -543,7 +581,7 @@ module mkh_dir_resolve #(
       d4_claim <= claim;
       d4_plru_touch <= claim;
       d4_fix <= (live & ~is_init) ? fix : {NUM_WAYS{1'b0}};
-      d4_vc_valid <= (live & need_victim) | flush_go;
+      d4_vc_valid <= (live & (need_victim | replace_go)) | flush_go;
       vc_flush_reg <= flush_go;
       d4_ecc_valid <= live & ~is_init & (|report);
     end

@@ -12,6 +12,7 @@ rtl/mkh_mesh_port.v
 rtl/mkh_find_first_tree.v
 rtl/mkh_find_first.v
 rtl/mkh_admit.v
+rtl/mkh_amo_flow.v
 rtl/mkh_trk_entry.v
 rtl/mkh_trk_oarb.v
 rtl/mkh_victim_eng.v
@@ -22,6 +23,12 @@ rtl/mkh_dir_commit.v
 rtl/mkh_dir.v
 rtl/mkh_snoop_eng.v
 rtl/mkh_dbuf.v
+rtl/mkh_amo_slots.v
+rtl/mkh_amo_job.v
+rtl/mkh_amo_issue.v
+rtl/mkh_amo_alu.v
+rtl/mkh_amo_exec.v
+rtl/mkh_amo.v
 rtl/mkh_mem_port.v
 rtl/mkh_ras_seq.v
 rtl/mkh_ras.v

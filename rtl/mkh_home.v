@@ -233,11 +233,25 @@ module mkh_home #(
   wire [STS_W-1:0] cdat_status;
   wire [BE_W-1:0] cdat_be;
   wire [DATA_W-1:0] cdat_data;
+  wire dcd_valid;
+  wire dcd_ready;
+  wire [AGENT_W-1:0] dcd_tgt;
+  wire [TXN_W-1:0] dcd_txn;
+  wire [TRK_W-1:0] dcd_htxn;
+  wire dcd_beat;
+  wire [LST_W-1:0] dcd_state;
+  wire [STS_W-1:0] dcd_status;
+  wire [BE_W-1:0] dcd_be;
+  wire [DATA_W-1:0] dcd_data;
   wire [LINE_W-1:0] probe_line;
   wire probe_hit;
   wire [TRK_W-1:0] probe_tail;
+  wire probe_tail_amo;
+  wire amo_probe_hit;
   wire [NUM_TRK-1:0] trk_free;
+  wire [NUM_TRK*LINE_W-1:0] trk_line;
   wire alloc_valid;
+  wire alloc_res;
   wire [TRK_W-1:0] alloc_trk;
   wire [REQ_OP_W-1:0] alloc_opcode;
   wire [AGENT_W-1:0] alloc_src;
@@ -359,6 +373,29 @@ module mkh_home #(
   wire wdat_ready;
   wire [DATA_W-1:0] wdat_data;
   wire [BE_W-1:0] wdat_strb;
+  wire eop_valid;
+  wire eop_ready;
+  wire [LINE_W-1:0] eop_line;
+  wire [NUM_TRK-1:0] amo_iss_req;
+  wire [NUM_TRK-1:0] amo_iss_err;
+  wire [NUM_TRK-1:0] amo_iss_grant;
+  wire [NUM_TRK-1:0] amo_res_sent;
+  wire [NUM_TRK-1:0] amo_job_req;
+  wire [NUM_TRK*AJOB_W-1:0] amo_job_kind;
+  wire [NUM_TRK-1:0] amo_job_done;
+  wire [NUM_TRK-1:0] amo_drop;
+  wire erd_valid;
+  wire erd_ready;
+  wire [TRK_W-1:0] erd_trk;
+  wire erd_beat;
+  wire erd_data_valid;
+  wire erd_data_ready;
+  wire [DATA_W-1:0] erd_data;
+  wire ewr_valid;
+  wire ewr_ready;
+  wire [TRK_W-1:0] ewr_trk;
+  wire ewr_beat;
+  wire [DATA_W-1:0] ewr_data;
   wire merr_valid;
   wire merr_write;
   wire [2-1:0] merr_resp;
@@ -491,6 +528,8 @@ module mkh_home #(
       .probe_line(probe_line),
       .probe_hit(probe_hit),
       .probe_tail(probe_tail),
+      .probe_tail_amo(probe_tail_amo),
+      .amo_probe_hit(amo_probe_hit),
       .trk_free(trk_free),
       .alloc_valid(alloc_valid),
       .alloc_trk(alloc_trk),
@@ -499,6 +538,7 @@ module mkh_home #(
       .alloc_txn(alloc_txn),
       .alloc_addr(alloc_addr),
       .alloc_qos(alloc_qos),
+      .alloc_res(alloc_res),
       .alloc_amo_op(alloc_amo_op),
       .alloc_amo_size(alloc_amo_size),
       .alloc_pred_valid(alloc_pred_valid),
@@ -540,8 +580,11 @@ module mkh_home #(
       .probe_line(probe_line),
       .probe_hit(probe_hit),
       .probe_tail(probe_tail),
+      .probe_tail_amo(probe_tail_amo),
       .trk_free(trk_free),
+      .trk_line(trk_line),
       .alloc_valid(alloc_valid),
+      .alloc_res(alloc_res),
       .alloc_trk(alloc_trk),
       .alloc_opcode(alloc_opcode),
       .alloc_src(alloc_src),
@@ -634,7 +677,15 @@ module mkh_home #(
       .m_cdreq_txn(cdreq_txn),
       .m_cdreq_state(cdreq_state),
       .m_cdreq_status(cdreq_status),
-      .dbuf_busy(dbuf_busy)
+      .dbuf_busy(dbuf_busy),
+      .amo_iss_req(amo_iss_req),
+      .amo_iss_err(amo_iss_err),
+      .amo_iss_grant(amo_iss_grant),
+      .amo_res_sent(amo_res_sent),
+      .amo_job_req(amo_job_req),
+      .amo_job_kind(amo_job_kind),
+      .amo_job_done(amo_job_done),
+      .amo_drop(amo_drop)
   );
 
   mkh_dir #(
@@ -665,6 +716,9 @@ module mkh_home #(
       .s_aop_line(aop_line),
       .s_aop_agent(aop_agent),
       .s_aop_txn(aop_txn),
+      .s_eop_valid(eop_valid),
+      .s_eop_ready(eop_ready),
+      .s_eop_line(eop_line),
       .s_rop_valid(rop_valid),
       .s_rop_ready(rop_ready),
       .s_rop_kind(rop_kind),
@@ -794,6 +848,7 @@ module mkh_home #(
       .rst(rst),
       .alloc_valid(alloc_valid),
       .alloc_trk(alloc_trk),
+      .alloc_amo(alloc_opcode == REQ_ATOMIC_ALU || alloc_opcode == REQ_ATOMIC_CAS),
       .s_dati_valid(dati_valid),
       .s_dati_opcode(dati_opcode),
       .s_dati_htxn(dati_htxn),
@@ -808,16 +863,16 @@ module mkh_home #(
       .s_cdreq_state(cdreq_state),
       .s_cdreq_status(cdreq_status),
       .dbuf_busy(dbuf_busy),
-      .m_cdat_valid(cdat_valid),
-      .m_cdat_ready(cdat_ready),
-      .m_cdat_tgt(cdat_tgt),
-      .m_cdat_txn(cdat_txn),
-      .m_cdat_htxn(cdat_htxn),
-      .m_cdat_beat(cdat_beat),
-      .m_cdat_state(cdat_state),
-      .m_cdat_status(cdat_status),
-      .m_cdat_be(cdat_be),
-      .m_cdat_data(cdat_data),
+      .m_cdat_valid(dcd_valid),
+      .m_cdat_ready(dcd_ready),
+      .m_cdat_tgt(dcd_tgt),
+      .m_cdat_txn(dcd_txn),
+      .m_cdat_htxn(dcd_htxn),
+      .m_cdat_beat(dcd_beat),
+      .m_cdat_state(dcd_state),
+      .m_cdat_status(dcd_status),
+      .m_cdat_be(dcd_be),
+      .m_cdat_data(dcd_data),
       .s_rdat_valid(rdat_valid),
       .s_rdat_ready(rdat_ready),
       .s_rdat_trk(rdat_trk),
@@ -831,7 +886,98 @@ module mkh_home #(
       .m_wdat_valid(wdat_valid),
       .m_wdat_ready(wdat_ready),
       .m_wdat_data(wdat_data),
-      .m_wdat_strb(wdat_strb)
+      .m_wdat_strb(wdat_strb),
+      .s_erd_valid(erd_valid),
+      .s_erd_ready(erd_ready),
+      .s_erd_trk(erd_trk),
+      .s_erd_beat(erd_beat),
+      .m_erd_valid(erd_data_valid),
+      .m_erd_ready(erd_data_ready),
+      .m_erd_data(erd_data),
+      .s_ewr_valid(ewr_valid),
+      .s_ewr_ready(ewr_ready),
+      .s_ewr_trk(ewr_trk),
+      .s_ewr_beat(ewr_beat),
+      .s_ewr_data(ewr_data)
+  );
+
+  mkh_amo #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_amo (
+      .clk(clk),
+      .rst(rst),
+      .probe_line(probe_line),
+      .probe_hit(amo_probe_hit),
+      .alloc_valid(alloc_valid),
+      .alloc_trk(alloc_trk),
+      .alloc_res(alloc_res),
+      .alloc_opcode(alloc_opcode),
+      .alloc_src(alloc_src),
+      .alloc_txn(alloc_txn),
+      .alloc_offset(alloc_addr[OFFSET_W-1:0]),
+      .alloc_amo_op(alloc_amo_op),
+      .alloc_amo_size(alloc_amo_size),
+      .s_dati_valid(dati_valid),
+      .s_dati_opcode(dati_opcode),
+      .s_dati_htxn(dati_htxn),
+      .s_dati_data(dati_data),
+      .iss_req(amo_iss_req),
+      .iss_err(amo_iss_err),
+      .iss_grant(amo_iss_grant),
+      .res_sent(amo_res_sent),
+      .job_req(amo_job_req),
+      .job_kind(amo_job_kind),
+      .job_done(amo_job_done),
+      .trk_line(trk_line),
+      .trk_drop(amo_drop),
+      .vc_valid(vc_valid),
+      .vc_state(vc_state),
+      .vc_line(vc_line),
+      .m_eop_valid(eop_valid),
+      .m_eop_ready(eop_ready),
+      .m_eop_line(eop_line),
+      .res_valid(res_valid),
+      .res_kind(res_kind),
+      .m_erd_valid(erd_valid),
+      .m_erd_ready(erd_ready),
+      .m_erd_trk(erd_trk),
+      .m_erd_beat(erd_beat),
+      .s_erd_valid(erd_data_valid),
+      .s_erd_ready(erd_data_ready),
+      .s_erd_data(erd_data),
+      .m_ewr_valid(ewr_valid),
+      .m_ewr_ready(ewr_ready),
+      .m_ewr_trk(ewr_trk),
+      .m_ewr_beat(ewr_beat),
+      .m_ewr_data(ewr_data),
+      .s_dcd_valid(dcd_valid),
+      .s_dcd_ready(dcd_ready),
+      .s_dcd_tgt(dcd_tgt),
+      .s_dcd_txn(dcd_txn),
+      .s_dcd_htxn(dcd_htxn),
+      .s_dcd_beat(dcd_beat),
+      .s_dcd_state(dcd_state),
+      .s_dcd_status(dcd_status),
+      .s_dcd_be(dcd_be),
+      .s_dcd_data(dcd_data),
+      .m_cdat_valid(cdat_valid),
+      .m_cdat_ready(cdat_ready),
+      .m_cdat_tgt(cdat_tgt),
+      .m_cdat_txn(cdat_txn),
+      .m_cdat_htxn(cdat_htxn),
+      .m_cdat_beat(cdat_beat),
+      .m_cdat_state(cdat_state),
+      .m_cdat_status(cdat_status),
+      .m_cdat_be(cdat_be),
+      .m_cdat_data(cdat_data),
+      .flush_req(amo_flush_req),
+      .flush_done(amo_flush_done)
   );
 
   mkh_mem_port #(
@@ -966,8 +1112,5 @@ module mkh_home #(
       .amo_flush_req(amo_flush_req),
       .amo_flush_done(amo_flush_done)
   );
-
-  // No line can be home owned until the far-atomic engine is in the build.
-  assign amo_flush_done = amo_flush_req;
 
 endmodule

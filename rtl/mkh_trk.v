@@ -15,8 +15,11 @@ module mkh_trk #(
     probe_line,
     probe_hit,
     probe_tail,
+    probe_tail_amo,
     trk_free,
+    trk_line,
     alloc_valid,
+    alloc_res,
     alloc_trk,
     alloc_opcode,
     alloc_src,
@@ -109,7 +112,15 @@ module mkh_trk #(
     m_cdreq_txn,
     m_cdreq_state,
     m_cdreq_status,
-    dbuf_busy
+    dbuf_busy,
+    amo_iss_req,
+    amo_iss_err,
+    amo_iss_grant,
+    amo_res_sent,
+    amo_job_req,
+    amo_job_kind,
+    amo_job_done,
+    amo_drop
 );
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -121,8 +132,11 @@ module mkh_trk #(
   input wire [LINE_W-1:0] probe_line;
   output wire probe_hit;
   output wire [TRK_W-1:0] probe_tail;
+  output wire probe_tail_amo;  // the tail of the line is an atomic
   output wire [NUM_TRK-1:0] trk_free;
+  output wire [NUM_TRK*LINE_W-1:0] trk_line;
   input wire alloc_valid;
+  input wire alloc_res;
   input wire [TRK_W-1:0] alloc_trk;
   input wire [REQ_OP_W-1:0] alloc_opcode;
   input wire [AGENT_W-1:0] alloc_src;
@@ -239,15 +253,25 @@ module mkh_trk #(
   output wire [STS_W-1:0] m_cdreq_status;
   input wire [NUM_TRK-1:0] dbuf_busy;
 
-  localparam TOP_W = AGENT_W + REQ_OP_W + LINE_W + TXN_W;
+  // far-atomic engine
+  output wire [NUM_TRK-1:0] amo_iss_req;
+  output wire [NUM_TRK-1:0] amo_iss_err;
+  input wire [NUM_TRK-1:0] amo_iss_grant;
+  input wire [NUM_TRK-1:0] amo_res_sent;
+  output wire [NUM_TRK-1:0] amo_job_req;
+  output wire [NUM_TRK*AJOB_W-1:0] amo_job_kind;
+  input wire [NUM_TRK-1:0] amo_job_done;
+  input wire [NUM_TRK-1:0] amo_drop;
+
+  localparam TOP_W = 1 + AGENT_W + REQ_OP_W + LINE_W + TXN_W;
   localparam TRSP_W = RSPO_OP_W + AGENT_W + TXN_W + LST_W;
   localparam CD_W = AGENT_W + TXN_W + LST_W + STS_W;
   localparam MREQ_W = 2 + LINE_W;
   localparam [TRK_W-1:0] VIC0_TRK = NUM_REQ_TRK[TRK_W-1:0];
   localparam [TRK_W-1:0] VIC1_TRK = VIC0_TRK + 1'b1;
 
-  // Atomics are answered by admission until the atomic engine exists, and
-  // the QoS class only steers admission, so these fields are not kept.
+  // The atomic engine keeps the atomic fields, and the QoS class only steers
+  // admission.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_alloc = alloc_qos ^ (^alloc_amo_op) ^ (^alloc_amo_size) ^ (^alloc_addr[OFFSET_W-1:0]);
   // The set is taken from the line address, and the checker compares res_set with it.
@@ -316,6 +340,8 @@ module mkh_trk #(
   wire [NUM_TRK-1:0] top_fix_req;
   wire [NUM_TRK-1:0] top_lkp_req;
   wire [NUM_TRK*AGENT_W-1:0] top_agent;
+  wire [NUM_TRK-1:0] top_clear;
+  wire [NUM_TRK-1:0] amo_res_mode;
   wire [NUM_TRK-1:0] trsp_req;
   wire [NUM_TRK*RSPO_OP_W-1:0] trsp_opcode;
   wire [NUM_TRK-1:0] cd_req;
@@ -358,6 +384,7 @@ module mkh_trk #(
           .clk             (clk),
           .rst             (rst),
           .alloc_me        (alloc_me[g]),
+          .alloc_res       (alloc_res),
           .alloc_link      (alloc_link[g]),
           .alloc_opcode    (alloc_opcode),
           .alloc_src       (alloc_src),
@@ -404,9 +431,19 @@ module mkh_trk #(
           .rd_err          (mrd_done_err),
           .wr_done_me      (wr_done_me[g]),
           .dbuf_busy_me    (dbuf_busy[g]),
+          .amo_iss_grant   (amo_iss_grant[g]),
+          .amo_res_sent    (amo_res_sent[g]),
+          .amo_job_done    (amo_job_done[g]),
+          .amo_drop        (amo_drop[g]),
+          .amo_iss_req     (amo_iss_req[g]),
+          .amo_iss_err     (amo_iss_err[g]),
+          .amo_job_req     (amo_job_req[g]),
+          .amo_job_kind    (amo_job_kind[g*AJOB_W+:AJOB_W]),
+          .amo_res_mode    (amo_res_mode[g]),
           .top_fix_req     (top_fix_req[g]),
           .top_lkp_req     (top_lkp_req[g]),
           .top_agent       (top_agent[g*AGENT_W+:AGENT_W]),
+          .top_clear       (top_clear[g]),
           .top_grant       (top_grant[g]),
           .trsp_req        (trsp_req[g]),
           .trsp_opcode     (trsp_opcode[g*RSPO_OP_W+:RSPO_OP_W]),
@@ -468,6 +505,8 @@ module mkh_trk #(
       .snp_sum_data     (sum_data[NUM_TRK-1:NUM_REQ_TRK]),
       .wr_done          (wr_done_me[NUM_TRK-1:NUM_REQ_TRK]),
       .dbuf_busy        (dbuf_busy[NUM_TRK-1:NUM_REQ_TRK]),
+      .amo_job_req      (amo_job_req[NUM_TRK-1:NUM_REQ_TRK]),
+      .amo_job_done     (amo_job_done[NUM_TRK-1:NUM_REQ_TRK]),
       .m_tjob_valid     (m_tjob_valid),
       .m_tjob_ready     (m_tjob_ready),
       .m_tjob_trk       (m_tjob_trk),
@@ -505,6 +544,11 @@ module mkh_trk #(
   assign top_fix_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_lkp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_agent[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
+  assign top_clear[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign amo_res_mode[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign amo_iss_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign amo_iss_err[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign amo_job_kind[NUM_TRK*AJOB_W-1:NUM_REQ_TRK*AJOB_W] = {NUM_VIC{AJOB_COPY_RELEASE}};
   assign trsp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign trsp_opcode[NUM_TRK*RSPO_OP_W-1:NUM_REQ_TRK*RSPO_OP_W] = {(NUM_VIC * RSPO_OP_W) {1'b0}};
   assign cd_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
@@ -531,6 +575,19 @@ module mkh_trk #(
 
   assign probe_hit  = (|probe_match) || vc_probe;
   assign probe_tail = (|probe_match) ? tail_idx : vc_trk;
+
+  // A victim created this cycle takes the line, so an atomic tail counts only without one.
+  reg [NUM_TRK-1:0] amo_op;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      amo_op[t] = (opcode[t*REQ_OP_W+:REQ_OP_W] == REQ_ATOMIC_ALU)
+          || (opcode[t*REQ_OP_W+:REQ_OP_W] == REQ_ATOMIC_CAS);
+    end
+  end
+
+  assign probe_tail_amo = |(tail_hit & amo_op) && !vc_probe;
+  assign trk_line = line;
 
   // BUSY WAYS
   reg [NUM_WAYS-1:0] bw_or;
@@ -676,10 +733,12 @@ module mkh_trk #(
   // DIRECTORY OPS
   reg [NUM_TRK*TOP_W-1:0] top_payload;
   wire top_hi;
+  wire top_clear_out;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
       top_payload[t*TOP_W+:TOP_W] = {
+        top_clear[t],
         top_agent[t*AGENT_W+:AGENT_W],
         opcode[t*REQ_OP_W+:REQ_OP_W],
         line[t*LINE_W+:LINE_W],
@@ -704,10 +763,10 @@ module mkh_trk #(
       .m_ready(m_top_ready),
       .m_hi   (top_hi),
       .m_idx  (m_top_trk),
-      .m_data ({m_top_agent, m_top_opcode, m_top_line, m_top_txn})
+      .m_data ({top_clear_out, m_top_agent, m_top_opcode, m_top_line, m_top_txn})
   );
 
-  assign m_top_kind = top_hi ? DOP_REMOVE : DOP_LOOKUP;
+  assign m_top_kind = !top_hi ? DOP_LOOKUP : top_clear_out ? DOP_CLEAR : DOP_REMOVE;
 
   // RESPONSES
   reg [NUM_TRK*TRSP_W-1:0] trsp_payload;
@@ -816,7 +875,9 @@ module mkh_trk #(
       ^ (^busy[NUM_TRK-1:NUM_REQ_TRK]) ^ (^top_grant[NUM_TRK-1:NUM_REQ_TRK])
       ^ (^trsp_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^trsp_held[NUM_TRK-1:NUM_REQ_TRK])
       ^ (^cd_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^cd_held[NUM_TRK-1:NUM_REQ_TRK])
-      ^ (^rel_grant[NUM_TRK-1:NUM_REQ_TRK]);
+      ^ (^rel_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^amo_res_mode)
+      ^ (^amo_iss_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^amo_res_sent[NUM_TRK-1:NUM_REQ_TRK])
+      ^ (^amo_drop[NUM_TRK-1:NUM_REQ_TRK]);
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -13,6 +13,7 @@ module mkh_trk_entry #(
     clk,
     rst,
     alloc_me,
+    alloc_res,
     alloc_link,
     alloc_opcode,
     alloc_src,
@@ -59,9 +60,19 @@ module mkh_trk_entry #(
     rd_err,
     wr_done_me,
     dbuf_busy_me,
+    amo_iss_grant,
+    amo_res_sent,
+    amo_job_done,
+    amo_drop,
+    amo_iss_req,
+    amo_iss_err,
+    amo_job_req,
+    amo_job_kind,
+    amo_res_mode,
     top_fix_req,
     top_lkp_req,
     top_agent,
+    top_clear,
     top_grant,
     trsp_req,
     trsp_opcode,
@@ -98,6 +109,7 @@ module mkh_trk_entry #(
 
   // allocation
   input wire alloc_me;
+  input wire alloc_res;  // an atomic queued on a resident line
   input wire alloc_link;  // a new entry chains behind this one
   input wire [REQ_OP_W-1:0] alloc_opcode;
   input wire [AGENT_W-1:0] alloc_src;
@@ -153,10 +165,22 @@ module mkh_trk_entry #(
   input wire wr_done_me;
   input wire dbuf_busy_me;
 
+  // far-atomic engine
+  input wire amo_iss_grant;
+  input wire amo_res_sent;
+  input wire amo_job_done;
+  input wire amo_drop;
+  output wire amo_iss_req;
+  output wire amo_iss_err;
+  output wire amo_job_req;
+  output wire [AJOB_W-1:0] amo_job_kind;
+  output wire amo_res_mode;
+
   // output requests
   output wire top_fix_req;
   output wire top_lkp_req;
   output wire [AGENT_W-1:0] top_agent;
+  output wire top_clear;
   input wire top_grant;
   output wire trsp_req;
   output wire [RSPO_OP_W-1:0] trsp_opcode;
@@ -243,6 +267,7 @@ module mkh_trk_entry #(
   wire is_upg = op_reg == REQ_UPGRADE;
   wire is_wb = op_reg == REQ_WRITE_BACK;
   wire is_wp = op_reg == REQ_WRITE_PARTIAL;
+  wire is_amo = (op_reg == REQ_ATOMIC_ALU) || (op_reg == REQ_ATOMIC_CAS);
   wire is_write = is_wb | is_wp;
   wire need_ack = is_rs | is_ru | is_upg;
 
@@ -251,7 +276,7 @@ module mkh_trk_entry #(
   // EVENT DECODE
   wire lkp_res = res_me && (res_kind == DOP_LOOKUP);
   wire lkp_ok = lkp_res && !res_bounce;
-  wire fix_res = res_me && (res_kind == DOP_REMOVE);
+  wire fix_res = res_me && ((res_kind == DOP_REMOVE) || (res_kind == DOP_CLEAR));
   wire lkp_issue = top_grant && top_lkp_req;
   wire fix_issue = top_grant && top_fix_req;
   wire pred_live = live_all[pred_reg];
@@ -263,27 +288,34 @@ module mkh_trk_entry #(
   wire snp_ok = !snp_exp_reg || snp_seen_reg;
   wire rpl_fwd = rpl_reg == RPL_FWD;
   wire fwd_failed = looked && rpl_fwd && snp_seen_reg && sum_not_fwd;
-  wire fb_read = fwd_failed && !sum_data;
+  wire amo_fb_read;
+  wire fb_read = (fwd_failed && !sum_data) || amo_fb_read;
+  wire recall = looked && (rpl_reg == RPL_RECALL);
+  wire copy_done;
+  wire merge_done;
+
+  wire data_full = beat0_reg && beat1_reg;
+  wire wr_need = looked && (is_write ? wr_exp_reg : ((snp_seen_reg && sum_data) || (recall && is_rs)));
+  wire wr_ok = wr_need && snp_ok && (!is_write || data_full) && (!recall || copy_done);
+  wire wr_done = wr_sent_reg && !mreq_held;
 
   wire rd_needed = rd_exp_reg || fb_read;
   wire rd_ok = !rd_needed || rd_seen_reg;
-  wire cd_need = (looked && (rpl_reg == RPL_COMP_DATA)) || fwd_failed;
-  wire cd_ok = cd_need && snp_ok && rd_ok;
+  wire cd_need = (looked && (rpl_reg == RPL_COMP_DATA)) || fwd_failed || (recall && !is_wp);
+  wire cd_ok = cd_need && snp_ok && rd_ok && (!recall || (copy_done && (!is_rs || wr_done)));
   wire cd_done = cd_sent_reg && !cd_held;
 
-  wire data_full = beat0_reg && beat1_reg;
-  wire wr_need = looked && (is_write ? wr_exp_reg : (snp_seen_reg && sum_data));
-  wire wr_ok = wr_need && snp_ok && (!is_write || data_full);
-  wire wr_done = wr_sent_reg && !mreq_held;
-
-  wire rsp_need = looked && ((rpl_reg == RPL_COMP) || (rpl_reg == RPL_COMP_DBID));
-  wire rsp_ok = rsp_need && ((rpl_reg == RPL_COMP_DBID) || (snp_ok && (!wr_need || wr_done)));
+  wire rsp_need = looked && ((rpl_reg == RPL_COMP) || (rpl_reg == RPL_COMP_DBID) || (recall && is_wp));
+  wire rsp_ok = rsp_need && ((rpl_reg == RPL_COMP_DBID)
+      || (snp_ok && (!wr_need || wr_done) && (!recall || merge_done)));
   wire rsp_done = rsp_sent_reg && !trsp_held;
 
   wire fix_ev_need = looked && is_rs && rpl_fwd && snp_seen_reg && sum_evicting;
-  wire fix_err_need = looked && need_ack && rd_seen_reg && rd_err_reg;
+  wire fix_err_need = looked && (need_ack || is_amo) && rd_seen_reg && rd_err_reg;
 
-  wire lock_done = looked && snp_ok
+  wire amo_lock_done;
+  wire amo_pending;
+  wire lock_done = is_amo ? amo_lock_done : looked && snp_ok
       && (!cd_need || cd_done)
       && (!rsp_need || rsp_done)
       && (!wr_need || wr_done)
@@ -294,8 +326,8 @@ module mkh_trk_entry #(
 
   wire rd_out = (rd_exp_reg || rd_sent_reg) && !rd_seen_reg;
   wire wr_out = wr_sent_reg && !wr_seen_reg;
-  wire dbid_out = is_wp && !(dbid_sent_reg && !trsp_held);
-  wire free_ok = busy_reg && !live_reg && !rd_out && !wr_out && !dbid_out
+  wire dbid_out = (is_wp || is_amo) && !(dbid_sent_reg && !trsp_held);
+  wire free_ok = busy_reg && !live_reg && !rd_out && !wr_out && !dbid_out && !amo_pending
       && !fix_fly_reg && !rel_pend_reg && !dbuf_busy_me && !cd_guard_reg
       && !trsp_held && !cd_held && !mreq_held;
 
@@ -305,14 +337,16 @@ module mkh_trk_entry #(
         : (bnc_why_reg == BNC_SET_BUSY) ? set_rel_reg : vic_done_reg);
   wire fix_ev_req = fix_ev_need && !fix_ev_sent_reg;
   wire fix_err_req = fix_err_need && !fix_err_sent_reg;
-  wire dbid_req = busy_reg && is_wp && !dbid_sent_reg;
+  wire dbid_req = busy_reg && (is_wp || is_amo) && !dbid_sent_reg;
   wire rsp_req = rsp_ok && !rsp_sent_reg;
   wire wr_req = wr_ok && !wr_sent_reg;
   wire rd_req = fb_read && !rd_sent_reg;
 
-  assign top_lkp_req = live_reg && !chained_reg && lk_pend_reg && !lk_fly_reg && lk_cause;
+  assign top_lkp_req = live_reg && !chained_reg && lk_pend_reg && !lk_fly_reg && lk_cause
+      && !amo_res_mode;
   assign top_fix_req = !fix_fly_reg && (fix_ev_req || fix_err_req);
   assign top_agent = fix_ev_req ? snp_src_reg : src_reg;
+  assign top_clear = is_amo;
 
   assign trsp_req = dbid_req || rsp_req;
   assign trsp_opcode = dbid_req ? RSPO_DBID
@@ -329,8 +363,56 @@ module mkh_trk_entry #(
 
   // CAM AND BUSY WAYS
   assign probe_match = live_reg && (line_reg == probe_line);
-  assign vc_head = vc_valid && live_reg && !chained_reg && lk_pend_reg && (line_reg == vc_line);
+  assign vc_head = vc_valid && live_reg && !chained_reg && lk_pend_reg && !amo_iss_grant
+      && (line_reg == vc_line);
   assign bw_ways = (way_hold_reg && (line_set == bw_set)) ? way_oh_reg : {NUM_WAYS{1'b0}};
+
+  // ATOMIC AND RECALL STEPS
+  mkh_amo_flow #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_amo (
+      .clk         (clk),
+      .rst         (rst),
+      .alloc_me    (alloc_me),
+      .alloc_res   (alloc_res),
+      .busy        (busy_reg),
+      .live        (live_reg),
+      .head        (!chained_reg || !pred_live),
+      .looked      (looked),
+      .is_amo      (is_amo),
+      .is_wp       (is_wp),
+      .release_line(need_ack),
+      .rpl         (rpl_reg),
+      .snp_exp     (snp_exp_reg),
+      .snp_ok      (snp_ok),
+      .sum_data    (sum_data),
+      .rd_exp      (rd_exp_reg),
+      .rd_seen     (rd_seen_reg),
+      .rd_err      (rd_err_reg),
+      .opnd_in     (beat0_reg || beat1_reg),
+      .data_full   (data_full),
+      .fix_err_done(fix_err_done_reg),
+      .iss_grant   (amo_iss_grant),
+      .res_sent    (amo_res_sent),
+      .job_done    (amo_job_done),
+      .drop        (amo_drop),
+      .res_mode    (amo_res_mode),
+      .iss_req     (amo_iss_req),
+      .iss_err     (amo_iss_err),
+      .job_req     (amo_job_req),
+      .job_kind    (amo_job_kind),
+      .fb_read     (amo_fb_read),
+      .copy_done   (copy_done),
+      .merge_done  (merge_done),
+      .lock_done   (amo_lock_done),
+      .pending     (amo_pending)
+  );
 
   // STATE OUT
   assign busy = busy_reg;
@@ -401,7 +483,7 @@ module mkh_trk_entry #(
     vic_done_next = vic_done_reg;
     if (alloc_me) begin
       lk_pend_next = 1'b1;
-      lk_fly_next = !alloc_pred_valid;
+      lk_fly_next = !alloc_pred_valid && !alloc_res;
       bnc_next = 1'b0;
       set_rel_next = 1'b0;
       vic_done_next = 1'b0;

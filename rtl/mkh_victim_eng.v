@@ -25,6 +25,8 @@ module mkh_victim_eng #(
     snp_sum_data,
     wr_done,
     dbuf_busy,
+    amo_job_req,
+    amo_job_done,
     m_tjob_valid,
     m_tjob_ready,
     m_tjob_trk,
@@ -73,6 +75,10 @@ module mkh_victim_eng #(
   input wire [NUM_VIC-1:0] wr_done;
   input wire [NUM_VIC-1:0] dbuf_busy;
 
+  // home buffer copy of a home-owned victim
+  output wire [NUM_VIC-1:0] amo_job_req;
+  input wire [NUM_VIC-1:0] amo_job_done;
+
   // snoop jobs
   output wire m_tjob_valid;
   input wire m_tjob_ready;
@@ -107,6 +113,7 @@ module mkh_victim_eng #(
   reg [NUM_VIC-1:0] snp_seen_reg;
   reg [NUM_VIC-1:0] wr_sent_reg;
   reg [NUM_VIC-1:0] wr_seen_reg;
+  reg [NUM_VIC-1:0] copy_reg;  // home buffer line copied into the data buffer
   reg [NUM_VIC*LINE_W-1:0] line_reg;
   reg [NUM_VIC*STATE_W-1:0] state_reg;
   reg [NUM_VIC*SHR_W-1:0] shr_reg;
@@ -129,7 +136,7 @@ module mkh_victim_eng #(
     end
   end
 
-  // Home-owned entries belong to the atomic engine and get no job here.
+  // A home-owned entry needs no snoop. Its line is copied from the home buffer instead.
   wire vc_job = ((vc_state == DIR_PTR) && vc_any_slot) || (vc_state == DIR_CNT)
       || (vc_state == DIR_OWN);
 
@@ -143,6 +150,7 @@ module mkh_victim_eng #(
       wire own = state == DIR_OWN;
       wire bcast = state == DIR_CNT;
       wire sum_data = snp_sum_data[v];
+      wire home = state == DIR_HOME;
 
       // an owner is recalled from slot 0
       wire [SHR_W-1:0] owner_list = {{(SHR_W - SLOT_W) {1'b0}}, 1'b1, shr[PTR_W-1:0]};
@@ -151,14 +159,16 @@ module mkh_victim_eng #(
 
       wire create = vc_valid && vc_sel[v];
       wire snp_ok = !job_need_reg[v] || snp_seen_reg[v];
-      wire wr_need = snp_seen_reg[v] && sum_data;
+      wire wr_need = (snp_seen_reg[v] && sum_data) || (home && copy_reg[v]);
       wire wr_done_now = wr_sent_reg[v] && !mreq_held[v];
 
       assign job_req[v] = busy_reg[v] && job_need_reg[v] && !job_sent_reg[v];
       assign job_payload[v*JOB_W+:JOB_W] = {job_opcode, bcast, job_list, line};
       assign mreq_req[v] = wr_need && !wr_sent_reg[v];
 
-      assign release_lock[v] = live_reg[v] && snp_ok && (!wr_need || wr_done_now);
+      assign amo_job_req[v] = busy_reg[v] && home && !copy_reg[v];
+      assign release_lock[v] = live_reg[v] && snp_ok && (!home || copy_reg[v])
+          && (!wr_need || wr_done_now);
       assign free_ok[v] = busy_reg[v] && !live_reg[v] && (!wr_sent_reg[v] || wr_seen_reg[v])
           && !dbuf_busy[v] && !mreq_held[v] && !job_held[v];
 
@@ -174,6 +184,7 @@ module mkh_victim_eng #(
           snp_seen_reg[v] <= 1'b0;
           wr_sent_reg[v] <= 1'b0;
           wr_seen_reg[v] <= 1'b0;
+          copy_reg[v] <= 1'b0;
         end else if (create) begin
           busy_reg[v] <= 1'b1;
           live_reg[v] <= 1'b1;
@@ -183,6 +194,7 @@ module mkh_victim_eng #(
           snp_seen_reg[v] <= 1'b0;
           wr_sent_reg[v] <= 1'b0;
           wr_seen_reg[v] <= 1'b0;
+          copy_reg[v] <= 1'b0;
         end else begin
           if (free_ok[v]) begin
             busy_reg[v] <= 1'b0;
@@ -204,6 +216,9 @@ module mkh_victim_eng #(
           end
           if (wr_done[v]) begin
             wr_seen_reg[v] <= 1'b1;
+          end
+          if (amo_job_done[v]) begin
+            copy_reg[v] <= 1'b1;
           end
         end
       end
