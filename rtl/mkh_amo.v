@@ -273,7 +273,9 @@ module mkh_amo #(
   assign trk_drop = drop;
 
   // A bound tracker whose line is closing may not issue. It is dropped next
-  // cycle and looks its line up again.
+  // cycle and looks its line up again. No atomic issues in the cycle a victim of
+  // a home-owned entry is created, so the queue head is still there to be placed
+  // behind the victim.
   wire [NUM_TRK-1:0] iss_open = iss_req & ~closing;
   assign iss_grant = pick_valid ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << pick_trk) : {NUM_TRK{1'b0}};
 
@@ -441,7 +443,7 @@ module mkh_amo #(
       .rst          (rst),
       .iss_req      (iss_open),
       .iss_err      (iss_err),
-      .iss_block    (rd_want),
+      .iss_block    (rd_want || (vc_valid && (vc_state == DIR_HOME))),
       .pick_valid   (pick_valid),
       .pick_trk     (pick_trk),
       .trk_slot     (slot_reg[pick_trk]),

@@ -125,7 +125,9 @@ module mkh_amo_flow #(
   wire ready = res_reg ? (live && head) : (bound_reg && looked);
 
   assign iss_req = is_amo && ready && opnd_in && !issued_reg;
-  assign iss_err = is_amo && fill_fail && !issued_reg;
+  // The error reply also waits for the operand, because the tracker frees after
+  // it and a late operand would land in the next request's line.
+  assign iss_err = is_amo && fill_fail && opnd_in && !issued_reg;
   assign fb_read = owner_read;
   assign res_mode = res_reg;
   assign copy_done = copy_reg;

@@ -327,16 +327,25 @@ module mkh_amo_issue #(
   end
 
   // COMPDATA MERGE
-  // Line beats of the data buffer and atomic results take turns.
+  // Line beats of the data buffer and atomic results take turns. A beat that
+  // waits for the mesh port keeps its source until it is taken.
   reg turn_reg;  // 1: results first
-  wire take_res = res_out_valid && (turn_reg || !s_dcd_valid);
+  reg hold_reg;
+  reg hold_res_reg;
+  wire take_res = hold_reg ? hold_res_reg : (res_out_valid && (turn_reg || !s_dcd_valid));
   wire take_dcd = s_dcd_valid && !take_res;
 
   always @(posedge clk) begin
     if (rst) begin
       turn_reg <= 1'b0;
-    end else if (m_cdat_valid && m_cdat_ready) begin
-      turn_reg <= take_dcd;
+      hold_reg <= 1'b0;
+      hold_res_reg <= 1'b0;
+    end else begin
+      if (m_cdat_valid && m_cdat_ready) begin
+        turn_reg <= take_dcd;
+      end
+      hold_reg <= m_cdat_valid && !m_cdat_ready;
+      hold_res_reg <= take_res;
     end
   end
 

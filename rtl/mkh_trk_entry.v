@@ -363,7 +363,9 @@ module mkh_trk_entry #(
 
   // CAM AND BUSY WAYS
   assign probe_match = live_reg && (line_reg == probe_line);
-  assign vc_head = vc_valid && live_reg && !chained_reg && lk_pend_reg && !amo_iss_grant
+  // A successor whose predecessor has just left counts as a head, so a victim created in
+  // that cycle still goes ahead of it and the line keeps a single tail.
+  assign vc_head = vc_valid && live_reg && (!chained_reg || !pred_live) && lk_pend_reg
       && (line_reg == vc_line);
   assign bw_ways = (way_hold_reg && (line_set == bw_set)) ? way_oh_reg : {NUM_WAYS{1'b0}};
 

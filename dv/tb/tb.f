@@ -6,6 +6,10 @@ dv/macros/fakeregfile_32x46.v
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_home.sv
 dv/sva/mkh_admit_sva.sv
+dv/sva/mkh_amo_exec_sva.sv
+dv/sva/mkh_amo_flow_sva.sv
+dv/sva/mkh_amo_line_sva.sv
+dv/sva/mkh_amo_sva.sv
 dv/sva/mkh_dbuf_sva.sv
 dv/sva/mkh_dir_sva.sv
 dv/sva/mkh_fifo_sva.sv
