@@ -67,8 +67,12 @@ Units
      - RAM wrapper, FIFO, round-robin arbiter and its prefix OR, rotating
        find-first tree (used by admission and the snoop engine)
    * - Far-atomic engine
-     - ``mkh_amo_*`` (not built yet)
-     - Home buffer, resident-line CAM, ALU pipeline
+     - ``mkh_amo.v``, ``mkh_amo_slots.v``, ``mkh_amo_job.v``,
+       ``mkh_amo_issue.v``, ``mkh_amo_exec.v``, ``mkh_amo_alu.v``, and
+       ``mkh_amo_flow.v`` inside each request tracker
+     - Resident-line CAM and LRU, operand rows, jobs between the data buffer
+       and the home buffer, issue, result queue, home buffer and ALU
+       pipeline, replacement
    * - RAS and configuration
      - ``mkh_ras.v``, ``mkh_ras_seq.v``
      - APB registers, logs, interrupt, error injection, scrub and flush
@@ -139,10 +143,12 @@ the snoop targets and D3 only selects among them.
        per cycle.
    * - Atomic throughput
      - 1 per 2 cycles
-     - Resident-line atomics skip the directory and queue in the engine. Each
-       needs one request, one DBIDResp, one operand beat and one result beat,
-       each channel carries one per cycle, the ALU takes one per cycle, and
-       the data buffer sees 0.5 writes and 0.5 reads per cycle.
+     - Resident-line atomics skip the directory and queue on the tracker
+       chain. Each needs one request, one DBIDResp, one operand beat and one
+       result beat, each channel carries one per cycle, and the ALU takes one
+       per cycle. Operands go to the engine's operand rows and results to the
+       data-out merge, so the data buffer is not used. ``top_amo_throughput``
+       in ``make test`` measures 0.969 completions per cycle with 64 agents.
 
 Directory pipeline
 ==================
@@ -311,7 +317,9 @@ Admission takes one request per cycle, in order, from the request buffer.
   class, a pending-retry count is kept. A freed tracker is reserved for a
   grant while retries pend, and CreditGrant goes to the next agent in round
   robin within the class chosen by the low-class weight.
-- Until the atomic engine exists, atomics get Comp with ``STS_REQ_ERR``.
+- The engine's resident-line CAM is probed in the same cycle as the tracker
+  CAM. An atomic whose line is resident, and whose line has no tracker or an
+  atomic at the tail, joins the queue and sends no lookup.
 - While a flush holds it (``admit_hold``), a new request that needs a
   tracker gets RetryAck and no grant is committed. ``admit_quiet`` tells the
   flush that no reservation and no grant is left.
@@ -355,9 +363,9 @@ write enables.
      - Users
      - Rule
    * - Write
-     - data in, AXI R, atomic engine
-     - Data in is never refused, so it wins, and AXI R waits with ``RREADY``
-       low.
+     - data in, atomic engine, AXI R
+     - Data in is never refused, so it wins. The engine's copies come next,
+       and AXI R waits with ``RREADY`` low.
    * - Read
      - CompData out, AXI W, atomic engine
      - Round robin. ``dbuf_busy[t]`` is high while a CompData or W read of
@@ -368,9 +376,12 @@ mask for its enabled bytes. SnpRespData and memory read data write only the
 bytes outside the mask, so a partial write merges the same way whichever data
 arrives first.
 
-For atomics each tracker also has a 256-bit operand row in a separate array.
-The operand beat goes there and leaves the line's mask empty, so fill data
-writes the whole line and the old value is never overwritten by the operand.
+An atomic's operand beat is not written here. The buffer marks atomic
+trackers at allocation and drops their WriteData, which the engine keeps in
+its operand rows, so the line's mask stays empty, fill data writes the whole
+line, and the old value is never overwritten by the operand. Engine copies
+from the home buffer write only the bytes outside the mask, so a WritePartial
+on a home-owned line merges the same way whichever arrives first.
 
 Memory port
 ===========
@@ -395,28 +406,100 @@ A miss that replaces a valid entry moves the old entry into a free victim
 tracker in D4, and the new line takes the way at once. The victim tracker
 invalidates the sharers (the list, or a broadcast with no exclusion), recalls
 an owner with SnpInvData, writes dirty data from its own buffer line to
-memory, and frees. With the atomic engine, it also asks the engine to write
-back a home-owned line, and the engine's own replacement of a resident line
-runs as a victim with a clear pass. Victims need only snoop answers and memory
-writes, which always drain, so they always finish.
+memory, and frees. A home-owned victim instead asks the engine to copy the
+home buffer line into its buffer line and release it, then writes it to
+memory. The engine's own replacement of a resident line runs the same way: a
+``DOP_REPLACE`` op clears the entry in D3 and creates the victim in D4.
+Victims need only snoop answers, engine copies and memory writes, which
+always drain, so they always finish.
 
 Far-atomic engine
 =================
 
-The engine is specified but not built. It holds ``AMO_LINES`` = 32 lines in
-M in a 1R1W buffer with byte write enables and a resident-line CAM. Admission
-probes that CAM beside the tracker CAM. An atomic that hits a resident line,
-with no other kind of request holding or waiting on it, gets its tracker and
-DBIDResp and joins the engine's in-order queue for the line, and issues once
-its operand is in. Any other request on the line takes the lock and waits for
-the engine to drain the line.
+The engine holds ``AMO_LINES`` = 32 lines in M. ``mkh_amo_slots`` keeps the
+resident-line CAM (line, valid, reserved for a fill, leaving), a count of
+atomics bound to each line, and an age matrix for LRU. Admission probes the
+CAM beside the tracker CAM.
 
-The ALU pipeline reads the line and registers the operand's lane, executes,
-and writes only that lane. Consecutive ops on the same word forward the
-result to the ALU input. The old value goes from the ALU straight to the
-data-out queue and never through the data buffer. A 64-bit add stage takes
-about 1.1 ns at the slow corner, which leaves room for the select and the lane
-write in 2.5 ns.
+Atomics use the tracker chain as their per-line queue. Every atomic gets
+DBIDResp at allocation, and its operand beat goes to a per-tracker operand
+row. A queued atomic (one that joined a resident line) issues once it heads
+the chain and its operand is in, and it releases the line's lock in the same
+cycle, so the next atomic of the line can issue one cycle later. Any other
+request on the line chains behind the atomics and waits for them. An atomic
+that is not queued looks the line up like any other request:
+
+- Home owned: a bind job tells the engine its line, then it issues.
+- Anything else: D3 writes the entry home owned and starts the snoops and the
+  memory read of the fill table. An owner's data arrives with its
+  SnpRespData, otherwise the tracker reads memory after the summary. A fill
+  job copies the tracker's buffer line into a free home buffer line and adds
+  the line to the CAM, then the atomic issues.
+- A read error sends the error reply once the operand is in, and a
+  ``DOP_CLEAR`` pass. Nothing is filled.
+
+``mkh_amo_issue`` picks one ready tracker per cycle round robin and reads its
+operand row and request fields. The issue goes to ``mkh_amo_exec`` in the next
+cycle with a place in the result queue already reserved. Results come back in
+issue order, take the requester fields from a queue kept in the same order,
+and alternate with the data buffer's CompData beats toward the mesh port.
+
+``mkh_amo_job`` runs one job at a time between the data buffer and the home
+buffer. Jobs are bind, fill, copy, copy and release, and merge. A copy or
+merge waits until no atomic is in flight on the line. A fill is passed over
+while no home buffer line is free, so it never blocks the copy that frees
+one. Recalls use them as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Request on a home-owned line
+     - Steps after the lookup
+   * - ReadShared
+     - Copy and release, memory write, CompData E
+   * - ReadUnique, Upgrade
+     - Copy and release, CompData M
+   * - ReadOnce
+     - Copy, CompData I
+   * - WritePartial
+     - Copy outside the requester's bytes, both WriteData beats in, merge
+       back into the home buffer, Comp
+   * - Home-owned victim
+     - Copy and release, memory write
+
+When a fill finds every line taken and no line leaving, the engine sends the
+least recently used line with no atomic bound to D0 as ``DOP_REPLACE``. When
+the victim of a home-owned entry is created, the engine marks its line
+leaving. Atomics bound to that line and not yet issued drop back to a lookup.
+No atomic issues in the cycle of the creation, and a successor whose
+predecessor leaves in that cycle counts as a head, so the victim is placed
+ahead of the line's first waiting tracker and the line keeps one tail.
+
+The flush hook is ``flush_req`` in and ``flush_done`` out. While
+``flush_req`` is high the CAM reports no resident line to admission and the
+engine replaces every resident line in turn. ``flush_done`` is high while
+``flush_req`` is high, no line is resident or being filled, no job runs and
+no atomic is in flight. ``DOP`` code 6 is left to the RAS unit's flush walk.
+
+The home buffer in ``mkh_amo_exec`` is 64 rows of 256 bits (row = slot and
+beat) behind ``mkh_ram_1r1w``, read data one cycle after the read. The ALU
+pipeline has five stages:
+
+- Issue (cycle 0) reads the row.
+- Load (1) picks the 128-bit lane of addr[4] and aligns the operand and the
+  compare value.
+- Execute (2) runs the ALU. The 64-bit add and compare work in 32-bit halves.
+- Commit (3) writes the op's *n* bytes and drives the result, so the result
+  latency is 3 cycles. Beat reads take 2 cycles.
+- Retire (4) keeps the written lane one more cycle.
+
+An atomic one cycle behind another on the same lane takes the commit lane's
+bytes at the ALU input, two behind merges the commit lane in load, and three
+behind merges the retire lane in load, because its read met the lane write in
+the same cycle. ``busy`` of a line is high from the cycle after an issue
+through its lane write, so the engine counts the issue cycle and the next as
+busy itself.
 
 RAS and configuration
 =====================
@@ -440,7 +523,7 @@ admission hold and the injection mask).
   ``ARM``. The window keeps the clean entry.
 
 Scrub and flush share one op port into D0 (``s_rop``), which the directory
-serves only when neither tracker ops nor admission want the cycle. A scrub op
+serves only when no tracker op, home buffer replacement or admission op wants the cycle. A scrub op
 (``DOP_SCRUB``) reads a row and does nothing else, so the D2 repair
 rewrites its error ways and D4 reports the event.
 
@@ -521,14 +604,18 @@ and one more data bit would need 8.
      - 64 x 88
      - 5.6 Kbit
      - 2 of 64x64, flops at the layout size
-   * - Operand rows
+   * - Operand rows (engine)
      - 64 x 256
      - 16 Kbit
-     - 4 of 64x64 (not built)
+     - 4 of 64x64, 6 of 32x46
+   * - Atomic request fields (engine)
+     - 64 x 28
+     - 1.8 Kbit
+     - flops
    * - Home buffer
      - 64 x 256
      - 16 Kbit
-     - 4 of 64x64 (not built)
+     - 4 of 64x64
 
 Synthesis counts 29,980 registers at the default size (``make synth``),
 mostly tracker, admission and data buffer state.

@@ -22,18 +22,8 @@ active-high reset ``rst``. There are no clock crossings.
 Build status
 ============
 
-The far-atomic engine is specified here, but its RTL is not part of the
-current build. In the current build:
-
-- Every AtomicAlu and AtomicCas that passes the opcode and address checks
-  receives Comp with ``STS_REQ_ERR`` from admission and is reported with code
-  2 (atomic not supported). No DBIDResp is sent, and no state changes.
-- Replaced directory entries are handled by the two victim trackers inside
-  the tracker unit, which invalidate sharers, recall an owner and write dirty
-  data back. No line is ever home owned, so the home-buffer part of the victim
-  flow does not occur.
-- A flush has no home-buffer lines to write back, so its engine step ends at
-  once.
+The far-atomic engine and the RAS and configuration unit are both part of
+the current build, and every flow of this document is served.
 
 Parameters
 ==========
@@ -1486,6 +1476,27 @@ Atomics on one resident line execute in arrival order, one per cycle at
 most. A line in the home buffer leaves it only by recall, by replacement in the
 home buffer, by directory victimization (written to memory) or by flush.
 
+Every atomic receives DBIDResp as soon as it has a tracker, whatever the entry
+holds, and its result or error reply comes only after its operand beat has
+arrived. The error reply of a failed fill is one CompData beat on ``beat`` =
+addr[5] with status ``STS_DATA_ERR``, state I, ``be`` on the *n* bytes at
+addr[4:0] and zero data.
+
+Invariant 3 holds for resident-line atomics in this form. An atomic that
+arrives on a resident line whose trackers, if any, end in an atomic joins the
+line's queue behind them and does not look the line up. The queue holds the
+line as a tracker would: an atomic issues only when every other tracker of
+the line waits behind it, one per cycle, and queued atomics never enter the
+directory. When the line starts to leave the home buffer, the atomics still
+queued look the line up in order, as any other request would.
+
+Replacement works through the victim path. The engine sends the least
+recently used resident line that has no atomic queued to the directory, which
+clears its entry and hands it to a free victim tracker. The victim tracker
+writes the line to memory and releases the home buffer line, and requests to
+that line wait for it as for any victim. A replacement is retried when the
+entry is held by a transaction or no victim tracker is free.
+
 Agent obligations
 =================
 
@@ -1694,12 +1705,17 @@ Atomic against a recall
   Atomics queued on a resident line before a ReadShared, ReadUnique or
   Upgrade execute first, in order. The recall then moves the line to R.
   Atomics that arrive after the recall wait behind it and find owner R, so
-  they recall the line with SnpInvData and fill the home buffer again.
+  they recall the line with SnpInvData and fill the home buffer again. A
+  ReadOnce or WritePartial behind queued atomics likewise waits for them, and
+  atomics behind it see its data.
 
 Atomic against a victim
   A victim created on a line whose atomic has a tracker but has not yet
   looked up (for example a broadcast entry) is placed ahead of that atomic.
   The atomic then misses and fills from memory after the victim's write-back.
+  The same holds for a victim of a home-owned entry, including a home buffer
+  replacement: atomics already issued finish first, the line is written back,
+  and queued atomics that had not issued look the line up after the victim.
 
 Reads and writes of one line at the memory port
   An AR for a line is not issued while an AW for it waits for its B. An AW is
