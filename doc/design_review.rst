@@ -28,8 +28,8 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        with no other kind of request on it gets its tracker and DBIDResp at
        once and joins the engine's queue without a directory pass. Other
        requests take the lock and wait for the engine to drain the line.
-     - ``top_amo_rate``, ``top_amo_readshared_mid_stream`` (both planned,
-       with the atomic engine)
+     - ``top_amo_throughput`` (PERF ``amo_rate``, default set only),
+       ``top_amo_recall``
    * - DR-2
      - A miss replaces line X (pointer S {A}) while A's Evict of X is in D3.
        The Evict matches the new victim and is bounced, but has no tracker to
@@ -119,8 +119,9 @@ in ``make test`` at the default, minimum and maximum parameter sets.
      - Register the operand lane after the buffer read, write only that lane,
        forward only between consecutive ops on the same word, and send the
        old value straight to the data-out queue.
-     - ``top_amo_rate``, ``make synth`` (both planned, with the atomic
-       engine)
+     - ``top_amo_throughput`` (default set only), ``top_amo_same_word``,
+       ``make synth-unit UNIT=mkh_amo`` (met, worst slack 43.5 ps) and
+       ``make synth-unit UNIT=mkh_amo_exec``
    * - DR-11
      - At 512 sets the tag is 29 bits, so an entry is 60 data and 8 check
        bits, a row 1,103 bits, and the directory needs 18 macro columns, not
@@ -137,17 +138,19 @@ in ``make test`` at the default, minimum and maximum parameter sets.
      - high
      - Settled by an agent obligation. A caching agent completes the Evict or
        WriteBack of its own copy before it sends an atomic to that line.
-     - Rule check in the top-level agent models (planned, with the atomic
-       engine)
+     - The rule 10 check in the agents' atomic issue (every test with
+       atomics), ``top_amo_own_copy``
    * - SR-2
      - The atomic operand sat in the requester bytes of the fill line, so the
        fill kept the operand and lost the old memory value.
      - high
-     - Each tracker has a separate operand row, and its requester-byte mask
-       stays empty, so the fill writes the whole line. The atomic engine is
-       not built yet.
-     - Random top-level atomics against the reference model (planned, with
-       the atomic engine)
+     - Each tracker has a separate operand row in the atomic engine, and the
+       data buffer drops an atomic's WriteData, so its requester-byte mask
+       stays empty and the fill writes the whole line.
+     - ``top_amo_miss_flows``, ``top_amo_random`` and the random tests
+       ``top_random``, ``top_random_backpressure``, ``top_random_contention``,
+       ``top_random_errors``, ``top_random_overflow``. ``top_amo_random`` and
+       ``top_random_overflow`` fail, see the known issues.
    * - SR-3
      - Evict completions had no reserved space. Under long response
        backpressure the directory produced an Evict's Comp with nowhere to
