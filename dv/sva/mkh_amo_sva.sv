@@ -168,6 +168,16 @@ module mkh_amo_sva #(
   a_release_resident :
   assert property (@(posedge clk) disable iff (rst) release_valid |-> slot_valid[release_slot]);
 
+  // A line that starts to leave keeps leaving, and stays out of the replacement
+  // choice and the queue, until its copy releases it.
+  generate
+    for (k = 0; k < AMO_LINES; k = k + 1) begin : g_leave
+      a_leaving_held :
+      assert property (@(posedge clk) disable iff (rst)
+          slot_leaving[k] && !(release_valid && (release_slot == k)) |=> slot_leaving[k]);
+    end
+  endgenerate
+
   // ONE ACTIVE TRACKER PER LINE
   // A queued atomic holds its line through the tracker chain and never enters the
   // directory. It issues only to a resident line that is not leaving, and only

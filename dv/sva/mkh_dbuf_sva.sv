@@ -54,6 +54,7 @@ module mkh_dbuf_sva #(
     read_en,
     read_row,
     read_grant,
+    dati_operand,
     cd_inflight,
     wd_inflight,
     cd_out_ready,
@@ -123,7 +124,8 @@ module mkh_dbuf_sva #(
   input wire [ROW_ADDR_W-1:0] write_row;
   input wire read_en;
   input wire [ROW_ADDR_W-1:0] read_row;
-  input wire [1:0] read_grant;
+  input wire [2:0] read_grant;  // CompData, W, atomic engine
+  input wire dati_operand;  // an atomic operand, which sets no mask
   input wire cd_inflight;
   input wire wd_inflight;
   input wire cd_out_ready;
@@ -233,7 +235,7 @@ module mkh_dbuf_sva #(
   // REQUESTER-BYTE MASK
   a_mask_set :
   assert property (@(posedge clk) disable iff (rst)
-      s_dati_valid && (s_dati_opcode == DATI_WRITE) && !alloc_valid |=>
+      s_dati_valid && (s_dati_opcode == DATI_WRITE) && !alloc_valid && !dati_operand |=>
       (mask_reg[dati_row_last*BE_W+:BE_W] & dati_be_last) == dati_be_last);
   a_alloc_clears :
   assert property (@(posedge clk) disable iff (rst)

@@ -26,6 +26,8 @@ module mkh_dir_sva #(
     s_aop_line,
     s_aop_agent,
     s_aop_txn,
+    s_eop_valid,
+    s_eop_ready,
     vic_free,
     m_djob_valid,
     m_djob_mode,
@@ -75,6 +77,8 @@ module mkh_dir_sva #(
   input wire [LINE_W-1:0] s_aop_line;
   input wire [AGENT_W-1:0] s_aop_agent;
   input wire [TXN_W-1:0] s_aop_txn;
+  input wire s_eop_valid;  // home buffer replacements
+  input wire s_eop_ready;
   input wire [NUM_VIC-1:0] vic_free;
   input wire m_djob_valid;
   input wire m_djob_mode;
@@ -141,9 +145,10 @@ module mkh_dir_sva #(
   wire top_fire = s_top_valid && s_top_ready;
   wire aop_fire = s_aop_valid && s_aop_ready;
   wire evict_fire = (top_fire && s_top_kind == DOP_EVICT) || (aop_fire && s_aop_kind == DOP_EVICT);
+  wire eop_fire = s_eop_valid && s_eop_ready;
   wire result_fire = (top_fire && (s_top_kind == DOP_LOOKUP || s_top_kind == DOP_REMOVE ||
       s_top_kind == DOP_CLEAR)) || (aop_fire && (s_aop_kind == DOP_LOOKUP ||
-      s_aop_kind == DOP_REMOVE || s_aop_kind == DOP_CLEAR));
+      s_aop_kind == DOP_REMOVE || s_aop_kind == DOP_CLEAR)) || eop_fire;
 
   // SOURCE HANDSHAKES
   a_top_hold :
@@ -279,6 +284,8 @@ bind mkh_dir mkh_dir_sva #(
     .s_aop_line   (s_aop_line),
     .s_aop_agent  (s_aop_agent),
     .s_aop_txn    (s_aop_txn),
+    .s_eop_valid  (s_eop_valid),
+    .s_eop_ready  (s_eop_ready),
     .vic_free     (vic_free),
     .m_djob_valid (m_djob_valid),
     .m_djob_mode  (m_djob_mode),

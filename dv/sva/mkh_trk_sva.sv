@@ -298,8 +298,8 @@ module mkh_trk_sva #(
   a_vc_target_free :
   assert property (@(posedge clk) disable iff (rst) vc_valid |-> vc_target_free == vc_sel);
 
-  a_vc_not_home :
-  assert property (@(posedge clk) disable iff (rst) vc_valid |-> vc_state != DIR_HOME);
+  a_vc_valid_entry :
+  assert property (@(posedge clk) disable iff (rst) vc_valid |-> vc_state != DIR_INV);
 
   a_vic_live_busy :
   assert property (@(posedge clk) disable iff (rst) (vic_live & vic_free) == 0);
@@ -314,8 +314,7 @@ module mkh_trk_sva #(
 
   a_alloc_opcode :
   assert property (@(posedge clk) disable iff (rst)
-      alloc_valid |-> alloc_opcode != REQ_EVICT && alloc_opcode != REQ_ATOMIC_ALU
-      && alloc_opcode != REQ_ATOMIC_CAS);
+      alloc_valid |-> alloc_opcode != REQ_EVICT);
 
   a_alloc_pred_live :
   assert property (@(posedge clk) disable iff (rst)
@@ -333,7 +332,8 @@ module mkh_trk_sva #(
 
   // RESULTS AND EVENTS
   a_res_busy :
-  assert property (@(posedge clk) disable iff (rst) res_valid |-> busy[res_trk]);
+  assert property (@(posedge clk) disable iff (rst)
+      res_valid && (res_kind != DOP_REPLACE) |-> busy[res_trk]);
 
   a_res_lookup_pending :
   assert property (@(posedge clk) disable iff (rst)
@@ -370,7 +370,8 @@ module mkh_trk_sva #(
   endgenerate
 
   // DATA BEATS
-  // Each write beat arrives once per transaction, and only for a write.
+  // Each write beat arrives once per transaction, and only for a write or an
+  // atomic's operand.
   reg [NUM_TRK-1:0] beat0_seen;
   reg [NUM_TRK-1:0] beat1_seen;
   reg [NUM_TRK*REQ_OP_W-1:0] op_seen;
@@ -402,7 +403,8 @@ module mkh_trk_sva #(
 
   a_beat_for_write :
   assert property (@(posedge clk) disable iff (rst)
-      dati_write |-> dati_op == REQ_WRITE_BACK || dati_op == REQ_WRITE_PARTIAL);
+      dati_write |-> dati_op == REQ_WRITE_BACK || dati_op == REQ_WRITE_PARTIAL
+      || dati_op == REQ_ATOMIC_ALU || dati_op == REQ_ATOMIC_CAS);
 
   // OUTPUT HANDSHAKES
   a_top_hold :
