@@ -295,7 +295,10 @@ module mkh_trk_entry #(
   wire merge_done;
 
   wire data_full = beat0_reg && beat1_reg;
-  wire wr_need = looked && (is_write ? wr_exp_reg : ((snp_seen_reg && sum_data) || (recall && is_rs)));
+  // An atomic keeps the owner's dirty data in the home buffer and writes nothing, because
+  // it releases the line at issue and a late write could land after a recall's.
+  wire wr_need = looked && (is_write ? wr_exp_reg
+      : ((snp_seen_reg && sum_data && !is_amo) || (recall && is_rs)));
   wire wr_ok = wr_need && snp_ok && (!is_write || data_full) && (!recall || copy_done);
   wire wr_done = wr_sent_reg && !mreq_held;
 
