@@ -76,7 +76,7 @@ module mkh_amo_issue #(
   // tracker requests
   input wire [NUM_TRK-1:0] iss_req;
   input wire [NUM_TRK-1:0] iss_err;  // the fill failed, send the error reply instead
-  input wire iss_block;  // the job unit wants the buffer read port
+  input wire iss_block;  // no pick this cycle
   output wire pick_valid;
   output wire [TRK_W-1:0] pick_trk;
   input wire [AMO_SLOT_W-1:0] trk_slot;  // slot of pick_trk
@@ -215,8 +215,8 @@ module mkh_amo_issue #(
   assign m_iss_operand = opnd_rd_data;
   assign m_iss_trk = stage_trk_reg;
 
-  // The issue stage and the cycle after it count as busy, in case the pipeline
-  // raises its own busy bit a cycle after the issue.
+  // The pipeline raises busy only from the cycle after an issue, so the issue
+  // stage and the cycle after it count as busy here.
   assign slot_busy = exec_busy
       | (stage_valid_reg ? ({{(AMO_LINES - 1) {1'b0}}, 1'b1} << stage_slot_reg) : {AMO_LINES{1'b0}})
       | (last_valid_reg ? ({{(AMO_LINES - 1) {1'b0}}, 1'b1} << last_slot_reg) : {AMO_LINES{1'b0}});
