@@ -149,8 +149,7 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        stays empty and the fill writes the whole line.
      - ``top_amo_miss_flows``, ``top_amo_random`` and the random tests
        ``top_random``, ``top_random_backpressure``, ``top_random_contention``,
-       ``top_random_errors``, ``top_random_overflow``. ``top_amo_random`` and
-       ``top_random_overflow`` fail, see the known issues.
+       ``top_random_errors``, ``top_random_overflow``
    * - SR-3
      - Evict completions had no reserved space. Under long response
        backpressure the directory produced an Evict's Comp with nowhere to

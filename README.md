@@ -76,10 +76,16 @@ were added.
 | Dirty read to forward snoop | at most 6 cycles | 6 | 6 | 6 |
 | Directory acceptance, clean evicts and upgrades, 20,000 cycles | at least 0.9 per cycle | 1.000 | 0.292 | 1.000 |
 | AXI R busy, random read misses, 40-cycle memory | at least 90 % | 100 % | 25.4 % | 100 % |
-| Atomic throughput | one per 2 cycles | not built | not built | not built |
+| Atomic throughput, 64 agents adding to one resident line | at least 0.5 per cycle | 0.969 | not run | not run |
 
 The minimum set has 16 trackers, 14 reads in flight and 256 directory
-entries, and its two throughput figures are printed as information.
+entries, and its two throughput figures are printed as information. The
+atomic throughput test (`top_amo_throughput`) runs at the default set only.
+
+Measured by `make synth-unit UNIT=mkh_amo` (far-atomic engine with its home
+buffer, default size, same corner and clock): 53,487 cells, 9,862 registers
+and 8 register-file macros, worst setup slack +43.5 ps with no failing
+endpoint.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`): 200,534 cells, 29,980 registers
@@ -90,16 +96,10 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
 
 ## Known issues
 
-- The far-atomic engine is not built. Every AtomicAlu and AtomicCas receives
-  Comp with the request-error status, so the far-atomic tests, which are
-  listed as known issues in `dv/regress.list`, fail, and so do
-  `top_random`, `top_random_contention`, `top_random_overflow`,
-  `top_random_errors` and `top_random_backpressure`, which send atomics too.
-  The atomic throughput target, DR-1 and the atomic corner cases of the
-  requirements are not met yet. Against the engine's RTL before it joined
-  the build, seed 6 of `top_amo_random` at the default set fails: the dirty
-  line that an atomic fill took from its owner reaches memory after a later
-  recall has written the line, so a later fill returns a stale value.
+- The far-atomic engine's flush hook is tied off until the RAS unit drives
+  it, so flushing a home buffer line is not tested.
+- Mutant M42 (the issue pick's round-robin start) survives and is listed in
+  `dv/mutants/open.tsv`. It looks equivalent, but no proof has been written.
 - The RAS and configuration unit is not built. Every APB access completes with
   PSLVERR, `irq` stays low, QoS settings hold their reset values, and scrub,
   flush, error logs and error injection are absent.
