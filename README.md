@@ -100,6 +100,10 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
   it, so flushing a home buffer line is not tested.
 - Mutant M42 (the issue pick's round-robin start) survives and is listed in
   `dv/mutants/open.tsv`. It looks equivalent, but no proof has been written.
+- A fill that waits for a free home buffer line has no reservation of the
+  line that its replacement frees, so another fill can take it and the wait
+  has no stated bound. The engine's jobs (fills, copies, merges) also run one
+  at a time, which costs latency, not correctness, under many misses.
 - The RAS and configuration unit is not built. Every APB access completes with
   PSLVERR, `irq` stays low, QoS settings hold their reset values, and scrub,
   flush, error logs and error injection are absent.
