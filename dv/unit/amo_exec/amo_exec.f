@@ -2,7 +2,6 @@
 rtl/mkh_ram_1r1w.v
 dv/macros/fakeregfile_32x46.v
 dv/macros/fakeregfile_64x64.v
-dv/macros/fakeregfile_128x64.v
 rtl/mkh_amo_alu.v
 rtl/mkh_amo_exec.v
 dv/sva/mkh_ram_1r1w_sva.sv
