@@ -278,9 +278,9 @@ module mkh_dbuf #(
   end
 
   // WRITE SELECT
-  // Data in always takes the port, then the engine. Memory read data waits with
-  // ready low. An atomic operand is not written here and leaves the mask empty,
-  // so the fill that follows writes the whole line.
+  // Data in always takes the port, and memory read data waits with ready low.
+  // Engine copies take the cycles left over. An atomic operand is not written
+  // here and leaves the mask empty, so the fill that follows writes the whole line.
   assign dati_is_write = s_dati_opcode == DATI_WRITE;
   assign dati_operand = dati_is_write && amo_reg[s_dati_htxn];
   assign dati_line = dati_is_write && !dati_operand;
@@ -295,14 +295,14 @@ module mkh_dbuf #(
   assign dati_held = mask_reg[dati_row*BE_W+:BE_W];
   assign rdat_held = mask_reg[rdat_row*BE_W+:BE_W];
   assign ewr_held = mask_reg[ewr_row*BE_W+:BE_W];
-  assign s_rdat_ready = !rst && !s_dati_valid && !s_ewr_valid;
-  assign s_ewr_ready = !rst && !s_dati_valid;
+  assign s_rdat_ready = !rst && !s_dati_valid;
+  assign s_ewr_ready = !rst && !s_dati_valid && !s_rdat_valid;
 
-  assign write_en = dati_take || ewr_take || rdat_take;
-  assign write_row = dati_take ? dati_row : ewr_take ? ewr_row : rdat_row;
-  assign write_data = dati_take ? s_dati_data : ewr_take ? s_ewr_data : s_rdat_data;
+  assign write_en = dati_take || rdat_take || ewr_take;
+  assign write_row = dati_take ? dati_row : rdat_take ? rdat_row : ewr_row;
+  assign write_data = dati_take ? s_dati_data : rdat_take ? s_rdat_data : s_ewr_data;
   assign write_bytes = dati_take ? (dati_line ? s_dati_be : (s_dati_be & ~dati_held)) :
-      ewr_take ? ~ewr_held : ~rdat_held;
+      rdat_take ? ~rdat_held : ~ewr_held;
 
   generate
     for (byte_idx = 0; byte_idx < BE_W; byte_idx = byte_idx + 1) begin : g_bits

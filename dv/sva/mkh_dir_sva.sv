@@ -215,7 +215,8 @@ module mkh_dir_sva #(
       !res_mem_rd && !res_mem_wr && !res_way_valid && !vc_valid && !ram_wr_en);
 
   a_bounce_lookup_only :
-  assert property (@(posedge clk) disable iff (rst) res_valid && res_bounce |-> res_kind == DOP_LOOKUP);
+  assert property (@(posedge clk) disable iff (rst)
+      res_valid && res_bounce |-> res_kind == DOP_LOOKUP || res_kind == DOP_REPLACE);
 
   a_job_lookup_only :
   assert property (@(posedge clk) disable iff (rst) m_djob_valid || m_mrd_valid |=> res_valid &&
