@@ -363,9 +363,9 @@ write enables.
      - Users
      - Rule
    * - Write
-     - data in, atomic engine, AXI R
-     - Data in is never refused, so it wins. The engine's copies come next,
-       and AXI R waits with ``RREADY`` low.
+     - data in, AXI R, atomic engine
+     - Data in is never refused, so it wins, and AXI R waits with ``RREADY``
+       low. The engine's copies take the cycles left over.
    * - Read
      - CompData out, AXI W, atomic engine
      - Round robin. ``dbuf_busy[t]`` is high while a CompData or W read of
@@ -469,12 +469,22 @@ one. Recalls use them as follows.
      - Copy and release, memory write
 
 When a fill finds every line taken and no line leaving, the engine sends the
-least recently used line with no atomic bound to D0 as ``DOP_REPLACE``. When
-the victim of a home-owned entry is created, the engine marks its line
-leaving. Atomics bound to that line and not yet issued drop back to a lookup.
-No atomic issues in the cycle of the creation, and a successor whose
-predecessor leaves in that cycle counts as a head, so the victim is placed
-ahead of the line's first waiting tracker and the line keeps one tail.
+least recently used line with no atomic bound to D0 as ``DOP_REPLACE``. A
+replacement that the directory refuses is tried again after a short hold with
+the line that is least recently used at that time, so a line whose entry is
+held is passed over. The op is not a tracker and has no place in the victim
+trackers' oldest-first order, which is a known issue.
+
+When the victim of a home-owned entry is created, the engine marks its line
+leaving. Atomics bound to that line and not yet issued drop back to a lookup,
+and so do atomics bound to a line that a recall's copy releases, before that
+home buffer line can be filled again. No atomic issues in the cycle of the
+creation, and a successor whose predecessor leaves in that cycle counts as a
+head, so the victim is placed ahead of the line's first waiting tracker and
+the line keeps one tail. Because the replacement clears the entry in D3 and
+creates the victim in D4 of the same op, a miss cannot pick the way in
+between, and D3's comparison with live victims and the one in D4 keeps a
+second victim of the line from being created.
 
 The flush hook is ``flush_req`` in and ``flush_done`` out. While
 ``flush_req`` is high the CAM reports no resident line to admission and the

@@ -1487,15 +1487,18 @@ arrives on a resident line whose trackers, if any, end in an atomic joins the
 line's queue behind them and does not look the line up. The queue holds the
 line as a tracker would: an atomic issues only when every other tracker of
 the line waits behind it, one per cycle, and queued atomics never enter the
-directory. When the line starts to leave the home buffer, the atomics still
-queued look the line up in order, as any other request would.
+directory. When the line starts to leave the home buffer, by a victim or by
+a recall, the atomics still queued look the line up in order, as any other
+request would.
 
 Replacement works through the victim path. The engine sends the least
 recently used resident line that has no atomic queued to the directory, which
 clears its entry and hands it to a free victim tracker. The victim tracker
 writes the line to memory and releases the home buffer line, and requests to
-that line wait for it as for any victim. A replacement is retried when the
-entry is held by a transaction or no victim tracker is free.
+that line wait for it as for any victim. When the entry is held by a
+transaction or no victim tracker is free, the replacement is tried again
+after a few cycles with the line that is then least recently used, so a line
+whose entry is held is passed over.
 
 Agent obligations
 =================

@@ -100,6 +100,10 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
   it, so flushing a home buffer line is not tested.
 - Mutant M42 (the issue pick's round-robin start) survives and is listed in
   `dv/mutants/open.tsv`. It looks equivalent, but no proof has been written.
+- A home buffer replacement has no place in the victim trackers'
+  oldest-first order. While misses keep every freed victim tracker reserved,
+  the replacement is refused again and again, and the atomic that needs the
+  line has no completion bound.
 - A fill that waits for a free home buffer line has no reservation of the
   line that its replacement frees, so another fill can take it and the wait
   has no stated bound. The engine's jobs (fills, copies, merges) also run one
