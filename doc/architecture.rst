@@ -533,9 +533,9 @@ admission hold and the injection mask).
   ``ARM``. The window keeps the clean entry.
 
 Scrub and flush share one op port into D0 (``s_rop``), which the directory
-serves only when no tracker op, home buffer replacement or admission op wants the cycle. A scrub op
-(``DOP_SCRUB``) reads a row and does nothing else, so the D2 repair
-rewrites its error ways and D4 reports the event.
+serves only when no tracker op, home buffer replacement or admission op wants
+the cycle. A scrub op (``DOP_SCRUB``) reads a row and does nothing else, so the
+D2 repair rewrites its error ways and D4 reports the event.
 
 The flush sequencer goes through four states:
 
