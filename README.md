@@ -100,6 +100,10 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
   it, so flushing a home buffer line is not tested.
 - Mutant M42 (the issue pick's round-robin start) survives and is listed in
   `dv/mutants/open.tsv`. It looks equivalent, but no proof has been written.
+- `top_req_err_log` fails when the far-atomic agents are in the testbench:
+  its refused AtomicAlu outside the slice gets the Comp with the
+  request-error status and log code 0 that the specification gives, but the
+  agent does not expect a refusal of an atomic that is well formed.
 - A home buffer replacement has no place in the victim trackers'
   oldest-first order. While misses keep every freed victim tracker reserved,
   the replacement is refused again and again, and the atomic that needs the
