@@ -34,6 +34,7 @@ typedef struct {
   int pending_capacity;
   int lost;
   int errors;
+  int home_owned; /* the last atomic left the line in the home buffer, as far as the ports show */
 } line_record;
 
 /* MODEL STATE */
@@ -489,6 +490,7 @@ void ref_drop_all_holders(void) {
     table[i].writers = 0;
     table[i].counted = 0;
     table[i].pending_count = 0;
+    table[i].home_owned = 0;
   }
 }
 
@@ -529,6 +531,20 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
   *snoop = REF_SNP_NONE;
   *snoop_count = 0;
   *reply = REF_REPLY_MEMORY;
+
+  /* a home-owned line is recalled or served from the home buffer without snoops */
+  if (rec->home_owned && owner < 0 && others == 0) {
+    switch (op) {
+      case REF_READ_SHARED: *grant = REF_LST_E; break;
+      case REF_READ_UNIQUE:
+      case REF_UPGRADE: *grant = REF_LST_M; break;
+      case REF_WRITE_PARTIAL: *reply = REF_REPLY_COMP; break;
+      case REF_WRITE_BACK:
+      case REF_EVICT: *reply = REF_REPLY_COMP; break;
+      default: *grant = REF_LST_I; break;
+    }
+    return;
+  }
 
   switch (op) {
     case REF_READ_SHARED:
@@ -590,6 +606,20 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
       break;
     case REF_WRITE_BACK:
       *reply = mine == REF_LST_M ? REF_REPLY_COMP_DBID : REF_REPLY_COMP;
+      break;
+    case REF_ATOMIC_ALU:
+    case REF_ATOMIC_CAS:
+      *grant = REF_LST_I;
+      if (owner >= 0) {
+        *snoop = REF_SNP_INV_DATA;
+        *snoop_count = 1;
+      } else if (rec->counted) {
+        *snoop = REF_SNP_INV;
+        *snoop_count = num_ca;
+      } else if (others) {
+        *snoop = REF_SNP_INV;
+        *snoop_count = others;
+      }
       break;
     default:
       *reply = REF_REPLY_COMP;
@@ -688,10 +718,88 @@ int ref_atomic(long long line, int offset, int op, int size, int is_cas, const s
   unpack_word(operand, p);
   unpack_word(compare, c);
   int bad = atomic_on_line(rec->base, offset, op, size, is_cas, p, c, o);
-  if (!bad) commit_version(rec);
+  if (!bad) {
+    commit_version(rec);
+    rec->home_owned = 1;
+  }
   pack_word(o, old);
   return bad;
 }
+
+/* Partial writes in subset explain the lane when every lane byte that one of them covers
+   equals a covering write's byte and every other lane byte equals the line. */
+static int lane_matches(line_record *rec, unsigned long long subset, int offset, int n, const uint8_t *seen) {
+  for (int b = offset; b < offset + n; b++) {
+    int covered = 0, match = 0;
+    for (int i = 0; i < rec->pending_count && i < 64; i++) {
+      if (!((subset >> i) & 1ull) || !rec->pending[i].mask[b]) continue;
+      covered = 1;
+      if (rec->pending[i].data[b] == seen[b - offset]) match = 1;
+    }
+    if (!covered) match = rec->base[b] == seen[b - offset];
+    if (!match) return 0;
+  }
+  return 1;
+}
+
+/* Checks the old value an atomic returned and performs it. Partial writes still pending on
+   the line may come before it, and those that its old value shows are committed first. A
+   write whose Comp came before the atomic was issued must be among them. */
+int ref_atomic_check(long long line, int offset, int op, int size, int is_cas, const svBitVecVal *operand,
+                     const svBitVecVal *compare, const svBitVecVal *seen, long long issued) {
+  line_record *rec = find_line(line, 1);
+  uint8_t p[16], c[16], s[16], o[16];
+  int n = size_bytes(size);
+  unpack_word(operand, p);
+  unpack_word(compare, c);
+  unpack_word(seen, s);
+  if (n == 0 || offset < 0 || offset % n != 0 || offset + n > LINE_BYTES) return 2;
+
+  int mismatch = 0;
+  if (!rec->lost) {
+    unsigned long long forced = 0, best = 0;
+    int found = 0;
+    int count = rec->pending_count < MAX_SUBSET_WRITES ? rec->pending_count : MAX_SUBSET_WRITES;
+    for (int i = 0; i < count; i++)
+      if (rec->pending[i].done && rec->pending[i].done_cycle < issued) forced |= 1ull << i;
+    for (unsigned long long subset = 0; subset < (1ull << count); subset++) {
+      if ((subset & forced) != forced) continue;
+      if (found && popcount64(subset) >= popcount64(best)) continue;
+      if (lane_matches(rec, subset, offset, n, s)) {
+        best = subset;
+        found = 1;
+      }
+    }
+    if (!found) {
+      mismatch = 1;
+      printf("REF   atomic op %d size %d at byte %d of line %llx returned an old value the model does not allow\n",
+             op, n * 8, offset, line);
+      print_line("line", rec->base);
+      printf("REF   seen      ");
+      for (int i = n - 1; i >= 0; i--) printf("%02x", s[i]);
+      printf("\n");
+    } else if (best) {
+      for (int i = count - 1; i >= 0; i--) {
+        if (!((best >> i) & 1ull)) continue;
+        for (int b = 0; b < LINE_BYTES; b++)
+          if (rec->pending[i].mask[b]) rec->base[b] = rec->pending[i].data[b];
+        remove_pending(rec, i);
+      }
+      commit_version(rec);
+    }
+  }
+  if (atomic_on_line(rec->base, offset, op, size, is_cas, p, c, o)) return 2;
+  commit_version(rec);
+  rec->home_owned = 1;
+  return mismatch;
+}
+
+int ref_home_owned(long long line) {
+  line_record *rec = find_line(line, 0);
+  return rec ? rec->home_owned : 0;
+}
+
+void ref_set_home_owned(long long line, int owned) { find_line(line, 1)->home_owned = owned; }
 
 /* SELF-TEST */
 typedef struct {

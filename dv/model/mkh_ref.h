@@ -28,6 +28,8 @@ extern "C" {
 #define REF_EVICT 4
 #define REF_READ_ONCE 5
 #define REF_WRITE_PARTIAL 6
+#define REF_ATOMIC_ALU 7
+#define REF_ATOMIC_CAS 8
 
 /* snoop types, as in the snoop flit */
 #define REF_SNP_NONE (-1)
@@ -104,6 +106,10 @@ int ref_amo_compute(int op, int size, int is_cas, const svBitVecVal *old, const 
                     const svBitVecVal *compare, svBitVecVal *result);
 int ref_atomic(long long line, int offset, int op, int size, int is_cas, const svBitVecVal *operand,
                const svBitVecVal *compare, svBitVecVal *old);
+int ref_atomic_check(long long line, int offset, int op, int size, int is_cas, const svBitVecVal *operand,
+                     const svBitVecVal *compare, const svBitVecVal *seen, long long issued);
+int ref_home_owned(long long line);
+void ref_set_home_owned(long long line, int owned);
 int ref_selftest(void);
 
 #ifdef __cplusplus

@@ -39,6 +39,11 @@ import "DPI-C" function int ref_amo_compute(input int op, input int size, input 
 import "DPI-C" function int ref_atomic(input longint line, input int offset, input int op, input int size,
                                       input int is_cas, input bit [127:0] operand, input bit [127:0] compare,
                                       output bit [127:0] old);
+import "DPI-C" function int ref_atomic_check(input longint line, input int offset, input int op, input int size,
+                                            input int is_cas, input bit [127:0] operand, input bit [127:0] compare,
+                                            input bit [127:0] seen, input longint issued);
+import "DPI-C" function int ref_home_owned(input longint line);
+import "DPI-C" function void ref_set_home_owned(input longint line, input int owned);
 import "DPI-C" function int ref_selftest();
 
 // reply kinds of ref_predict
