@@ -110,6 +110,7 @@ function automatic void agents_reset();
   reqs.delete();
   data_wait.delete();
   data_due.delete();
+  amo_reset();
   for (int a = 0; a < NUM_AGENTS_TB; a++) begin
     outstanding[a] = 0;
     retried[2*a].delete();
@@ -132,6 +133,7 @@ function automatic void traffic_defaults();
   weight_evict = 15;
   weight_write_back = 15;
   weight_atomic = 0;
+  amo_refused_rate = 125;
   io_write_rate = 500;
   full_mask_rate = 200;
   high_qos_rate = 300;
@@ -207,23 +209,6 @@ function automatic int issue(int agent, int op, longint line, int qos = -1, bit 
   send_to_home(OUT_REQ, m);
   note(line, $sformatf("agent %0d issues %0d txn %0d mask %h data %h", agent, op, txn, wmask, wdata));
   return req_key(agent, txn);
-endfunction
-
-// an atomic with its address, operation and size
-function automatic int issue_atomic(int agent, int cas, longint addr, int amo_op, int amo_size, int qos = 0);
-  int key;
-  key = issue(agent, cas ? REQ_ATOMIC_CAS : REQ_ATOMIC_ALU, addr >> OFFSET_W, qos, '1, '0, 1);
-  reqs[key].addr = addr;
-  reqs[key].amo_op = amo_op;
-  reqs[key].amo_size = amo_size;
-  // the request flit queued by issue() carries the line address, so fix its fields
-  for (int i = 0; i < out_queue[agent*3+OUT_REQ].size(); i++)
-    if (out_queue[agent*3+OUT_REQ][i].txn == reqs[key].txn) begin
-      out_queue[agent*3+OUT_REQ][i].addr = addr;
-      out_queue[agent*3+OUT_REQ][i].amo_op = amo_op;
-      out_queue[agent*3+OUT_REQ][i].amo_size = amo_size;
-    end
-  return key;
 endfunction
 
 function automatic void request_sent(msg_t m);
@@ -553,6 +538,7 @@ function automatic void agent_response(int agent, msg_t m);
           foreach (data_wait[i])
             if (data_wait[i] == key)
               fail($sformatf("WritePartial of agent %0d txn %0d got Comp before its data was sent", agent, m.txn));
+          amo_settle(r.line, r.send_cycle);
           void'(ref_wp_comp(r.line, agent, r.txn, now));
           finish_request(key);
         end
@@ -561,7 +547,8 @@ function automatic void agent_response(int agent, msg_t m);
     end
 
     RSPO_DBID: begin
-      if (r.op != REQ_WRITE_PARTIAL || r.got_dbid)
+      if (is_atomic(r.op)) amo_dbid(key, m);
+      else if (r.op != REQ_WRITE_PARTIAL || r.got_dbid)
         fail($sformatf("DBIDResp to agent %0d txn %0d for request %0d", agent, m.txn, r.op));
       else begin
         r.got_dbid = 1;
@@ -620,12 +607,17 @@ function automatic void agent_data(int agent, msg_t m);
   req_t r;
   cline_t c;
   int errors_flags;
+  bit recalled;
   key = req_key(agent, m.txn);
   if (!reqs.exists(key) || reqs[key].phase != RQ_SENT) begin
     fail($sformatf("CompData to agent %0d txn %0d, which has no request waiting", agent, m.txn));
     return;
   end
   r = reqs[key];
+  if (is_atomic(r.op)) begin
+    amo_result(key, m);
+    return;
+  end
   if (r.op != REQ_READ_SHARED && r.op != REQ_READ_UNIQUE && r.op != REQ_UPGRADE && r.op != REQ_READ_ONCE) begin
     fail($sformatf("CompData to agent %0d txn %0d for request %0d", agent, m.txn, r.op));
     return;
@@ -647,6 +639,7 @@ function automatic void agent_data(int agent, msg_t m);
   r.got_data = 1;
   reqs[key] = r;
   note(r.line, $sformatf("agent %0d gets CompData %h", agent, r.rdata));
+  recalled = amo_before_read(r, m);
   errors_flags = ref_error(r.line) & 3;
   c = get_line(agent, r.line);
 
@@ -667,7 +660,7 @@ function automatic void agent_data(int agent, msg_t m);
       REQ_READ_ONCE:
       if (m.state != LST_I) fail($sformatf("ReadOnce of agent %0d line %h granted state %0d", agent, r.line, m.state));
       default:
-      if (m.state != LST_E && !(m.state == LST_M && m.forwarded))
+      if (m.state != LST_E && !(m.state == LST_M && (m.forwarded || recalled)))
         fail($sformatf("request %0d of agent %0d line %h granted state %0d", r.op, agent, r.line, m.state));
     endcase
     if (r.op == REQ_READ_ONCE) begin
@@ -732,7 +725,8 @@ endfunction
 function automatic void send_write_data(int key);
   req_t r;
   r = reqs[key];
-  send_data(r.agent, DATI_WRITE, r.rhtxn, r.wdata, r.wmask, 0, 0, 0, r.beat_gap);
+  if (is_atomic(r.op)) send_operand(key);
+  else send_data(r.agent, DATI_WRITE, r.rhtxn, r.wdata, r.wmask, 0, 0, 0, r.beat_gap);
 endfunction
 
 function automatic void random_operation();
@@ -788,18 +782,6 @@ function automatic void random_operation();
       else void'(issue(agent, c.state == LST_M ? REQ_WRITE_BACK : REQ_EVICT, line));
     end
   endcase
-endfunction
-
-// atomics are refused with STS_REQ_ERR until the atomic engine is in the build
-function automatic void random_atomic(int agent, longint line);
-  int size;
-  int cas;
-  int bytes;
-  cas = $urandom_range(1, 0);
-  size = cas ? $urandom_range(2, 0) : $urandom_range(1, 0);
-  bytes = 4 << size;
-  void'(issue_atomic(agent, cas, (line << OFFSET_W) | longint'(bytes * $urandom_range(64 / bytes - 1, 0)),
-                     $urandom_range(8, 0), size));
 endfunction
 
 // END OF TEST CHECKS

@@ -67,6 +67,7 @@ localparam int GRANT_SKEW = 4;  // admission messages a RetryAck may precede a g
 function automatic void monitor_response(msg_t m);
   string problem;
   if (trace_on) rsp_trace.push_back(m);
+  amo_port_response(m);
   if (m.op == RSPO_RETRY || m.op == RSPO_GRANT) begin
     if (show_admission)
       $display("  admission cycle %0d: %s agent %0d class %0d", m.stamp - reset_end, m.op == RSPO_RETRY ? "RetryAck" :

@@ -204,6 +204,7 @@ module tb_home #(
 
   `include "tb_mesh.svh"
   `include "tb_agents.svh"
+  `include "tb_agents_amo.svh"
   `include "tb_apb.svh"
   `include "tb_checks.svh"
   `include "tb_cover.svh"

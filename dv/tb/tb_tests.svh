@@ -135,6 +135,7 @@ endtask
 task automatic finish_test();
   int bad;
   drain();
+  amo_recall_all();
   bad = copies_check();
   if (bad) fail($sformatf("%0d agent copies differ from the model", bad));
   bad = memory.check_memory();
@@ -537,25 +538,6 @@ task automatic test_bad_opcode();
     refuse(other_agent(-1), op, fresh_line());
     refuse(io_agent(), op, fresh_line());
   end
-endtask
-
-// atomics are refused while the atomic engine is not in the build
-task automatic test_atomic_error();
-  int key;
-  longint line;
-  mesh_quiet_knobs();
-  for (int cas = 0; cas < 2; cas++)
-    for (int size = 0; size < 4; size++)
-      for (int kind = 0; kind < 2; kind++) begin
-        line = fresh_line();
-        key = issue_atomic(kind ? io_agent() : other_agent(-1), cas, (line << OFFSET_W) | longint'(size == 0 ? 4 : 0),
-                           $urandom_range(cas ? 0 : 8, 0), size);
-        wait_done(key);
-        // a misaligned one too
-        key = issue_atomic(kind ? io_agent() : other_agent(-1), cas, (line << OFFSET_W) | 64'd2, AMO_ADD, size);
-        wait_done(key);
-      end
-  if (memory.ar_count + memory.aw_count != 0) fail("refused atomics caused memory traffic");
 endtask
 
 // SLVERR and DECERR on reads
@@ -1031,6 +1013,7 @@ task automatic test_random_overflow();
   weight_upgrade = 10;
   weight_evict = 25;
   weight_store = 10;
+  weight_atomic = 3;
   max_outstanding = 2;
   random_traffic(20000);
 endtask
@@ -1059,6 +1042,7 @@ task automatic test_random_backpressure();
   memory.ready_rate = 300;
   memory.r_gap_rate = 300;
   memory.b_delay_max = 300;
+  weight_atomic = 2;
   set_pool_random(32, 8);
   random_traffic(15000);
 endtask
@@ -1429,7 +1413,10 @@ task automatic run_test();
     "top_smoke": test_smoke();
     "top_flows": test_flows();
     "top_random": test_random_mix();
-    "top_random_contention": test_random(NUM_WAYS + 3, 2, 20000);
+    "top_random_contention": begin
+      weight_atomic = 2;
+      test_random(NUM_WAYS + 3, 2, 20000);
+    end
     "top_random_overflow": test_random_overflow();
     "top_random_errors": test_random_errors();
     "top_random_backpressure": test_random_backpressure();
@@ -1444,7 +1431,6 @@ task automatic run_test();
     "top_retry_qos": test_retry_qos();
     "top_addr_outside": test_addr_outside();
     "top_bad_opcode": test_bad_opcode();
-    "top_atomic_error": test_atomic_error();
     "top_axi_read_errors": test_axi_read_errors();
     "top_axi_write_errors": test_axi_write_errors();
     "top_evict_behind_replacing_miss": test_evict_behind_replacing_miss();
