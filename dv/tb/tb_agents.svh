@@ -13,6 +13,7 @@ int weight_upgrade;
 int weight_evict;
 int weight_write_back;
 int weight_atomic;
+int amo_refused_rate;  // per mille of random atomics that are malformed
 int io_write_rate;  // per mille of I/O requests that are WritePartial
 int full_mask_rate;  // per mille of WritePartials with every byte enabled
 int high_qos_rate;  // per mille of requests in the high class

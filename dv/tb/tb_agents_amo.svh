@@ -10,12 +10,13 @@ typedef struct {
 bit [127:0] amo_operand[int];
 bit [127:0] amo_compare[int];
 amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet checked
-int amo_refused_rate;  // per mille of random atomics that are malformed
+longint partial_accepted[int];  // send cycle of WritePartials whose DBIDResp was on the port
 longint amo_results;  // atomic results checked
 longint amo_data_errors;
 
 function automatic void amo_reset();
   amo_queue.delete();
+  partial_accepted.delete();
 endfunction
 
 function automatic bit is_atomic(int op);
@@ -148,7 +149,9 @@ function automatic void amo_port_response(msg_t m);
   int at;
   if (m.op != RSPO_DBID) return;
   key = req_key(m.tgt, m.txn);
-  if (!reqs.exists(key) || !is_atomic(reqs[key].op) || reqs[key].phase != RQ_SENT) return;
+  if (!reqs.exists(key) || reqs[key].phase != RQ_SENT) return;
+  if (reqs[key].op == REQ_WRITE_PARTIAL) partial_accepted[key] = reqs[key].send_cycle;
+  if (!is_atomic(reqs[key].op)) return;
   foreach (amo_queue[i])
     if (amo_queue[i].key == key) return;
   slot = '{default: 0};
@@ -160,12 +163,19 @@ function automatic void amo_port_response(msg_t m);
   amo_queue.insert(at, slot);
 endfunction
 
-// performs every atomic accepted on the line before the given cycle whose result is still to come
+// Performs every atomic accepted on the line before the given cycle whose result is still to
+// come. A WritePartial accepted ahead of such an atomic is committed first, because the
+// atomic sees its bytes.
 function automatic void amo_settle(longint line, longint stamp_limit);
   bit [127:0] old;
   req_t r;
   foreach (amo_queue[i]) begin
     if (amo_queue[i].line != line || amo_queue[i].stamp >= stamp_limit || amo_queue[i].applied) continue;
+    foreach (partial_accepted[key])
+      if (reqs.exists(key) && reqs[key].op == REQ_WRITE_PARTIAL && reqs[key].line == line &&
+          reqs[key].phase == RQ_SENT && reqs[key].send_cycle == partial_accepted[key] &&
+          reqs[key].send_cycle < amo_queue[i].stamp)
+        void'(ref_wp_comp(line, reqs[key].agent, reqs[key].txn, now));
     r = reqs[amo_queue[i].key];
     void'(ref_atomic(line, int'(r.addr % 64), r.amo_op, r.amo_size, r.op == REQ_ATOMIC_CAS,
                      amo_operand[amo_queue[i].key], amo_compare[amo_queue[i].key], old));
@@ -206,7 +216,9 @@ function automatic void amo_result(int key, msg_t m);
   for (int b = 0; b < n; b++) lane_be[offset+b] = 1'b1;
 
   // result beat layout
-  if (!r.got_dbid) fail($sformatf("atomic of agent %0d txn %0d got CompData before DBIDResp", r.agent, r.txn));
+  // a failed fill may end the atomic before its DBIDResp
+  if (!r.got_dbid && m.status != STS_DATA_ERR)
+    fail($sformatf("atomic of agent %0d txn %0d got CompData before DBIDResp", r.agent, r.txn));
   if (r.expect_error) fail($sformatf("malformed atomic of agent %0d txn %0d got CompData", r.agent, r.txn));
   foreach (data_wait[i])
     if (data_wait[i] == key) fail($sformatf("atomic of agent %0d txn %0d got CompData before its operand was sent",
@@ -230,8 +242,8 @@ function automatic void amo_result(int key, msg_t m);
 
   index = -1;
   foreach (amo_queue[i]) if (amo_queue[i].key == key) index = i;
-  if (index < 0) fail($sformatf("atomic of agent %0d txn %0d has a result but no DBIDResp was seen at the port",
-                                r.agent, r.txn));
+  if (index < 0 && r.got_dbid)
+    fail($sformatf("atomic of agent %0d txn %0d has a result but no DBIDResp was seen at the port", r.agent, r.txn));
 
   // old value against the serialized order
   if (m.status == STS_DATA_ERR) begin

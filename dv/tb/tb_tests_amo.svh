@@ -393,15 +393,16 @@ task automatic test_amo_victim_broadcast();
   int htxn;
   int broadcast;
   int holds[$];
+  int set;
   mesh_quiet_knobs();
   memory.ready_rate = 1000;
   victim_first = 0;
   amo_first = 0;
   for (int round = 0; round < 24; round++) begin
-    fill_set(case_set, NUM_WAYS - 1, set_lines, owners);
-    line = line_in_set(case_set);
-    miss = line_in_set(case_set);
-    case_set = (case_set + 1) % NUM_SETS;
+    line = fresh_line();
+    set = line_set(line);
+    miss = line_in_set(set);
+    fill_set(set, NUM_WAYS - 1, set_lines, owners);
     make_sharers(line, NUM_PTRS + 1, sharers);
     wait_quiet();
 
