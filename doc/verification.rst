@@ -34,13 +34,16 @@ assignments. Tests run in one initial block and act on falling edges.
        CompData.
    * - Caching agents
      - ``NUM_CA`` models, each with its own MESI state and data per line.
-       They issue loads, stores, ReadShared, ReadUnique, Upgrade, Evict and
-       WriteBack, answer snoops by the table of the specification, hold a
-       snoop answer behind an outstanding Evict, answer from the write-back
-       buffer, resend after CreditGrant, and send CompAck.
+       They issue loads, stores, ReadShared, ReadUnique, Upgrade, Evict,
+       WriteBack and atomics, answer snoops by the table of the
+       specification, hold a snoop answer behind an outstanding Evict, answer
+       from the write-back buffer, resend after CreditGrant, and send
+       CompAck. An atomic is sent only from I, after the agent's own Evict or
+       WriteBack of the line has completed.
    * - I/O agents
-     - ``NUM_IO`` models issuing ReadOnce and WritePartial with random or full
-       byte enables, and WriteData after DBIDResp with a chosen delay. Both
+     - ``NUM_IO`` models issuing ReadOnce, WritePartial with random or full
+       byte enables, and atomics, and WriteData after DBIDResp with a chosen
+       delay. Both
        kinds of agent can hold beat 1 of a WriteData a chosen number of cycles
        behind beat 0.
    * - Memory model
@@ -52,8 +55,9 @@ assignments. Tests run in one initial block and act on falling edges.
    * - Reference model
      - ``dv/model/mkh_ref.c``. The memory image, every committed version of a
        line, the state of every agent per line, partial writes in flight,
-       memory errors per line, the directory outcome a request must have, and
-       the atomic operations.
+       memory errors per line, whether the last atomic left the line home
+       owned, the directory outcome a request must have, and the atomic
+       operations.
    * - Checkers
      - Port assertions, the agent-side protocol checks, the grant order
        mirror, the completion bounds and the watchdogs.
@@ -84,6 +88,45 @@ whose Comp came before a read was issued must be shown by that read, unless a
 write shown by the same read covers all its bytes and completed after it.
 Comps of writes to one line leave in serialization order, which retries can
 make differ from the request order.
+
+Far atomics
+-----------
+
+The agents send the operand beat as the specification lays it out: ``beat``
+is addr[5], the operand sits at byte offset addr[4:0], the CAS compare value
+at addr[4:0] XOR *n*, and ``be`` covers exactly those bytes. Every other byte
+carries random data, because the home must take the operand by position.
+
+Each result beat is checked for a single beat on ``beat`` = addr[5], state I,
+the ``htxn`` of the DBIDResp, ``be`` on the *n* bytes at addr[4:0], zero in
+every other byte, and a DBIDResp and operand ahead of it. A failed fill may
+answer with ``STS_DATA_ERR`` before any DBIDResp, because the specification
+does not say whether one is sent first.
+
+The old value is checked against the serialized order. An atomic takes its
+place in its line's order when its DBIDResp is on the response port, ordered
+by the cycle in which its accepted request flit was on the request port. An
+atomic that is ahead of another one on the line has its DBIDResp on the port
+before the other's result, so the order is complete when a result arrives.
+Before a result or a line read of the line is checked, the model performs
+every atomic accepted ahead of it whose own result has not arrived yet, and
+that result must later equal the value computed then. A WritePartial
+accepted ahead of such an atomic is committed first. When an atomic's own
+result comes first, a pending partial write whose bytes its old value shows
+is committed before it, and one whose Comp came before the atomic was issued
+must be shown.
+
+The model keeps a line home owned from a successful atomic until a
+ReadShared, ReadUnique or Upgrade takes it. While it does, a ReadUnique or
+Upgrade may be granted M by the home. Home-buffer replacement and directory
+victimization are not visible at the ports, so the mark only relaxes that
+check. At the end of every test each line that the model still holds as home
+owned is recalled with a ReadShared, which checks its data and writes it to
+memory, before memory is compared.
+
+Random traffic never sends an atomic to a line that has memory read errors
+set, because a failed fill and the model's early execution of a queued atomic
+could not both be told apart at the ports. Fill errors are tested directed.
 
 Directory outcomes
 ------------------
@@ -241,8 +284,11 @@ Directed tests
      - I/O opcodes from caching agents, caching opcodes from I/O agents, and
        opcodes 9 to 15 from both
    * - ``top_atomic_error``
-     - AtomicAlu and AtomicCas of every size, aligned and misaligned, from
-       both kinds of agent, refused with ``STS_REQ_ERR``
+     - AtomicAlu with amo_op 9 to 15 or amo_size 128 bits or code 3,
+       AtomicCas with code 3, and misaligned addresses of every size, from
+       both kinds of agent, refused with ``STS_REQ_ERR`` and no memory or
+       snoop traffic. The well-formed atomic of each size and kind is
+       performed.
    * - ``top_axi_read_errors``
      - SLVERR and DECERR on ReadShared, ReadUnique and ReadOnce, a repeat,
        then a request once the error is gone that checks the removal pass
@@ -299,6 +345,73 @@ Directed tests
        before every later one, and every miss must complete within the
        completion bound, which includes the wait ``H`` on a held set.
 
+Far-atomic tests
+----------------
+
+Every old value in these tests is checked against the model as described in
+Far atomics above, and every line ends with the memory comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Cases
+   * - ``top_amo_ops``
+     - Every AtomicAlu operation at 32 and 64 bits on random lanes of both
+       beats. The old value is first set by SWAP, and MIN, MAX, MINU and MAXU
+       run on every pair of 0, 1, the largest positive, the most negative and
+       all ones. ADD wraps at both sizes. AtomicCas at 32, 64 and 128 bits
+       succeeds and fails in turn, the failing compare differing in one random
+       bit.
+   * - ``top_amo_miss_flows``
+     - Each row of the atomic fill table (no entry, pointer S, counted S,
+       clean owner, dirty owner, home owned) from a caching agent and from an
+       I/O agent. The model predicts the snoop type and count. A ReadShared
+       then must recall the line with CompData E and no snoop. With one
+       pointer the pointer S row cannot be built and is skipped.
+   * - ``top_amo_own_copy``
+     - A caching agent that holds the line in S (pointer and counted entry),
+       E or M gives it up and then sends an atomic. A ReadUnique then must
+       recall the line with CompData M.
+   * - ``top_amo_recall``
+     - A queue of atomics from different agents with a ReadShared,
+       ReadUnique, ReadOnce or WritePartial in the middle, sent in one burst
+       or one or two cycles apart. ReadShared gets E and ReadUnique M from
+       the home without a snoop, and the atomics behind them take the line
+       back with one SnpInvData. ReadOnce sends no snoop.
+   * - ``top_amo_replace``
+     - Three passes of atomics over 40 lines, some with a second atomic
+       queued, so the 32-line home buffer keeps replacing. At least 24
+       memory writes are needed. Then every way of one set is made home owned
+       and misses in that set victimize them.
+   * - ``top_amo_errors``
+     - Fill read errors with no entry, a pointer S entry and a clean owner.
+       The atomic must end with ``STS_DATA_ERR`` and no change, and a
+       ReadUnique then must find no entry. Write errors on a recall write and
+       on a home-buffer replacement.
+   * - ``top_amo_reset``
+     - Three resets in random traffic with many atomics, each followed by an
+       atomic sent with the first request credit
+   * - ``top_amo_victim_broadcast``
+     - A counted line with an atomic waiting behind a ReadShared, every other
+       way of its set held by a forwarding snoop whose answer is 300 cycles
+       late, and a miss in the set sent 31 to 54 cycles after the ReadShared,
+       24 rounds. Exactly one broadcast of ``NUM_CA`` SnpInv must reach the
+       line, from a victim tracker or from the atomic's tracker. At least one
+       round must have the victim ahead of the atomic.
+   * - ``top_amo_dirty_owner``
+     - Atomics of every kind and size to a line another agent holds in M,
+       alone and with the owner's WriteBack sent 0 to 3 cycles later. One
+       SnpInvData must be sent, the fill must not read memory, and a crossing
+       WriteBack gets Comp.
+   * - ``top_amo_same_word``
+     - 16 atomics of mixed operations and sizes on one 16-byte block at
+       once, on one word or on neighbouring words, 20 rounds
+   * - ``top_amo_random``
+     - 24 lines in 6 sets, every request kind with 30 % atomics, 20,000
+       cycles
+
 Random tests
 ------------
 
@@ -309,7 +422,7 @@ Random tests
    * - Test
      - Mix
    * - ``top_random``
-     - 64 lines in 16 sets, every request kind, refused atomics, 20,000 cycles
+     - 64 lines in 16 sets, every request kind, 20,000 cycles
    * - ``top_random_contention``
      - ``NUM_WAYS+3`` lines in 2 sets, so replacement and chains are constant
    * - ``top_random_overflow``
@@ -321,6 +434,9 @@ Random tests
      - Long mesh delays, credit holds, two mesh credits per channel, slow
        answers and write data, random memory latency and ready, R gaps and B
        delays up to 300 cycles
+
+Atomics take part in every random test above. One atomic in eight is
+malformed and must be refused.
 
 Reset tests
 -----------
@@ -374,6 +490,11 @@ target fails the test.
      - ``top_axi_r_busy``, ReadShared and ReadOnce of random new lines
        against a 40-cycle memory, R beats over 10,000 cycles after 2,000
        cycles of warm-up
+   * - ``amo_rate``
+     - at least 0.5
+     - ``top_amo_throughput``, agents 0 to 63 each keeping one 64-bit ADD in
+       flight on one resident line, results per cycle over 5,000 cycles
+       after 500 cycles of warm-up. It runs at the default set only.
 
 The two throughput targets are stated for the default sizes. At the minimum
 corner the directory holds 256 entries and ``MAX_RD`` is 14, which cannot
@@ -454,6 +575,9 @@ Cover points
        up to ``MAX_RD``
    * - ``cg_credit``
      - Each output channel flowing and starved of credits
+   * - ``cg_atomic``
+     - Operation, size, kind of agent and result status, crossed operation
+       by size and by kind of agent
 
 Running
 =======
@@ -469,14 +593,23 @@ the same files with ``--binary --timing --assert --coverage-user``.
 Runs
 ====
 
-``make test`` runs every line of ``dv/regress.list``: the 39 top-level tests
+``make test`` runs every line of ``dv/regress.list``: the 51 top-level tests
 and the eight directory unit tests, each at the default, minimum and maximum
-parameter sets with seed 1 (two seeds for ``dir_random``), and three random
-tests again at the minimum set with other seeds, 146 runs in all. Seed 3 of
+parameter sets with seed 1 (two seeds for ``dir_random``, and
+``top_amo_throughput`` at the default set only), and three random tests again
+at the minimum set with other seeds, 180 runs in all. Seed 3 of
 ``top_random_backpressure`` first showed that the model counted an evicting
-copy as a reader, and it stays in the list.
-All of them pass. The performance figures of the last run are recorded in
-the README with their targets.
+copy as a reader, and it stays in the list. The performance figures of the
+last full run are recorded in the README with their targets.
+
+The 37 runs of the far-atomic section are listed as known issues while the
+atomic engine is not in the build. Against a build without it, every
+well-formed atomic is refused with ``STS_REQ_ERR``, so each far-atomic test
+fails at its first atomic, and so do the five random tests, which send
+atomics as well. That is the only build these tests have run against so far:
+each far-atomic test ran once at the default set with seed 1, and the
+atomic checks of the testbench and the model have not yet met a working
+engine.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets
@@ -536,18 +669,14 @@ was planted.
 Not covered yet
 ===============
 
-- Far atomics. ``top_amo_rate`` (atomic throughput) and
-  ``top_amo_readshared_mid_stream`` (ReadShared in the middle of a
-  resident-line AMO stream) are planned and not written, because the atomic
-  engine is not in the build. The model's atomic operations are unit-checked
-  in C at the start of every test, and the tests check that atomics are
-  refused with ``STS_REQ_ERR``.
+- Far atomics run only against a build without the engine so far (see
+  Runs). The model's atomic operations are also unit-checked in C at the
+  start of every test. Flushing a home-buffer line is a maintenance
+  operation and is not tested.
 - Registers, ECC logs, interrupts, scrub, flush and error injection. APB is
   checked only for ``PSLVERR`` on every access. The write-error log that
   ``top_axi_b_delay_errors`` and ``top_axi_write_errors`` should check
   against the right address is not visible yet.
-- Home-owned lines, recall from the home buffer and victims of home-owned
-  lines.
 - Uncorrectable and correctable directory ECC errors, which need error
   injection.
 - Repeated bounces on a fully busy set, which the completion bound excludes.

@@ -41,6 +41,25 @@ function automatic bit [127:0] lane_of(bit [511:0] line_value, int offset, int n
   return v;
 endfunction
 
+// COVER POINTS
+covergroup cg_atomic with function sample (int op, int size, int io, int status);
+  cp_op: coverpoint op {
+    bins swap = {AMO_SWAP};
+    bins add = {AMO_ADD};
+    bins logic_ops = {AMO_AND, AMO_OR, AMO_XOR};
+    bins signed_ops = {AMO_MIN, AMO_MAX};
+    bins unsigned_ops = {AMO_MINU, AMO_MAXU};
+    bins cas = {16};
+  }
+  cp_size: coverpoint size {bins s32 = {AMO_SIZE_32}; bins s64 = {AMO_SIZE_64}; bins s128 = {AMO_SIZE_128};}
+  cp_io: coverpoint io {bins caching = {0}; bins io = {1};}
+  cp_status: coverpoint status {bins ok = {STS_OK}; bins data_err = {STS_DATA_ERR};}
+  x_op_size: cross cp_op, cp_size;
+  x_op_io: cross cp_op, cp_io;
+endgroup
+
+cg_atomic cover_atomic = new;
+
 // ISSUE
 // A caching agent gives up its own copy before it sends an atomic, and the testbench
 // treats a breach of that rule as its own fault.
@@ -269,6 +288,7 @@ function automatic void amo_result(int key, msg_t m);
   end
   if (index >= 0) amo_queue.delete(index);
   amo_results++;
+  cover_atomic.sample(r.op == REQ_ATOMIC_CAS ? 16 : r.amo_op, r.amo_size, r.agent >= NUM_CA, m.status);
 
   r.beats = 1 << m.beat;
   r.got_data = 1;

@@ -275,9 +275,12 @@ endtask
 // REPLACEMENT IN THE HOME BUFFER
 task automatic test_amo_replace();
   longint lines[$];
+  longint set_lines[$];
   int keys[$];
   longint writes_before;
   int agent;
+  int set;
+  int key;
   mesh_quiet_knobs();
   for (int i = 0; i < 40; i++) lines.push_back(fresh_line());
   writes_before = memory.aw_count;
@@ -305,6 +308,23 @@ task automatic test_amo_replace();
   if (memory.aw_count - writes_before < 3 * (lines.size() - HOME_BUFFER_LINES))
     fail($sformatf("%0d memory writes over three passes on %0d lines, at least %0d expected", memory.aw_count -
                    writes_before, lines.size(), 3 * (lines.size() - HOME_BUFFER_LINES)));
+
+  // every way of one set home owned, then misses victimize them
+  set_lines.delete();
+  set_lines.push_back(fresh_line());
+  set = line_set(set_lines[0]);
+  for (int i = 1; i < NUM_WAYS; i++) set_lines.push_back(line_in_set(set));
+  foreach (set_lines[i]) amo_run(amo_free_agent(set_lines[i]), 0, amo_addr(set_lines[i], AMO_SIZE_32), AMO_ADD,
+                                 AMO_SIZE_32, random_operand(), '0, key);
+  writes_before = memory.aw_count;
+  for (int i = 0; i < NUM_WAYS; i++) run(other_agent(-1), REQ_READ_UNIQUE, line_in_set(set), key);
+  wait_quiet();
+  if (memory.aw_count - writes_before < NUM_WAYS)
+    fail($sformatf("%0d memory writes after %0d misses on a set of home-owned lines", memory.aw_count - writes_before,
+                   NUM_WAYS));
+  // the fills read back what the victims wrote
+  foreach (set_lines[i]) amo_run(amo_free_agent(set_lines[i]), 0, amo_addr(set_lines[i], AMO_SIZE_64), AMO_XOR,
+                                 AMO_SIZE_64, random_operand(), '0, key);
 endtask
 
 // MEMORY ERRORS
