@@ -67,7 +67,8 @@ header is `sw/mkh_home_regs.h`. Which tool runs each step is in
 ## Measured results
 
 Measured by `make test` (top-level performance tests, seed 1). The same run
-passes all 146 lines of `dv/regress.list`.
+passed all 146 lines that `dv/regress.list` held before the far-atomic tests
+were added.
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
@@ -90,8 +91,12 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
 ## Known issues
 
 - The far-atomic engine is not built. Every AtomicAlu and AtomicCas receives
-  Comp with the request-error status. The atomic throughput target, DR-1 and
-  the atomic corner cases of the requirements are not covered.
+  Comp with the request-error status, so the far-atomic tests, which are
+  listed as known issues in `dv/regress.list`, fail, and so do
+  `top_random`, `top_random_contention`, `top_random_overflow`,
+  `top_random_errors` and `top_random_backpressure`, which send atomics too.
+  The atomic throughput target, DR-1 and the atomic corner cases of the
+  requirements are not met yet.
 - The RAS and configuration unit is not built. Every APB access completes with
   PSLVERR, `irq` stays low, QoS settings hold their reset values, and scrub,
   flush, error logs and error injection are absent.
