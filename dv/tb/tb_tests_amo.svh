@@ -161,9 +161,8 @@ task automatic test_amo_miss_flows();
         5: amo_flow(other_agent(-1), line, "setup home owned");
         default: ;
       endcase
-      agent = kind ? io_agent() : other_agent(owner, sharers.size() > 0 ? sharers[0] : -1,
-                                              sharers.size() > 1 ? sharers[1] : -1);
-      if (agent < NUM_CA && agent inside {sharers}) continue;
+      if (kind) agent = io_agent();
+      else do agent = other_agent(owner); while (agent inside {sharers});
       amo_flow(agent, line, $sformatf("%s atomic on %s", kind ? "I/O" : "caching", names[state]), $urandom_range(1, 0),
                $urandom_range(AMO_MAXU, 0), $urandom_range(1, 0));
       // the entry is home owned now, so a ReadShared recalls it without snoops
