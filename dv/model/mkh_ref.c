@@ -241,6 +241,18 @@ int ref_wp_comp(long long line, int agent, int txn, long long cycle) {
   return 1;
 }
 
+/* The testbench knows that this write is serialized ahead of an atomic, so it commits now. */
+int ref_wp_commit(long long line, int agent, int txn) {
+  line_record *rec = find_line(line, 1);
+  int index = find_pending(rec, agent, txn);
+  if (index < 0) return 0;
+  for (int i = 0; i < LINE_BYTES; i++)
+    if (rec->pending[index].mask[i]) rec->base[i] = rec->pending[index].data[i];
+  commit_version(rec);
+  remove_pending(rec, index);
+  return 1;
+}
+
 void ref_wp_drop(long long line, int agent, int txn) {
   line_record *rec = find_line(line, 1);
   int index = find_pending(rec, agent, txn);

@@ -10,13 +10,13 @@ typedef struct {
 bit [127:0] amo_operand[int];
 bit [127:0] amo_compare[int];
 amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet checked
-longint partial_accepted[int];  // send cycle of WritePartials whose DBIDResp was on the port
+amo_slot_t partial_queue[$];  // accepted WritePartials, in port order, that may still be pending
 longint amo_results;  // atomic results checked
 longint amo_data_errors;
 
 function automatic void amo_reset();
   amo_queue.delete();
-  partial_accepted.delete();
+  partial_queue.delete();
 endfunction
 
 function automatic bit is_atomic(int op);
@@ -79,6 +79,8 @@ function automatic int issue_atomic(int agent, int cas, longint addr, int amo_op
   reqs[key].amo_size = amo_size;
   amo_operand[key] = operand;
   amo_compare[key] = compare;
+  note(addr >> OFFSET_W, $sformatf("agent %0d atomic txn %0d at %h op %0d size %0d operand %h compare %h", agent,
+                                   reqs[key].txn, addr, amo_op, amo_size, operand, compare));
   // issue() queued the flit with a random offset and no atomic fields
   for (int i = 0; i < out_queue[agent*3+OUT_REQ].size(); i++)
     if (out_queue[agent*3+OUT_REQ][i].txn == reqs[key].txn) begin
@@ -169,38 +171,58 @@ function automatic void amo_port_response(msg_t m);
   if (m.op != RSPO_DBID) return;
   key = req_key(m.tgt, m.txn);
   if (!reqs.exists(key) || reqs[key].phase != RQ_SENT) return;
-  if (reqs[key].op == REQ_WRITE_PARTIAL) partial_accepted[key] = reqs[key].send_cycle;
-  if (!is_atomic(reqs[key].op)) return;
-  foreach (amo_queue[i])
-    if (amo_queue[i].key == key) return;
   slot = '{default: 0};
   slot.key = key;
   slot.line = reqs[key].line;
   slot.stamp = reqs[key].send_cycle;
+  if (reqs[key].op == REQ_WRITE_PARTIAL && ref_pending_writes(slot.line) > 0) partial_queue.push_back(slot);
+  if (!is_atomic(reqs[key].op)) return;
+  foreach (amo_queue[i])
+    if (amo_queue[i].key == key) return;
   at = amo_queue.size();
   while (at > 0 && amo_queue[at-1].stamp > slot.stamp) at--;
   amo_queue.insert(at, slot);
+  note(slot.line, $sformatf("DBIDResp to agent %0d txn %0d, accepted in cycle %0d", m.tgt, m.txn,
+                            slot.stamp - reset_end));
 endfunction
 
-// Performs every atomic accepted on the line before the given cycle whose result is still to
-// come. A WritePartial accepted ahead of such an atomic is committed first, because the
-// atomic sees its bytes.
+// WritePartials accepted on the line before the given cycle are serialized ahead, so the
+// model commits them in that order. Their own Comp may still be on its way.
+function automatic void commit_partials_before(longint line, longint stamp_limit);
+  for (int i = 0; i < partial_queue.size(); i++) begin
+    if (partial_queue[i].line != line || partial_queue[i].stamp >= stamp_limit) continue;
+    void'(ref_wp_commit(line, partial_queue[i].key / 256, partial_queue[i].key % 256));
+    partial_queue.delete(i);
+    i--;
+  end
+endfunction
+
+// performs every atomic accepted on the line before the given cycle whose result is still to come
 function automatic void amo_settle(longint line, longint stamp_limit);
   bit [127:0] old;
   req_t r;
   foreach (amo_queue[i]) begin
     if (amo_queue[i].line != line || amo_queue[i].stamp >= stamp_limit || amo_queue[i].applied) continue;
-    foreach (partial_accepted[key])
-      if (reqs.exists(key) && reqs[key].op == REQ_WRITE_PARTIAL && reqs[key].line == line &&
-          reqs[key].phase == RQ_SENT && reqs[key].send_cycle == partial_accepted[key] &&
-          reqs[key].send_cycle < amo_queue[i].stamp)
-        void'(ref_wp_comp(line, reqs[key].agent, reqs[key].txn, now));
+    commit_partials_before(line, amo_queue[i].stamp);
     r = reqs[amo_queue[i].key];
     void'(ref_atomic(line, int'(r.addr % 64), r.amo_op, r.amo_size, r.op == REQ_ATOMIC_CAS,
                      amo_operand[amo_queue[i].key], amo_compare[amo_queue[i].key], old));
     amo_queue[i].applied = 1;
     amo_queue[i].expected = old;
   end
+endfunction
+
+// The Comp of a WritePartial comes after every atomic ahead of it on the line.
+function automatic void amo_partial_comp(int key);
+  req_t r;
+  r = reqs[key];
+  amo_settle(r.line, r.send_cycle);
+  if (ref_wp_comp(r.line, r.agent, r.txn, now))
+    foreach (partial_queue[i])
+      if (partial_queue[i].key == key && partial_queue[i].line == r.line) begin
+        partial_queue.delete(i);
+        break;
+      end
 endfunction
 
 // RESPONSES
@@ -258,6 +280,7 @@ function automatic void amo_result(int key, msg_t m);
   end
   seen = '0;
   for (int b = 0; b < n; b++) seen[8*b+:8] = m.data[8*(offset+b)+:8];
+  note(r.line, $sformatf("agent %0d atomic txn %0d result %h status %0d", r.agent, r.txn, seen, m.status));
 
   index = -1;
   foreach (amo_queue[i]) if (amo_queue[i].key == key) index = i;
@@ -276,6 +299,7 @@ function automatic void amo_result(int key, msg_t m);
     fail($sformatf("atomic result of agent %0d txn %0d has status %0d", r.agent, r.txn, m.status));
   end else begin
     amo_settle(r.line, r.send_cycle);
+    commit_partials_before(r.line, r.send_cycle);
     if (index >= 0 && amo_queue[index].applied) begin
       old = amo_queue[index].expected;
       if (lane_of(old, 0, n) != seen && !ref_lost(r.line))
