@@ -394,12 +394,13 @@ Far atomics above, and every line ends with the memory comparison.
      - Three resets in random traffic with many atomics, each followed by an
        atomic sent with the first request credit
    * - ``top_amo_victim_broadcast``
-     - A counted line with an atomic waiting behind a ReadShared, every other
-       way of its set held by a forwarding snoop whose answer is 300 cycles
-       late, and a miss in the set sent 31 to 54 cycles after the ReadShared,
-       24 rounds. Exactly one broadcast of ``NUM_CA`` SnpInv must reach the
-       line, from a victim tracker or from the atomic's tracker. At least one
-       round must have the victim ahead of the atomic.
+     - A counted line is allocated first in a fresh set and every other way
+       after it, so the replacement bits name it as the next victim. A miss
+       in the set and an atomic on the counted line are then sent 0 to 3
+       cycles apart in either order, 16 rounds. Exactly one broadcast of
+       ``NUM_CA`` SnpInv must reach the line, from a victim tracker or from
+       the atomic's tracker, and at least one round must have the victim
+       ahead of the atomic.
    * - ``top_amo_dirty_owner``
      - Atomics of every kind and size to a line another agent holds in M,
        alone and with the owner's WriteBack sent 0 to 3 cycles later. One

@@ -398,50 +398,49 @@ task automatic test_amo_reset();
 endtask
 
 // CORNER CASES
-// A miss in a full set is timed to meet an atomic waiting behind a ReadShared on a counted
-// line. Both orders are legal, and each round must end with exactly one broadcast.
+// The counted line is allocated first and every other way of its set after it, so the
+// replacement bits name it as the next victim. A miss in the set and an atomic on the
+// counted line are then sent close together in either order. Either lookup may come first,
+// and each round must end with exactly one broadcast on the line.
 task automatic test_amo_victim_broadcast();
   longint set_lines[$];
   longint line;
   longint miss;
   int sharers[$];
   int owners[$];
-  int a0, key_read, key_amo, key_miss;
+  int key_amo, key_miss;
   int victim_first;
   int amo_first;
   int htxn;
   int broadcast;
-  int holds[$];
   int set;
+  int gap;
   mesh_quiet_knobs();
   memory.ready_rate = 1000;
   victim_first = 0;
   amo_first = 0;
-  for (int round = 0; round < 24; round++) begin
+  for (int round = 0; round < 16; round++) begin
     line = fresh_line();
     set = line_set(line);
     miss = line_in_set(set);
-    fill_set(set, NUM_WAYS - 1, set_lines, owners);
     make_sharers(line, NUM_PTRS + 1, sharers);
+    fill_set(set, NUM_WAYS - 1, set_lines, owners);
     wait_quiet();
 
-    // the ReadShared holds the line, the atomic waits behind it, and the other ways are held
     trace_on = 1;
     snoop_trace.delete();
-    a0 = amo_free_agent(line, 0);
-    key_read = issue(a0, REQ_READ_SHARED, line);
-    wait_cycles(1);
-    key_amo = issue_atomic(io_agent(), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand());
-    answer_delay = 300;
-    holds.delete();
-    foreach (set_lines[i]) holds.push_back(issue(amo_free_agent(set_lines[i], 0), REQ_READ_SHARED, set_lines[i]));
-    wait_cycles(30 + round);
-    answer_delay = 0;
-    key_miss = issue(amo_free_agent(miss, 0), REQ_READ_SHARED, miss);
-    wait_done(key_read);
+    gap = round % 4;
+    if (round % 8 < 4) begin
+      key_miss = issue(amo_free_agent(miss, 0), REQ_READ_SHARED, miss);
+      wait_cycles(gap);
+      key_amo = issue_atomic(io_agent(), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand());
+    end else begin
+      key_amo = issue_atomic(io_agent(), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand());
+      wait_cycles(gap);
+      key_miss = issue(amo_free_agent(miss, 0), REQ_READ_SHARED, miss);
+    end
     wait_done(key_amo);
     wait_done(key_miss);
-    foreach (holds[i]) wait_done(holds[i]);
     wait_quiet();
     trace_on = 0;
 
@@ -464,7 +463,8 @@ task automatic test_amo_victim_broadcast();
     else if (htxn == reqs[key_amo].rhtxn) amo_first++;
     else fail($sformatf("round %0d: broadcast from tracker %0d, the atomic has %0d", round, htxn,
                         reqs[key_amo].rhtxn));
-    $display("  round %0d: broadcast by tracker %0d, atomic tracker %0d", round, htxn, reqs[key_amo].rhtxn);
+    $display("  round %0d (%s %0d cycles ahead): broadcast by tracker %0d, atomic tracker %0d", round,
+             round % 8 < 4 ? "miss" : "atomic", gap, htxn, reqs[key_amo].rhtxn);
   end
   $display("  victim ahead of the atomic in %0d rounds, atomic first in %0d", victim_first, amo_first);
   if (victim_first == 0) fail("no round victimized the counted line while the atomic waited");
