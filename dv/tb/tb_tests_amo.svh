@@ -62,11 +62,14 @@ task automatic amo_flow(int agent, longint line, string label, int cas = 0, int 
   $display("  case %s: snoops %0d", label, r.snoops);
 endtask
 
-// every home-owned line is recalled, so memory can be compared at the end
+// Every home-owned line is recalled, so memory can be compared at the end. The recall's
+// memory write may still be on its way when the CompData arrives, so the fabric drains after.
 task automatic amo_recall_all();
   longint line;
   int agent;
   int key;
+  int recalled;
+  recalled = 0;
   for (int i = 0; i < ref_line_count(); i++) begin
     line = ref_line_at(i);
     if (!ref_home_owned(line) || ref_lost(line)) continue;
@@ -76,7 +79,9 @@ task automatic amo_recall_all();
       continue;
     end
     run(agent, REQ_READ_SHARED, line, key);
+    recalled++;
   end
+  if (recalled > 0) drain();
 endtask
 
 // OPERATIONS AND SIZES
