@@ -124,6 +124,10 @@ check. At the end of every test each line that the model still holds as home
 owned is recalled with a ReadShared, which checks its data and writes it to
 memory, before memory is compared.
 
+The order check was itself checked once by hand: with the atomics of a line
+kept in reverse order, ``top_amo_same_word`` fails, and without the early
+execution of atomics ahead of a result, ``top_amo_random`` fails.
+
 Random traffic never sends an atomic to a line that has memory read errors
 set, because a failed fill and the model's early execution of a queued atomic
 could not both be told apart at the ports. Fill errors are tested directed.
@@ -408,7 +412,9 @@ Far atomics above, and every line ends with the memory comparison.
        WriteBack gets Comp.
    * - ``top_amo_same_word``
      - 16 atomics of mixed operations and sizes on one 16-byte block at
-       once, on one word or on neighbouring words, 20 rounds
+       once, on one word or on neighbouring words, 20 rounds. In the last 10
+       rounds CompData reaches the agents up to 40 cycles late, so results
+       arrive out of order.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 20,000
        cycles

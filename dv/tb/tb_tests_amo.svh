@@ -524,8 +524,14 @@ task automatic test_amo_same_word();
   int agent;
   int size;
   int cas;
-  mesh_quiet_knobs();
   for (int round = 0; round < 20; round++) begin
+    // results reach their agents out of order in the second half, so the order check has
+    // several atomics to perform ahead of one result
+    if (round < 10) mesh_quiet_knobs();
+    else begin
+      mesh_defaults();
+      delay_max[IN_DAT] = 40;
+    end
     line = fresh_line();
     base = (line << OFFSET_W) | longint'(16 * $urandom_range(3, 0));
     keys.delete();
