@@ -242,6 +242,7 @@ function automatic void finish_request(int key);
   note(r.line, $sformatf("agent %0d request %0d txn %0d done, data %0d forwarded %0d state %0d status %0d wb %0d",
                          r.agent, r.op, r.txn, r.got_data, r.rforwarded, r.rstate, r.rstatus, r.wb_reply));
   sample_request(r);
+  atomic_after_release(key);
 endfunction
 
 // MESSAGES TO THE HOME
@@ -753,6 +754,11 @@ function automatic void random_operation();
       void'(issue(agent, REQ_WRITE_PARTIAL, line, -1, $urandom_range(999, 0) < full_mask_rate ? '1 : random_mask(),
                   random_line()));
     else void'(issue(agent, REQ_READ_ONCE, line));
+    return;
+  end
+  if (c.state != LST_I && weight_atomic > 0 && outstanding[agent] < max_outstanding &&
+      $urandom_range(999, 0) < 20 * weight_atomic) begin
+    release_for_atomic(agent, line, c.state);
     return;
   end
 

@@ -11,12 +11,14 @@ bit [127:0] amo_operand[int];
 bit [127:0] amo_compare[int];
 amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet checked
 amo_slot_t partial_queue[$];  // accepted WritePartials, in port order, that may still be pending
+longint release_line[int];  // Evicts and WriteBacks that an atomic waits for, by request key
 longint amo_results;  // atomic results checked
 longint amo_data_errors;
 
 function automatic void amo_reset();
   amo_queue.delete();
   partial_queue.delete();
+  release_line.delete();
 endfunction
 
 function automatic bit is_atomic(int op);
@@ -131,6 +133,23 @@ function automatic void random_atomic(int agent, longint line);
   ref_latest(line, now_value);
   compare = $urandom_range(1, 0) ? lane_of(now_value, int'(addr % 64), n) : random_operand();
   void'(issue_atomic(agent, cas, addr, op, size, -1, random_operand(), compare));
+endfunction
+
+// A caching agent that holds the line first completes its own Evict or WriteBack, and the
+// atomic follows from I.
+function automatic void release_for_atomic(int agent, longint line, int state);
+  int key;
+  key = issue(agent, state == LST_M ? REQ_WRITE_BACK : REQ_EVICT, line);
+  release_line[key] = line;
+endfunction
+
+function automatic void atomic_after_release(int key);
+  req_t r;
+  if (!release_line.exists(key)) return;
+  r = reqs[key];
+  if (release_line[key] == r.line && traffic_on && get_line(r.agent, r.line).state == LST_I)
+    random_atomic(r.agent, r.line);
+  release_line.delete(key);
 endfunction
 
 // OPERAND BEAT
