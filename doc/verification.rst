@@ -416,8 +416,9 @@ Far atomics above, and every line ends with the memory comparison.
        rounds CompData reaches the agents up to 40 cycles late, so results
        arrive out of order.
    * - ``top_amo_random``
-     - 24 lines in 6 sets, every request kind with 30 % atomics, 20,000
-       cycles
+     - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
+       cycles, then 10,000 more under the backpressure of
+       ``top_random_backpressure`` (mesh credits stay at their reset depth)
 
 Random tests
 ------------
@@ -676,10 +677,10 @@ was planted.
 Not covered yet
 ===============
 
-- Far atomics run only against a build without the engine so far (see
-  Runs). The model's atomic operations are also unit-checked in C at the
-  start of every test. Flushing a home-buffer line is a maintenance
-  operation and is not tested.
+- Flushing a home-buffer line is a maintenance operation and is not tested.
+- The order of an atomic against the memory write of a recall is not
+  checked at the memory port. Memory is compared only once the fabric has
+  drained.
 - Registers, ECC logs, interrupts, scrub, flush and error injection. APB is
   checked only for ``PSLVERR`` on every access. The write-error log that
   ``top_axi_b_delay_errors`` and ``top_axi_write_errors`` should check

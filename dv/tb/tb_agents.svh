@@ -540,7 +540,7 @@ function automatic void agent_response(int agent, msg_t m);
           foreach (data_wait[i])
             if (data_wait[i] == key)
               fail($sformatf("WritePartial of agent %0d txn %0d got Comp before its data was sent", agent, m.txn));
-          amo_partial_comp(key);
+          amo_partial_comp(key, m.stamp);
           finish_request(key);
         end
         default: fail($sformatf("request %0d of agent %0d txn %0d got Comp", r.op, agent, m.txn));

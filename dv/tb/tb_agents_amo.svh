@@ -231,12 +231,14 @@ function automatic void amo_settle(longint line, longint stamp_limit);
   end
 endfunction
 
-// The Comp of a WritePartial comes after every atomic ahead of it on the line.
-function automatic void amo_partial_comp(int key);
+// The Comp of a WritePartial comes after every atomic ahead of it on the line. Comps of
+// writes to one line leave the port in serialization order but can reach different agents
+// in another order, so the write is dated by its cycle on the port.
+function automatic void amo_partial_comp(int key, longint stamp);
   req_t r;
   r = reqs[key];
   amo_settle(r.line, r.send_cycle);
-  if (ref_wp_comp(r.line, r.agent, r.txn, now))
+  if (ref_wp_comp(r.line, r.agent, r.txn, stamp))
     foreach (partial_queue[i])
       if (partial_queue[i].key == key && partial_queue[i].line == r.line) begin
         partial_queue.delete(i);

@@ -633,7 +633,20 @@ task automatic test_amo_random();
   mesh_defaults();
   set_pool_random(24, 6);
   weight_atomic = 30;
-  random_traffic(20000);
+  random_traffic(10000);
+
+  // the same mix under backpressure
+  for (int c = 0; c < 4; c++) delay_max[c] = 12;
+  withhold_rate = 40;
+  withhold_max = 150;
+  send_gap_rate = 300;
+  answer_delay = 20;
+  data_delay_max = 30;
+  memory.random_latency = 1;
+  memory.ready_rate = 300;
+  memory.r_gap_rate = 300;
+  memory.b_delay_max = 300;
+  random_traffic(10000);
 endtask
 
 // TEST SELECTION
