@@ -604,20 +604,30 @@ Runs
 ``make test`` runs every line of ``dv/regress.list``: the 51 top-level tests
 and the eight directory unit tests, each at the default, minimum and maximum
 parameter sets with seed 1 (two seeds for ``dir_random``, and
-``top_amo_throughput`` at the default set only), and three random tests again
-at the minimum set with other seeds, 180 runs in all. Seed 3 of
-``top_random_backpressure`` first showed that the model counted an evicting
-copy as a reader, and it stays in the list. The performance figures of the
-last full run are recorded in the README with their targets.
+``top_amo_throughput`` at the default set only), three random tests again at
+the minimum set with other seeds, and seed 6 of ``top_amo_random`` at the
+default set, 181 runs in all. Seed 3 of ``top_random_backpressure`` first
+showed that the model counted an evicting copy as a reader, and it stays in
+the list. The performance figures of the last full run are recorded in the
+README with their targets.
 
-The 37 runs of the far-atomic section are listed as known issues while the
+The 38 runs of the far-atomic section are listed as known issues while the
 atomic engine is not in the build. Against a build without it, every
 well-formed atomic is refused with ``STS_REQ_ERR``, so each far-atomic test
 fails at its first atomic, and so do the five random tests, which send
-atomics as well. That is the only build these tests have run against so far:
-each far-atomic test ran once at the default set with seed 1, and the
-atomic checks of the testbench and the model have not yet met a working
-engine.
+atomics as well.
+
+The far-atomic tests and the five random tests also ran against the atomic
+engine's RTL before it joined the build: every test at the three sets with
+seed 1, seeds 2 to 6 of ``top_amo_random`` at the three sets, and seeds 2 to
+5 of ``top_amo_same_word``, ``top_amo_recall``, ``top_amo_reset`` and
+``top_random_backpressure`` at the default and minimum sets and of
+``top_random_overflow`` and ``top_random_errors`` at the minimum set.
+``top_amo_throughput`` measured 0.969 results per cycle. Every run passed but
+seed 6 of ``top_amo_random`` at the default set. There the dirty line that
+an atomic fill took from its owner is written to memory after a later recall
+has written the line, and a later fill returns the stale value. That seed is
+in the list as a known issue.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets
