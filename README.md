@@ -96,7 +96,10 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
   `top_random`, `top_random_contention`, `top_random_overflow`,
   `top_random_errors` and `top_random_backpressure`, which send atomics too.
   The atomic throughput target, DR-1 and the atomic corner cases of the
-  requirements are not met yet.
+  requirements are not met yet. Against the engine's RTL before it joined
+  the build, seed 6 of `top_amo_random` at the default set fails: the dirty
+  line that an atomic fill took from its owner reaches memory after a later
+  recall has written the line, so a later fill returns a stale value.
 - The RAS and configuration unit is not built. Every APB access completes with
   PSLVERR, `irq` stays low, QoS settings hold their reset values, and scrub,
   flush, error logs and error injection are absent.
