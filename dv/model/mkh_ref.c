@@ -754,6 +754,11 @@ static int lane_matches(line_record *rec, unsigned long long subset, int offset,
   return 1;
 }
 
+static int pending_later(const pending_write *a, const pending_write *b) {
+  if (a->done != b->done) return !a->done;
+  return a->done && a->done_cycle > b->done_cycle;
+}
+
 /* Checks the old value an atomic returned and performs it. Partial writes still pending on
    the line may come before it, and those that its old value shows are committed first. A
    write whose Comp came before the atomic was issued must be among them. */
@@ -791,12 +796,22 @@ int ref_atomic_check(long long line, int offset, int op, int size, int is_cas, c
       for (int i = n - 1; i >= 0; i--) printf("%02x", s[i]);
       printf("\n");
     } else if (best) {
-      for (int i = count - 1; i >= 0; i--) {
-        if (!((best >> i) & 1ull)) continue;
+      /* writes with a Comp go first, in Comp order, then the others in request order */
+      int order[64];
+      int chosen = 0;
+      for (int i = 0; i < count; i++)
+        if ((best >> i) & 1ull) order[chosen++] = i;
+      for (int i = 1; i < chosen; i++)
+        for (int j = i; j > 0 && pending_later(&rec->pending[order[j - 1]], &rec->pending[order[j]]); j--) {
+          int t = order[j];
+          order[j] = order[j - 1];
+          order[j - 1] = t;
+        }
+      for (int k = 0; k < chosen; k++)
         for (int b = 0; b < LINE_BYTES; b++)
-          if (rec->pending[i].mask[b]) rec->base[b] = rec->pending[i].data[b];
-        remove_pending(rec, i);
-      }
+          if (rec->pending[order[k]].mask[b]) rec->base[b] = rec->pending[order[k]].data[b];
+      for (int i = count - 1; i >= 0; i--)
+        if ((best >> i) & 1ull) remove_pending(rec, i);
       commit_version(rec);
     }
   }
