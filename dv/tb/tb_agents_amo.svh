@@ -13,7 +13,6 @@ amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet chec
 amo_slot_t partial_queue[$];  // accepted WritePartials, in port order, that may still be pending
 longint release_line[int];  // Evicts and WriteBacks that an atomic waits for, by request key
 longint amo_results;  // atomic results checked
-longint amo_data_errors;
 
 function automatic void amo_reset();
   amo_queue.delete();
@@ -310,7 +309,6 @@ function automatic void amo_result(int key, msg_t m);
 
   // old value against the serialized order
   if (m.status == STS_DATA_ERR) begin
-    amo_data_errors++;
     if (!(ref_error(r.line) & 3))
       fail($sformatf("atomic of agent %0d line %h got STS_DATA_ERR, memory gave none", r.agent, r.line));
     if (index >= 0 && amo_queue[index].applied)
