@@ -107,14 +107,18 @@ The old value is checked against the serialized order. An atomic takes its
 place in its line's order when its DBIDResp is on the response port, ordered
 by the cycle in which its accepted request flit was on the request port. An
 atomic that is ahead of another one on the line has its DBIDResp on the port
-before the other's result, so the order is complete when a result arrives.
+before the other's result, so the order is known when a result arrives.
 Before a result or a line read of the line is checked, the model performs
 every atomic accepted ahead of it whose own result has not arrived yet, and
-that result must later equal the value computed then. A WritePartial
-accepted ahead of such an atomic is committed first. When an atomic's own
-result comes first, a pending partial write whose bytes its old value shows
-is committed before it, and one whose Comp came before the atomic was issued
-must be shown.
+that result must later equal the value computed then.
+
+WritePartials are ordered the same way by their DBIDResp. One that was
+accepted ahead of an atomic is committed before the atomic is performed,
+whether or not its Comp has arrived. A pending partial write that an old
+value shows is committed before that atomic, and one whose Comp was on the
+port before the atomic was issued must be shown. A WritePartial is dated by
+the cycle its Comp was on the port, because the Comps of one line leave in
+serialization order but can reach different agents in another order.
 
 The model keeps a line home owned from a successful atomic until a
 ReadShared, ReadUnique or Upgrade takes it. While it does, a ReadUnique or
@@ -122,15 +126,16 @@ Upgrade may be granted M by the home. Home-buffer replacement and directory
 victimization are not visible at the ports, so the mark only relaxes that
 check. At the end of every test each line that the model still holds as home
 owned is recalled with a ReadShared, which checks its data and writes it to
-memory, before memory is compared.
+memory. The fabric then drains, so the write has landed when memory is
+compared.
 
 The order check was itself checked once by hand: with the atomics of a line
 kept in reverse order, ``top_amo_same_word`` fails, and without the early
 execution of atomics ahead of a result, ``top_amo_random`` fails.
 
-Random traffic never sends an atomic to a line that has memory read errors
-set, because a failed fill and the model's early execution of a queued atomic
-could not both be told apart at the ports. Fill errors are tested directed.
+Random traffic sends no atomic to a line with memory read errors. A failed
+fill does not perform its atomic, but the model may already have performed
+it early for a later result on the line. Fill errors are tested directed.
 
 Directory outcomes
 ------------------
