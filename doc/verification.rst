@@ -420,6 +420,29 @@ Far atomics above, and every line ends with the memory comparison.
        once, on one word or on neighbouring words, 20 rounds. In the last 10
        rounds CompData reaches the agents up to 40 cycles late, so results
        arrive out of order.
+   * - ``top_amo_chained``
+     - A's atomic fills a new line from a 200-cycle memory, B's atomic
+       follows, and A sends a second atomic as soon as its first result is
+       back. B must return A's first value and A's second atomic B's, 4
+       rounds.
+   * - ``top_amo_victim_queued``
+     - An atomic on a home-owned line waits 300 to 500 cycles for its
+       operand while misses fill the line's set, then a second wave of misses
+       replaces the line with an atomic sent among it. A ReadOnce then reads
+       the line.
+   * - ``top_amo_replace_held``
+     - A WritePartial holds a home-owned line with its data 800 cycles late
+       while atomics to 33 new lines turn the home buffer over. A ReadOnce
+       then must show the merged bytes.
+   * - ``top_amo_replace_race``
+     - The least recently used home-buffer line has every other way of its
+       set held by a late snoop answer. An atomic to a new line forces its
+       replacement while a miss in its set is sent 0 to 2 cycles later. The
+       line must be written to memory exactly once, 3 rounds.
+   * - ``top_amo_recall_queued``
+     - Two atomics queued on a home-owned line, the second with its operand
+       200 to 350 cycles late, then a ReadShared. The ReadShared must end
+       after both atomics with CompData E from the home, 4 rounds.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
@@ -606,17 +629,17 @@ the same files with ``--binary --timing --assert --coverage-user``.
 Runs
 ====
 
-``make test`` runs every line of ``dv/regress.list``: the 51 top-level tests
+``make test`` runs every line of ``dv/regress.list``: the 56 top-level tests
 and the eight directory unit tests, each at the default, minimum and maximum
 parameter sets with seed 1 (two seeds for ``dir_random``, and
 ``top_amo_throughput`` at the default set only), three random tests again at
 the minimum set with other seeds, and seed 6 of ``top_amo_random`` at the
-default set, 181 runs in all. Seed 3 of ``top_random_backpressure`` first
+default set, 196 runs in all. Seed 3 of ``top_random_backpressure`` first
 showed that the model counted an evicting copy as a reader, and it stays in
 the list. The performance figures of the last full run are recorded in the
 README with their targets.
 
-The 38 runs of the far-atomic section are listed as known issues while the
+The 53 runs of the far-atomic section are listed as known issues while the
 atomic engine is not in the build. Against a build without it, every
 well-formed atomic is refused with ``STS_REQ_ERR``, so each far-atomic test
 fails at its first atomic, and so do the five random tests, which send
@@ -633,6 +656,14 @@ seed 6 of ``top_amo_random`` at the default set. There the dirty line that
 an atomic fill took from its owner is written to memory after a later recall
 has written the line, and a later fill returns the stale value. That seed is
 in the list as a known issue.
+
+The five tests from the protocol models (``top_amo_chained`` to
+``top_amo_recall_queued``) ran against a later revision of the engine's RTL
+at the default set with seed 1. Three pass. ``top_amo_replace_held`` passes
+its own checks, but the directory checker's assertion that only lookups
+bounce fails 22 times. In ``top_amo_replace_race`` the home buffer replaces
+the second least recently used line instead of the least recently used one,
+whose set has every other way held, so that line is never written.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets

@@ -709,6 +709,7 @@ endfunction
 // RANDOM TRAFFIC
 function automatic void agents_step();
   int tries;
+  amo_cycle();
 
   for (int i = data_wait.size() - 1; i >= 0; i--)
     if (data_due[i] <= now) begin

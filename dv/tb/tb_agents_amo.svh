@@ -12,12 +12,18 @@ bit [127:0] amo_compare[int];
 amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet checked
 amo_slot_t partial_queue[$];  // accepted WritePartials, in port order, that may still be pending
 longint release_line[int];  // Evicts and WriteBacks that an atomic waits for, by request key
+longint counted_line = -1;  // line whose memory writes are counted
+int counted_writes;
 longint amo_results;  // atomic results checked
 
 function automatic void amo_reset();
   amo_queue.delete();
   partial_queue.delete();
   release_line.delete();
+endfunction
+
+function automatic void amo_cycle();
+  if (m_axi_awvalid && m_axi_awready && longint'(m_axi_awaddr[ADDR_W-1:OFFSET_W]) == counted_line) counted_writes++;
 endfunction
 
 function automatic bit is_atomic(int op);

@@ -592,6 +592,173 @@ task automatic refuse_atomic(int agent, int cas, longint addr, int amo_op, int a
     fail($sformatf("refused atomic op %0d size %0d at %h caused memory or snoop traffic", amo_op, amo_size, addr));
 endtask
 
+// CASES FROM THE PROTOCOL MODELS
+// A's second atomic is sent as soon as its first result is back, while B waits behind A's fill.
+task automatic test_amo_chained();
+  longint line;
+  longint addr;
+  int a, b;
+  int key_a1, key_b, key_a2;
+  mesh_quiet_knobs();
+  memory.read_latency = 200;
+  for (int round = 0; round < 4; round++) begin
+    line = fresh_line();
+    addr = amo_addr(line, AMO_SIZE_64);
+    a = round % 2 ? io_agent() : other_agent(-1);
+    do b = round % 2 ? other_agent(-1) : io_agent(); while (b == a);
+    key_a1 = issue_atomic(a, 0, addr, AMO_SWAP, AMO_SIZE_64, -1, 128'h1111);
+    wait_cycles(5 + round);
+    key_b = issue_atomic(b, 0, addr, AMO_SWAP, AMO_SIZE_64, -1, 128'h2222);
+    wait_done(key_a1);
+    key_a2 = issue_atomic(a, 0, addr, AMO_SWAP, AMO_SIZE_64, -1, 128'h3333);
+    wait_done(key_b);
+    wait_done(key_a2);
+    if (reqs[key_b].rdata[63:0] != 64'h1111 || reqs[key_a2].rdata[63:0] != 64'h2222)
+      fail($sformatf("round %0d: B returned %h and A's second atomic %h, expected 1111 and 2222", round,
+                     reqs[key_b].rdata[63:0], reqs[key_a2].rdata[63:0]));
+  end
+  memory.read_latency = 40;
+endtask
+
+// A directory victim takes a home-owned line while an atomic on it waits for its operand.
+task automatic test_amo_victim_queued();
+  longint line;
+  longint addr;
+  int key;
+  int key_held;
+  int keys[$];
+  mesh_quiet_knobs();
+  for (int round = 0; round < 3; round++) begin
+    line = fresh_line();
+    addr = amo_addr(line, AMO_SIZE_64);
+    amo_run(amo_free_agent(line), 0, addr, AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+    key_held = issue_atomic(amo_free_agent(line), 0, addr, AMO_XOR, AMO_SIZE_64, -1, random_operand());
+    reqs[key_held].data_delay = 300 + 100 * round;
+    keys.delete();
+    for (int i = 0; i < NUM_WAYS + 2; i++)
+      keys.push_back(issue(other_agent(-1), REQ_READ_UNIQUE, line_in_set(line_set(line))));
+    wait_done(key_held);
+
+    // a second wave replaces the line once nothing holds it, and an atomic arrives among it
+    for (int i = 0; i < NUM_WAYS; i++)
+      keys.push_back(issue(other_agent(-1), REQ_READ_UNIQUE, line_in_set(line_set(line))));
+    key = issue_atomic(amo_free_agent(line), 0, addr, AMO_ADD, AMO_SIZE_64, -1, random_operand());
+    foreach (keys[i]) wait_done(keys[i]);
+    wait_done(key);
+    wait_quiet();
+    run(io_agent(), REQ_READ_ONCE, line, key);
+  end
+endtask
+
+// A WritePartial holds a resident line with its data held back while atomics to 33 new lines
+// turn the home buffer over.
+task automatic test_amo_replace_held();
+  longint line;
+  longint others[$];
+  int key;
+  int key_write;
+  int keys[$];
+  mesh_quiet_knobs();
+  line = fresh_line();
+  amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+  key_write = issue(io_agent(), REQ_WRITE_PARTIAL, line, -1, random_mask(), random_line());
+  reqs[key_write].data_delay = 800;
+  for (int i = 0; i < HOME_BUFFER_LINES + 1; i++) begin
+    others.push_back(fresh_line());
+    keys.push_back(issue_atomic(amo_free_agent(others[i]), 0, amo_addr(others[i], AMO_SIZE_32), AMO_ADD, AMO_SIZE_32,
+                                random_operand()));
+    if (keys.size() == 8) begin
+      foreach (keys[k]) wait_done(keys[k]);
+      keys.delete();
+    end
+  end
+  foreach (keys[k]) wait_done(keys[k]);
+  wait_done(key_write);
+  run(io_agent(), REQ_READ_ONCE, line, key);
+  amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+endtask
+
+// The home buffer replaces its least recently used line while a miss in that line's set,
+// whose other ways are all held, looks for a victim in the same cycles.
+task automatic test_amo_replace_race();
+  longint line;
+  longint set_lines[$];
+  int owners[$];
+  longint others[$];
+  longint miss;
+  int holds[$];
+  int key;
+  int key_miss;
+  int key_new;
+  int set;
+  mesh_quiet_knobs();
+  memory.ready_rate = 1000;
+  for (int round = 0; round < 3; round++) begin
+    line = fresh_line();
+    set = line_set(line);
+    miss = line_in_set(set);
+    amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+    fill_set(set, NUM_WAYS - 1, set_lines, owners);
+    others.delete();
+    for (int i = 0; i < HOME_BUFFER_LINES - 1; i++) begin
+      others.push_back(fresh_line());
+      amo_run(amo_free_agent(others[i]), 0, amo_addr(others[i], AMO_SIZE_32), AMO_OR, AMO_SIZE_32, random_operand(),
+              '0, key);
+    end
+    wait_quiet();
+
+    // the other ways are held by forward snoops whose answers come late
+    answer_delay = 300;
+    holds.delete();
+    foreach (set_lines[i]) holds.push_back(issue(amo_free_agent(set_lines[i], 0), REQ_READ_SHARED, set_lines[i]));
+    wait_cycles(20);
+    answer_delay = 0;
+    counted_line = line;
+    counted_writes = 0;
+    others.push_back(fresh_line());
+    key_new = issue_atomic(io_agent(), 0, amo_addr(others[$], AMO_SIZE_32), AMO_ADD, AMO_SIZE_32, random_operand());
+    wait_cycles(round);
+    key_miss = issue(amo_free_agent(miss, 0), REQ_READ_SHARED, miss);
+    wait_done(key_new);
+    wait_done(key_miss);
+    foreach (holds[i]) wait_done(holds[i]);
+    wait_quiet();
+    if (counted_writes != 1)
+      fail($sformatf("round %0d: %0d memory writes of the replaced line %h, expected 1", round, counted_writes, line));
+    counted_line = -1;
+    run(amo_free_agent(line, 0), REQ_READ_SHARED, line, key);
+  end
+endtask
+
+// A ReadShared recalls a line behind two queued atomics, the second with its operand held back.
+task automatic test_amo_recall_queued();
+  longint line;
+  longint addr;
+  int key;
+  int key_first;
+  int key_second;
+  int key_read;
+  mesh_quiet_knobs();
+  for (int round = 0; round < 4; round++) begin
+    line = fresh_line();
+    addr = amo_addr(line, AMO_SIZE_64);
+    amo_run(amo_free_agent(line), 0, addr, AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+    key_first = issue_atomic(amo_free_agent(line), 0, addr, AMO_ADD, AMO_SIZE_64, -1, random_operand());
+    key_second = issue_atomic(amo_free_agent(line), round % 2, addr, AMO_XOR, AMO_SIZE_64, -1, random_operand(),
+                              amo_now(addr, AMO_SIZE_64));
+    reqs[key_second].data_delay = 200 + 50 * round;
+    key_read = issue(amo_free_agent(line, 0), REQ_READ_SHARED, line);
+    wait_done(key_read);
+    wait_done(key_first);
+    wait_done(key_second);
+    if (reqs[key_read].done_cycle < reqs[key_second].done_cycle || reqs[key_read].rstate != LST_E ||
+        reqs[key_read].rforwarded)
+      fail($sformatf("round %0d: ReadShared done in cycle %0d with state %0d, second atomic done in cycle %0d", round,
+                     reqs[key_read].done_cycle - reset_end, reqs[key_read].rstate,
+                     reqs[key_second].done_cycle - reset_end));
+  end
+endtask
+
 // PERFORMANCE
 // 64 agents keep one AMOADD each in flight on one resident line.
 task automatic test_amo_throughput();
@@ -666,6 +833,11 @@ task automatic run_test_amo(string name, output bit found);
     "top_amo_throughput": test_amo_throughput();
     "top_amo_random": test_amo_random();
     "top_atomic_error": test_atomic_error();
+    "top_amo_chained": test_amo_chained();
+    "top_amo_victim_queued": test_amo_victim_queued();
+    "top_amo_replace_held": test_amo_replace_held();
+    "top_amo_replace_race": test_amo_replace_race();
+    "top_amo_recall_queued": test_amo_recall_queued();
     default: found = 1'b0;
   endcase
 endtask
