@@ -659,9 +659,10 @@ in the list as a known issue.
 
 The five tests from the protocol models (``top_amo_chained`` to
 ``top_amo_recall_queued``) ran against a later revision of the engine's RTL
-at the default set with seed 1. Three pass. ``top_amo_replace_held`` passes
-its own checks, but the directory checker's assertion that only lookups
-bounce fails 22 times. In ``top_amo_replace_race`` the home buffer replaces
+at the three sets with seed 1, and the earlier list above, seed 6 included,
+passed again against it. Three of the five pass. ``top_amo_replace_held``
+passes its own checks, but the directory checker's assertion that only
+lookups bounce fails (22 times at the default set). In ``top_amo_replace_race`` the home buffer replaces
 the second least recently used line instead of the least recently used one,
 whose set has every other way held, so that line is never written.
 
