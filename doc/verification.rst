@@ -659,8 +659,10 @@ in the list as a known issue.
 
 The five tests from the protocol models (``top_amo_chained`` to
 ``top_amo_recall_queued``) ran against a later revision of the engine's RTL
-at the three sets with seed 1, and the earlier list above, seed 6 included,
-passed again against it. Three of the five pass. ``top_amo_replace_held``
+at the three sets with seed 1. Against that revision every earlier
+far-atomic test and the five random tests also passed again at the three
+sets with seed 1, and so did seed 6 of ``top_amo_random``. Three of the five
+pass. ``top_amo_replace_held``
 passes its own checks, but the directory checker's assertion that only
 lookups bounce fails (22 times at the default set). In ``top_amo_replace_race`` the home buffer replaces
 the second least recently used line instead of the least recently used one,
