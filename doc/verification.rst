@@ -629,12 +629,12 @@ the same files with ``--binary --timing --assert --coverage-user``.
 Runs
 ====
 
-``make test`` runs every line of ``dv/regress.list``: the 56 top-level tests
-and the eight directory unit tests, each at the default, minimum and maximum
-parameter sets with seed 1 (two seeds for ``dir_random``, and
-``top_amo_throughput`` at the default set only), three random tests again at
-the minimum set with other seeds, and seed 6 of ``top_amo_random`` at the
-default set, 196 runs in all. Seed 3 of ``top_random_backpressure`` first
+``make test`` runs every line of ``dv/regress.list``, 241 runs in all. Every
+top-level test and every directory unit test runs at the default, minimum
+and maximum parameter sets with seed 1 (two seeds for ``dir_random``, and
+``top_amo_throughput`` at the default set only), and a few random tests run
+again with other seeds, among them seed 6 of ``top_amo_random`` at the
+default set. Seed 3 of ``top_random_backpressure`` first
 showed that the model counted an evicting copy as a reader, and it stays in
 the list. The performance figures of the last full run are recorded in the
 README with their targets.
@@ -662,11 +662,11 @@ The five tests from the protocol models (``top_amo_chained`` to
 at the three sets with seed 1. Against that revision every earlier
 far-atomic test and the five random tests also passed again at the three
 sets with seed 1, and so did seed 6 of ``top_amo_random``. Three of the five
-pass. ``top_amo_replace_held``
-passes its own checks, but the directory checker's assertion that only
-lookups bounce fails (22 times at the default set). In ``top_amo_replace_race`` the home buffer replaces
-the second least recently used line instead of the least recently used one,
-whose set has every other way held, so that line is never written.
+pass. ``top_amo_replace_held`` passes its own checks, but the directory
+checker's assertion that only lookups bounce fails (22 times at the default
+set). In ``top_amo_replace_race`` the home buffer replaces the second least
+recently used line instead of the least recently used one, whose set has
+every other way held, so that line is never written.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets
