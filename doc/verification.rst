@@ -107,14 +107,18 @@ The old value is checked against the serialized order. An atomic takes its
 place in its line's order when its DBIDResp is on the response port, ordered
 by the cycle in which its accepted request flit was on the request port. An
 atomic that is ahead of another one on the line has its DBIDResp on the port
-before the other's result, so the order is complete when a result arrives.
+before the other's result, so the order is known when a result arrives.
 Before a result or a line read of the line is checked, the model performs
 every atomic accepted ahead of it whose own result has not arrived yet, and
-that result must later equal the value computed then. A WritePartial
-accepted ahead of such an atomic is committed first. When an atomic's own
-result comes first, a pending partial write whose bytes its old value shows
-is committed before it, and one whose Comp came before the atomic was issued
-must be shown.
+that result must later equal the value computed then.
+
+WritePartials are ordered the same way by their DBIDResp. One that was
+accepted ahead of an atomic is committed before the atomic is performed,
+whether or not its Comp has arrived. A pending partial write that an old
+value shows is committed before that atomic, and one whose Comp was on the
+port before the atomic was issued must be shown. A WritePartial is dated by
+the cycle its Comp was on the port, because the Comps of one line leave in
+serialization order but can reach different agents in another order.
 
 The model keeps a line home owned from a successful atomic until a
 ReadShared, ReadUnique or Upgrade takes it. While it does, a ReadUnique or
@@ -122,15 +126,16 @@ Upgrade may be granted M by the home. Home-buffer replacement and directory
 victimization are not visible at the ports, so the mark only relaxes that
 check. At the end of every test each line that the model still holds as home
 owned is recalled with a ReadShared, which checks its data and writes it to
-memory, before memory is compared.
+memory. The fabric then drains, so the write has landed when memory is
+compared.
 
 The order check was itself checked once by hand: with the atomics of a line
 kept in reverse order, ``top_amo_same_word`` fails, and without the early
 execution of atomics ahead of a result, ``top_amo_random`` fails.
 
-Random traffic never sends an atomic to a line that has memory read errors
-set, because a failed fill and the model's early execution of a queued atomic
-could not both be told apart at the ports. Fill errors are tested directed.
+Random traffic sends no atomic to a line with memory read errors. A failed
+fill does not perform its atomic, but the model may already have performed
+it early for a later result on the line. Fill errors are tested directed.
 
 Directory outcomes
 ------------------
@@ -415,6 +420,29 @@ Far atomics above, and every line ends with the memory comparison.
        once, on one word or on neighbouring words, 20 rounds. In the last 10
        rounds CompData reaches the agents up to 40 cycles late, so results
        arrive out of order.
+   * - ``top_amo_chained``
+     - A's atomic fills a new line from a 200-cycle memory, B's atomic
+       follows, and A sends a second atomic as soon as its first result is
+       back. B must return A's first value and A's second atomic B's, 4
+       rounds.
+   * - ``top_amo_victim_queued``
+     - An atomic on a home-owned line waits 300 to 500 cycles for its
+       operand while misses fill the line's set, then a second wave of misses
+       replaces the line with an atomic sent among it. A ReadOnce then reads
+       the line.
+   * - ``top_amo_replace_held``
+     - A WritePartial holds a home-owned line with its data 800 cycles late
+       while atomics to 33 new lines turn the home buffer over. A ReadOnce
+       then must show the merged bytes.
+   * - ``top_amo_replace_race``
+     - The least recently used home-buffer line has every other way of its
+       set held by a late snoop answer. An atomic to a new line forces its
+       replacement while a miss in its set is sent 0 to 2 cycles later. The
+       line must be written to memory exactly once, 3 rounds.
+   * - ``top_amo_recall_queued``
+     - Two atomics queued on a home-owned line, the second with its operand
+       200 to 350 cycles late, then a ReadShared. The ReadShared must end
+       after both atomics with CompData E from the home, 4 rounds.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
@@ -601,17 +629,17 @@ the same files with ``--binary --timing --assert --coverage-user``.
 Runs
 ====
 
-``make test`` runs every line of ``dv/regress.list``: the 51 top-level tests
-and the eight directory unit tests, each at the default, minimum and maximum
-parameter sets with seed 1 (two seeds for ``dir_random``, and
-``top_amo_throughput`` at the default set only), three random tests again at
-the minimum set with other seeds, and seed 6 of ``top_amo_random`` at the
-default set, 181 runs in all. Seed 3 of ``top_random_backpressure`` first
+``make test`` runs every line of ``dv/regress.list``, 241 runs in all. Every
+top-level test and every directory unit test runs at the default, minimum
+and maximum parameter sets with seed 1 (two seeds for ``dir_random``, and
+``top_amo_throughput`` at the default set only), and a few random tests run
+again with other seeds, among them seed 6 of ``top_amo_random`` at the
+default set. Seed 3 of ``top_random_backpressure`` first
 showed that the model counted an evicting copy as a reader, and it stays in
 the list. The performance figures of the last full run are recorded in the
 README with their targets.
 
-The 38 runs of the far-atomic section are listed as known issues while the
+The 53 runs of the far-atomic section are listed as known issues while the
 atomic engine is not in the build. Against a build without it, every
 well-formed atomic is refused with ``STS_REQ_ERR``, so each far-atomic test
 fails at its first atomic, and so do the five random tests, which send
@@ -628,6 +656,17 @@ seed 6 of ``top_amo_random`` at the default set. There the dirty line that
 an atomic fill took from its owner is written to memory after a later recall
 has written the line, and a later fill returns the stale value. That seed is
 in the list as a known issue.
+
+The five tests from the protocol models (``top_amo_chained`` to
+``top_amo_recall_queued``) ran against a later revision of the engine's RTL
+at the three sets with seed 1. Against that revision every earlier
+far-atomic test and the five random tests also passed again at the three
+sets with seed 1, and so did seed 6 of ``top_amo_random``. Three of the five
+pass. ``top_amo_replace_held`` passes its own checks, but the directory
+checker's assertion that only lookups bounce fails (22 times at the default
+set). In ``top_amo_replace_race`` the home buffer replaces the second least
+recently used line instead of the least recently used one, whose set has
+every other way held, so that line is never written.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets

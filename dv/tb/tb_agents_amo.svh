@@ -12,13 +12,18 @@ bit [127:0] amo_compare[int];
 amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet checked
 amo_slot_t partial_queue[$];  // accepted WritePartials, in port order, that may still be pending
 longint release_line[int];  // Evicts and WriteBacks that an atomic waits for, by request key
+longint counted_line = -1;  // line whose memory writes are counted
+int counted_writes;
 longint amo_results;  // atomic results checked
-longint amo_data_errors;
 
 function automatic void amo_reset();
   amo_queue.delete();
   partial_queue.delete();
   release_line.delete();
+endfunction
+
+function automatic void amo_cycle();
+  if (m_axi_awvalid && m_axi_awready && longint'(m_axi_awaddr[ADDR_W-1:OFFSET_W]) == counted_line) counted_writes++;
 endfunction
 
 function automatic bit is_atomic(int op);
@@ -310,7 +315,6 @@ function automatic void amo_result(int key, msg_t m);
 
   // old value against the serialized order
   if (m.status == STS_DATA_ERR) begin
-    amo_data_errors++;
     if (!(ref_error(r.line) & 3))
       fail($sformatf("atomic of agent %0d line %h got STS_DATA_ERR, memory gave none", r.agent, r.line));
     if (index >= 0 && amo_queue[index].applied)
