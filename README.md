@@ -98,7 +98,7 @@ is missed; see the known issues. At the layout parameter set (32 trackers,
 
 - The far-atomic engine's flush hook is tied off until the RAS unit drives
   it, so flushing a home buffer line is not tested.
-- Mutant M42 (the issue pick's round-robin start) survives and is listed in
+- Mutant M46 (the issue pick's round-robin start) survives and is listed in
   `dv/mutants/open.tsv`. It looks equivalent, but no proof has been written.
 - `top_req_err_log` fails when the far-atomic agents are in the testbench:
   its refused AtomicAlu outside the slice gets the Comp with the
