@@ -46,9 +46,14 @@ assignments. Tests run in one initial block and act on falling edges.
    * - Memory model
      - ``tb_axi_mem``. Fixed or random read latency (40 cycles by default),
        random ready, R gaps, interleaved R beats of different IDs, short or
-       long B delays, EXOKAY, and SLVERR or DECERR on chosen lines.
+       long B delays, EXOKAY, and SLVERR or DECERR on chosen lines. A test
+       can fix which beats of a failing read fail and give beat 1 the other
+       error code.
    * - APB driver
-     - Setup and access phases with the wait-state check.
+     - Setup and access phases with the wait-state check. Register offsets,
+       reset values and fields come from ``sw/mkh_home_regs.h`` through
+       ``dv/tb/tb_regs.svh``, which ``dv/tb/regs_to_sv.py`` writes and which
+       is committed with it.
    * - Reference model
      - ``dv/model/mkh_ref.c``. The memory image, every committed version of a
        line, the state of every agent per line, partial writes in flight,
@@ -132,8 +137,8 @@ Port checks
   transaction per ID across reads and writes, at most ``MAX_RD`` reads, no
   access to a line while its write waits for B, WLAST on beat 1 only, and
   valid and payload held until ready.
-- APB: at most one wait state, ``PSLVERR`` high and read data zero for every
-  access while the register block is not in the build.
+- APB: at most one wait state on every access. ``top_apb_protocol`` requires
+  exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
 Grant order
 -----------
@@ -151,7 +156,56 @@ in port order, which can lag the admission decision, so two tolerances apply:
   against ``QOS_LOW_WEIGHT``, for the same reason.
 
 The first grant of each class after reset may go to any agent with a pending
-retry.
+retry. The mirror uses the ``LOW_WEIGHT`` that a test last wrote over APB, and
+its count of high grants carries over a write, as the hardware's does.
+
+Register block monitors
+-----------------------
+
+Three monitors in ``dv/tb/tb_tests_ras.svh`` give the expected log and count
+values from the ports alone:
+
+- Memory errors. Every R beat or B with SLVERR or DECERR, taken with its ID
+  and the address of its AR or AW. A read counts once, with the response of
+  its first failing beat.
+- Refusals. Every Comp with ``STS_REQ_ERR``, with the source, txn and address
+  of its request and the code that the check order of the interface
+  specification gives.
+- Flush. Every new request (``granted`` 0, not an Evict) sent from two cycles
+  after the ``START`` write until ``irq`` rises for ``FLUSH_DONE`` must get
+  RetryAck (or Comp with ``STS_REQ_ERR``), and no CreditGrant may leave from
+  64 cycles after ``START`` until then.
+
+These checks allow for the pipeline between a port and the register block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Tolerance
+     - Cycles
+     - Reason
+   * - Memory error log
+     - 4
+     - Reads are seen at R and writes at B, so two errors this close may
+       reach the log in either order.
+   * - Requests before ``DONE``
+     - 32
+     - A request sent this shortly before ``DONE`` may wait in the request
+       buffer and be admitted after it.
+   * - Grants after ``START``
+     - 64
+     - A grant decided before ``START`` may still wait for a response credit.
+   * - Idle scrub op
+     - 64
+     - With the slice idle, scrub must move at least one set per
+       ``INTERVAL`` times 256 cycles plus this much, less one set, and at
+       most one set per ``INTERVAL`` times 256 cycles, plus two sets because
+       an op can follow ``ENABLE`` at once.
+
+Expected ECC syndromes are computed from the entry layout and the extended
+Hamming code of the interface specification (``ENTRY_W`` and ``ECC_W`` from
+the parameters), not taken from the RTL.
 
 Bounds and watchdogs
 --------------------
@@ -277,8 +331,6 @@ Directed tests
        two data flits of other agents, and both beats of both opcodes must be
        seen inside gaps. Each line is then read by another agent and its
        memory compared with the model.
-   * - ``top_apb``
-     - APB reads and writes at random addresses, idle and under traffic
    * - ``top_fifth_sharer_broadcast``
      - ``NUM_PTRS+1`` sharers put a line in counted mode, then a ReadUnique
        from outside (or an Upgrade from a sharer) broadcasts SnpInv whose
@@ -343,6 +395,114 @@ Reset tests
    * - ``top_random_init``
      - Random traffic after a start from a random two-state initial value of
        every register of the slice
+
+RAS and configuration tests
+---------------------------
+
+These tests drive the register block over APB and check every log, count and
+interrupt bit against the monitors above. Error injection is always armed
+while the slice is quiet, and the corrupted code word is written by an Evict
+of one of two sharers, so the entry has one write and the next op on its set
+finds it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Cases
+   * - ``top_regs``
+     - Every register of the map from the header's names. Reset values, and
+       for each access type: ones, zero and each single bit written to RW
+       registers, writes to RO registers, ones to W1C and WC registers, a
+       write without ``START`` to ``FLUSH_CTRL``. Then a flush of an empty
+       directory with ``DONE``, ``FLUSH_DONE`` and their clears, and
+       ``ENABLE`` moving ``SCRUB_STATUS``. Reserved bits must read zero
+       throughout.
+   * - ``top_apb``
+     - 200 accesses at random addresses idle and 200 under traffic, checked
+       against a shadow of the register block. Unmapped offsets must give
+       ``PSLVERR`` and read data zero. Writes under traffic start no action.
+   * - ``top_apb_protocol``
+     - A read and a write at every unmapped word offset, with random address
+       bits [1:0], then every register unchanged. Address bits [1:0] ignored
+       on mapped registers. An access held through reset never gets
+       ``PREADY`` and is lost. A write and a read with the setup phase in
+       cycle 0, ``INIT_DONE`` low during the sweep and high after it.
+       Exactly one wait state on every access.
+   * - ``top_axi_err_log``
+     - SLVERR and DECERR on ReadShared, ReadUnique and ReadOnce with beat 0,
+       beat 1 or both failing, and with the two beats failing with different
+       codes. SLVERR and DECERR on WriteBack, dirty forward data and
+       WritePartial. Log, address and counts after each, ``AXI_RD_ERR`` or
+       ``AXI_WR_ERR`` alone in ``IRQ_STATUS``, clears of the log and of the
+       count apart, writes to the address registers, and EXOKAY counting as
+       success.
+   * - ``top_req_err_log``
+     - Refusals of each code: opcodes a kind may not send, opcodes 9 to 15,
+       every kind outside the slice, misaligned atomics. Combined faults
+       check the order (opcode before address before atomic). Log, address,
+       count, clears and ``REQ_ERR``.
+   * - ``top_err_logs_random``
+     - Three rounds of random traffic with read and write errors of both
+       codes on five of 40 lines, refused atomics and opcodes. After each
+       round the logs and counts must match the monitors, and the second
+       round clears them.
+   * - ``top_err_count_saturate``
+     - 65,575 refusals, then 65,575 failed reads and as many failed writes
+       from I/O agents. Counts must stop at 0xFFFF while the
+       logs keep the last error.
+   * - ``top_ecc_inject``
+     - Twelve single and double faults, in entry bits, Hamming check bits
+       and the overall parity bit, into ways 0 to 3 of new sets. A single
+       fault must leave the flows unchanged (the model predicts the snoops
+       of the next ReadUnique). A double fault must make the line behave as
+       one with no entry (memory CompData, E, no snoop). Counts, both logs
+       with set, way and syndrome, ``ECC_FIRST_LOG`` and its clear,
+       ``ECC_CE`` or ``ECC_UE``, ``irq`` with the reset enables, a bit
+       position past the code word, and an injection armed in cycle 0 that
+       the sweep must not take.
+   * - ``top_scrub``
+     - Eight injected faults (two double) in sets that random traffic does
+       not use. One scrub pass under traffic with ``INTERVAL`` 0 must report
+       each fault once, with the last and first events in scrub order in the
+       logs. A second pass and later requests must report nothing, single
+       faults keep their sharer and double faults lose the entry. Disabled,
+       scrub must not move, and it resumes at ``NEXT_SET`` at the rate that
+       ``INTERVAL`` 1 and 3 give.
+   * - ``top_flush``
+     - Three flushes under random traffic on 128 lines. During the flush,
+       traffic uses half of them. Afterwards no agent may hold a line of the
+       other half that no retried request reached, memory must equal the
+       model, and a ReadUnique or ReadOnce of each such line must be served
+       from memory with no snoop. Also ``START`` while ``BUSY``, no second
+       flush, scrub paused during the second flush, and traffic after each
+       flush.
+   * - ``top_reset_mid_flush``
+     - Three resets 5 to ``NUM_SETS`` cycles after ``START`` under traffic,
+       every register at its reset value afterwards, traffic, and a whole
+       flush at the end
+   * - ``top_reset_mid_scrub``
+     - Three resets in a scrub pass under traffic. Every register at its
+       reset value, scrub still after traffic, and scrub from set 0 when
+       enabled again.
+   * - ``top_qos_weights``
+     - ``LOW_WEIGHT`` 0, 1, 2, 7, 15 and 4 under retry traffic of both
+       classes, checked by the grant mirror. Then ReadOnce bursts of one
+       class with ``HIGH_RESERVE`` at ``NUM_TRK-3``, at half the read limit
+       and 0. Low-class reads open at once must reach exactly ``NUM_TRK-2``
+       less ``HIGH_RESERVE`` (or ``MAX_RD``), and high-class reads must go
+       past it.
+   * - ``top_irq``
+     - Each of the six sources with every enable off, the other enables on,
+       its own enable on, ones written to the other status bits, and its
+       status bit cleared. ``irq`` from a failed write with the reset
+       enables.
+
+The flush test issues atomics as well when it runs with ``+amo``. In the
+current build every atomic is refused, no line is home owned and the flush's
+engine step ends at once, so the write-back of home-owned lines is not
+exercised yet. Only the part without ``+amo`` is in the regression list.
 
 Performance tests
 -----------------
@@ -469,14 +629,20 @@ the same files with ``--binary --timing --assert --coverage-user``.
 Runs
 ====
 
-``make test`` runs every line of ``dv/regress.list``: the 39 top-level tests
+``make test`` runs every line of ``dv/regress.list``: the 54 top-level tests
 and the eight directory unit tests, each at the default, minimum and maximum
 parameter sets with seed 1 (two seeds for ``dir_random``), and three random
-tests again at the minimum set with other seeds, 146 runs in all. Seed 3 of
+tests again at the minimum set with other seeds, 191 runs in all. Seed 3 of
 ``top_random_backpressure`` first showed that the model counted an evicting
 copy as a reader, and it stays in the list.
-All of them pass. The performance figures of the last run are recorded in
-the README with their targets.
+The performance figures of the last run are recorded in the README with their
+targets.
+
+The 42 runs of the RAS and configuration section pass with the RAS unit and
+the bound checkers of every unit. The 143 runs of the other sections before
+the corner-case section were run with the testbench changes of the RAS tests
+on the slice without the RAS unit, and pass. The 14 RAS tests at the default
+set were run again on the merged slice.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets
@@ -485,7 +651,12 @@ flight and 256 directory entries the minimum set does not reach them, and the
 README lists that as a known issue.
 
 Verilator builds the same testbench. Line and branch coverage were not
-collected.
+collected. The RAS tests pass Verilator's lint with ``--timing`` and
+``--assert``. In a Verilator build at the default set, ten of the 14 RAS tests
+ran and pass. ``top_regs``, ``top_flush``, ``top_reset_mid_flush`` and
+``top_irq`` ran there only against an earlier RAS unit, whose directory and
+admission checkers stopped them, and have not run in Verilator since those
+checkers were corrected.
 
 Mutants
 =======
@@ -542,12 +713,19 @@ Not covered yet
   engine is not in the build. The model's atomic operations are unit-checked
   in C at the start of every test, and the tests check that atomics are
   refused with ``STS_REQ_ERR``.
-- Registers, ECC logs, interrupts, scrub, flush and error injection. APB is
-  checked only for ``PSLVERR`` on every access. The write-error log that
-  ``top_axi_b_delay_errors`` and ``top_axi_write_errors`` should check
-  against the right address is not visible yet.
 - Home-owned lines, recall from the home buffer and victims of home-owned
-  lines.
-- Uncorrectable and correctable directory ECC errors, which need error
-  injection.
+  lines, and the flush of home-owned lines (``top_flush`` with ``+amo``).
+- ECC count saturation. It would take 65,535 injections of at least 40
+  cycles each, so ``top_err_count_saturate`` saturates the memory and
+  request error counts only.
+- Two errors in one directory row, and so the rule that the lowest way with
+  an uncorrectable error is reported. Each injection corrupts one way, and
+  the next op on the set repairs it, so injection cannot build such a row.
+- An event in the same cycle as a write that clears its register. No test
+  aims at that cycle.
+- A refused request with ``granted`` set, which must release its reserved
+  tracker, and a request from a source at or above ``NUM_CA+NUM_IO``. The
+  testbench agents never send either.
+- ``PASSES`` wrapping at 2^16, and scrub held back by a fully loaded
+  directory, which the register map allows.
 - Repeated bounces on a fully busy set, which the completion bound excludes.
