@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the register offsets, reset values and fields of the C header as SystemVerilog localparams."""
 import re
 import sys
 
