@@ -230,12 +230,130 @@ task automatic test_busy_set_bound();
   if (over) fail($sformatf("%0d misses exceeded the completion bound", over));
 endtask
 
+// The owner evicts and the snoop is held until its Comp is in. The owner must
+// then answer I without forwarding, even though it forwards whenever it may.
+task automatic test_evict_comp_first_forward();
+  int owner, requester, owner_key, request_key;
+  longint line;
+  int ops[2] = '{REQ_READ_UNIQUE, REQ_READ_ONCE};
+  mesh_quiet_knobs();
+  decline_rate = 0;
+  for (int round = 0; round < 2; round++) begin
+    foreach (ops[i]) begin
+      line = fresh_line();
+      owner = other_agent(-1);
+      requester = ops[i] == REQ_READ_ONCE ? io_agent() : other_agent(owner);
+      make_owner(owner, line, 0);
+      hold_crossing(2);
+      issue_pair(requester, ops[i], line, owner, REQ_EVICT, line, 12, request_key, owner_key);
+      hold_crossing(0);
+
+      if (!reqs[owner_key].got_comp) fail($sformatf("%s crossing: the Evict got no Comp", op_name(ops[i])));
+      if (reqs[request_key].snoops != 1)
+        fail($sformatf("%s crossing: %0d snoops, expected 1", op_name(ops[i]), reqs[request_key].snoops));
+      if (!reqs[request_key].got_data || reqs[request_key].rforwarded)
+        fail($sformatf("%s crossing: expected CompData from the home after the owner's Comp", op_name(ops[i])));
+      if (ops[i] == REQ_READ_UNIQUE && reqs[request_key].rstate != LST_E)
+        fail($sformatf("ReadUnique crossing: granted %0d, expected E", reqs[request_key].rstate));
+      if (ops[i] == REQ_READ_ONCE && reqs[request_key].rstate != LST_I)
+        fail($sformatf("ReadOnce crossing: granted %0d, expected I", reqs[request_key].rstate));
+
+      flow(other_agent(owner, requester), REQ_READ_SHARED, line,
+           $sformatf("ReadShared after %s crossing, round %0d", op_name(ops[i]), round));
+    end
+  end
+endtask
+
+// A counted entry is decremented by clean evicts until it frees itself. A
+// ReadShared that follows must miss and get E from memory.
+task automatic test_counted_evict_to_zero();
+  int sharers[$];
+  int key;
+  int last;
+  int pick;
+  longint line;
+  mesh_quiet_knobs();
+  for (int round = 0; round < 4; round++) begin
+    line = fresh_line();
+    make_sharers(line, NUM_PTRS + 1 + round % 2, sharers);
+    if (!ref_counted(line)) fail($sformatf("round %0d: %0d sharers did not overflow the pointers", round, sharers.size()));
+
+    while (sharers.size() > 0) begin
+      pick = $urandom_range(sharers.size() - 1, 0);
+      last = sharers[pick];
+      sharers.delete(pick);
+      run(last, REQ_EVICT, line, key);
+      if (!reqs[key].got_comp || reqs[key].got_data) fail($sformatf("round %0d: Evict answered without Comp", round));
+      wait_cycles(4);
+      if (ref_holder_count(line) != sharers.size())
+        fail($sformatf("round %0d: %0d holders after an Evict, expected %0d", round, ref_holder_count(line),
+                       sharers.size()));
+    end
+
+    flow(other_agent(last), REQ_READ_SHARED, line, $sformatf("ReadShared after the count reached zero, round %0d",
+                                                               round));
+  end
+endtask
+
+// WriteBacks sent while every tracker waits on slow memory reads are retried,
+// resent under a grant and still write their data.
+task automatic test_writeback_retried();
+  int owners[$];
+  longint lines[$];
+  int read_keys[$];
+  int write_keys[$];
+  int agent;
+  int retried_writes;
+  memory.read_latency = 300;
+  mesh_defaults();
+  for (int round = 0; round < 2; round++) begin
+    owners.delete();
+    lines.delete();
+    read_keys.delete();
+    write_keys.delete();
+    for (int i = 0; i < 4; i++) begin
+      owners.push_back(other_agent(i > 0 ? owners[0] : -1, i > 1 ? owners[1] : -1, i > 2 ? owners[2] : -1));
+      lines.push_back(fresh_line());
+      make_owner(owners[i], lines[i], 1);
+    end
+
+    // flood
+    for (int i = 0; i < 3 * NUM_TRK; i++) begin
+      agent = $urandom_range(NUM_AGENTS_TB - 1, 0);
+      if (agent < NUM_CA) read_keys.push_back(issue(agent, REQ_READ_SHARED, fresh_line(), $urandom_range(1, 0)));
+      else read_keys.push_back(issue(agent, REQ_READ_ONCE, fresh_line(), $urandom_range(1, 0)));
+      if (i % 8 == 7) wait_cycles(1);
+    end
+    foreach (owners[i]) write_keys.push_back(issue(owners[i], REQ_WRITE_BACK, lines[i], $urandom_range(1, 0)));
+
+    foreach (read_keys[i]) wait_done(read_keys[i], 400000);
+    foreach (write_keys[i]) wait_done(write_keys[i], 400000);
+    foreach (write_keys[i]) begin
+      if (reqs[write_keys[i]].retries > 0) retried_writes++;
+      if (reqs[write_keys[i]].wb_reply != 2)
+        fail($sformatf("round %0d: WriteBack of agent %0d got reply %0d, expected CompDBIDResp", round, owners[i],
+                       reqs[write_keys[i]].wb_reply));
+    end
+
+    // written lines come back from memory
+    foreach (lines[i])
+      flow(other_agent(owners[i]), REQ_READ_SHARED, lines[i], $sformatf("ReadShared of written line %0d, round %0d", i,
+                                                                       round));
+  end
+  memory.read_latency = 40;
+  if (retried_writes == 0) fail("no WriteBack was retried while every tracker was busy");
+  $display("  %0d of 8 WriteBacks retried", retried_writes);
+endtask
+
 // TEST SELECTION
 task automatic run_test_corner(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_fifth_sharer_broadcast": test_fifth_sharer_broadcast();
     "top_busy_set_bound": test_busy_set_bound();
+    "top_evict_comp_first_forward": test_evict_comp_first_forward();
+    "top_counted_evict_to_zero": test_counted_evict_to_zero();
+    "top_writeback_retried": test_writeback_retried();
     default: found = 1'b0;
   endcase
 endtask
