@@ -500,6 +500,35 @@ Far atomics above, and every line ends with the memory comparison.
        cycles, then 10,000 more under the backpressure of
        ``top_random_backpressure`` (mesh credits stay at their reset depth)
 
+Corner tests
+------------
+
+These tests reach states that the other tests left unvisited in the coverage
+run. They are in ``dv/tb/tb_tests_corner.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Cases
+   * - ``top_evict_comp_first_forward``
+     - ReadUnique and ReadOnce whose owner evicts, with the forward snoop
+       held until the Evict's Comp has arrived. Agents forward whenever they
+       may, so the owner must answer I without data, and the requester must
+       get CompData from the home (E for ReadUnique, I for ReadOnce). A
+       ReadShared then checks the entry against the model.
+   * - ``top_counted_evict_to_zero``
+     - Four lines taken to counted mode by ``NUM_PTRS+1`` or ``NUM_PTRS+2``
+       sharers, then evicted one sharer at a time in random order. The model's
+       holder count is checked after each Comp, and a final ReadShared must
+       find the entry freed (E from memory, no snoop).
+   * - ``top_writeback_retried``
+     - Two rounds of four dirty owners whose WriteBacks are sent behind
+       ``3*NUM_TRK`` reads against a 300-cycle memory. At least one WriteBack
+       must be retried, every WriteBack must get CompDBIDResp, and each line
+       is then read back from memory by another agent.
+
 Random tests
 ------------
 
@@ -775,6 +804,23 @@ Cover points
      - Operation, size, kind of agent and result status, crossed operation
        by size and by kind of agent
 
+Cross bins that the protocol cannot produce are excluded in
+``dv/coverage_exclusions.tsv``, each with its reason. They are:
+
+- answers that a request kind never gets (a read answered without data, an
+  Evict answered other than by Comp, a WriteBack or WritePartial given data,
+  an Upgrade given a write reply),
+- forwards and SnpInvData to an agent in S or with an Upgrade outstanding,
+  and SnpInv to an agent in E or M,
+- an Evict that completed before the snoop and still forwarded,
+- ReadUnique, Upgrade and WritePartial sampled in counted mode at their
+  completion,
+- Evicts retried.
+
+The exclusions of atomic bins and of logic that waited for the far-atomic
+engine were removed when the engine came into the build. Whether its bins
+and the new ``cg_atomic`` are reached has not been measured yet.
+
 Running
 =======
 
@@ -805,6 +851,12 @@ line after an atomic fill, now fixed (the owner's data stays in the home
 buffer). The five tests from the protocol models (``top_amo_chained`` to
 ``top_amo_recall_queued``) were written from the models' counterexamples.
 
+Seed 2 of ``top_random_errors`` is the one in which an R error is logged
+while a B error waits, so the log takes turns. ``top_evict_comp_first_forward``,
+``top_counted_evict_to_zero``, ``top_writeback_retried`` and that seed were
+run alone in the simulator at their sets on the RTL with the RAS unit and
+before the far-atomic engine, and passed.
+
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets
 as figures of the default configuration. With 16 trackers, 14 reads in
@@ -818,6 +870,39 @@ ran and pass. ``top_regs``, ``top_flush``, ``top_reset_mid_flush`` and
 ``top_irq`` ran there only against an earlier RAS unit, whose directory and
 admission checkers stopped them, and have not run in Verilator since those
 checkers were corrected.
+
+Coverage
+========
+
+``make coverage`` builds the testbench with Verilator 5.052 (line, branch
+and covergroup coverage), runs the top-level lines of ``dv/regress.list`` at
+the default set, except listed known issues, merges the results and reads
+them with ``dv/coverage.py``. The minimum and maximum sets and the directory
+unit tests are not part of it. Every run must pass as it does in the
+simulator. The step fails when line or branch coverage of ``rtl/`` is under
+90 %, when a cover bin was never hit and is not excluded, or when an
+exclusion matches nothing. Unreached lines, branches and bins are listed in
+``build/coverage/merged.dat.missed.txt``.
+
+The last completed ``make coverage`` run was made on the RTL before the RAS
+unit, without the corner tests and with no exclusions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Lines
+     - Branches
+     - Cover bins hit
+   * - ``make coverage``, RTL before the RAS unit
+     - 1305 of 1337 (97.6 %)
+     - 657 of 675 (97.3 %)
+     - 204 of 262
+
+The corner tests, seed 2 of ``top_random_errors`` and the exclusions were
+written from the 58 bins and 32 lines it left unreached. The run on the RTL
+with the RAS unit has not completed yet.
 
 Mutants
 =======
