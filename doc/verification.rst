@@ -503,8 +503,7 @@ Far atomics above, and every line ends with the memory comparison.
 Corner tests
 ------------
 
-These tests reach states that the other tests left unvisited in the coverage
-run. They are in ``dv/tb/tb_tests_corner.svh``.
+These tests reach states that the first coverage run left unvisited.
 
 .. list-table::
    :header-rows: 1
@@ -855,7 +854,7 @@ Seed 2 of ``top_random_errors`` is the one in which an R error is logged
 while a B error waits, so the log takes turns. ``top_evict_comp_first_forward``,
 ``top_counted_evict_to_zero``, ``top_writeback_retried`` and that seed were
 run alone in the simulator at their sets on the RTL with the RAS unit and
-before the far-atomic engine, and passed.
+the far-atomic engine, and passed.
 
 The two throughput tests also run at the minimum set, where they print their
 figure as information only (``PERF_INFO``). We read the performance targets
@@ -863,8 +862,7 @@ as figures of the default configuration. With 16 trackers, 14 reads in
 flight and 256 directory entries the minimum set does not reach them, and the
 README lists that as a known issue.
 
-Verilator builds the same testbench. Line and branch coverage were not
-collected. The RAS tests pass Verilator's lint with ``--timing`` and
+Verilator builds the same testbench (see Coverage). The RAS tests pass Verilator's lint with ``--timing`` and
 ``--assert``. In a Verilator build at the default set, ten of the 14 RAS tests
 ran and pass. ``top_regs``, ``top_flush``, ``top_reset_mid_flush`` and
 ``top_irq`` ran there only against an earlier RAS unit, whose directory and
@@ -901,8 +899,19 @@ unit, without the corner tests and with no exclusions:
      - 204 of 262
 
 The corner tests, seed 2 of ``top_random_errors`` and the exclusions were
-written from the 58 bins and 32 lines it left unreached. The run on the RTL
-with the RAS unit has not completed yet.
+written from the 58 bins and 32 lines it left unreached. No coverage run has
+completed on the RTL with the RAS unit or the far-atomic engine. With the RAS
+tests, one compile unit of the coverage build ran past 30 minutes on a shared
+machine, and each build was overtaken by the next landing.
+
+Two reachable items were still open after that run and have no test:
+
+- SnpInv to an agent with a WriteBack outstanding (``inv_x_write_back``).
+  It needs the WriteBack to leave the input buffer after a forward from its
+  write-back buffer, four more readers and a broadcast ReadUnique.
+- The ECC report select in the resolve stage and the fatal-way path in the
+  match stage, which need error injection at the top level. The RAS tests
+  (``top_ecc_inject``) may now reach them, but no coverage run has shown it.
 
 Mutants
 =======
