@@ -262,8 +262,7 @@ Three mutants of the mutation run survive every test. We try to prove them
 equivalent to the design instead of killing them with a new test. The
 proofs are SymbiYosys miters rather than eqy or mcy runs, because two of them
 need an assumption about the unit's environment, which eqy's partitioned
-checks cannot take. M21 and M29 close; M18 does not (see below), and it is
-listed as a known issue.
+checks cannot take. All three close.
 
 .. list-table::
    :header-rows: 1
@@ -319,12 +318,32 @@ is created. The two differ only for a victim in pointer mode with no valid
 slot, and the directory never hands one over, because a pointer-mode entry
 frees itself when its last slot is removed. The victim miter assumes this
 of its creation input (``vc_valid`` and pointer mode imply a valid slot).
-``dir_env.sby`` states the same property as an assertion on the outputs of
-``mkh_dir`` with every input free. That proof does not close. pdr was stopped
-after 8 minutes at frame 19 without a result, and BMC passes to depth 22,
-while the first pointer-mode victim can appear at step 19 (cover task
-``ptr_slot_cover``). M18 is therefore proved equivalent only under an
-assumption that is itself checked to a bound, not in full.
+The assumption holds by induction over the entries that the directory keeps:
+
+- ``enc_slot.sby`` proves that the sharer encoder never turns an entry into a
+  pointer-mode entry without a valid slot unless it was one already, for
+  every op (at most one at a time, as in D3), agent and entry. It runs at the
+  miter size and at the default and maximum parameter sets. With the
+  assumption on the input entry removed it fails, as it must for an op that
+  leaves the entry alone.
+- Every entry that the directory writes to its RAM or hands to a victim
+  tracker is the init entry (all zero, which is invalid), an encoder output
+  of D3, or a copy of an earlier such entry. Copies come out of the RAM
+  through SECDED, which returns the written entry for one flipped bit and an
+  invalid entry for two, and from the D2 and D3 patches of newer writes. The
+  encoder's own input is such a copy, or the invalid entry on a miss.
+
+The first item is a full proof. The second is read from the RTL, as for M21
+and M29. Three or more flipped bits in one code word can be miscorrected into
+any entry, the one that M18 tells apart included. SECDED does not cover that
+case, and we do not count it against the equivalence.
+
+``dir_env.sby`` states the creation property as an assertion on the outputs
+of ``mkh_dir`` with every input free, which would make the second item a
+proof as well. pdr does not close it. It was stopped after 8 minutes at
+frame 19 without a result, BMC passes to depth 22, and the first pointer-mode
+victim can appear at step 19 (cover task ``ptr_slot_cover``). We keep the
+bounded run as a cross-check.
 
 M21 and M29 touch the fix-up pass bookkeeping of a tracker entry. Both
 become invisible only if a fix-up result (a remove result for the entry)
@@ -376,6 +395,11 @@ Results
      - abc pdr
      - full proof, passes
      - 5 s
+   * - ``enc_slot.sby small``, ``default``, ``max``
+     - the sharer encoder keeps a valid slot in every pointer-mode entry
+     - smtbmc yices (k-induction)
+     - full proof, passes
+     - under 15 s each
    * - ``dir_env.sby ptr_slot``
      - no pointer-mode victim without a valid slot
      - abc pdr
@@ -422,6 +446,9 @@ The jobs run from the repository root and write their work folders below
 
    python3 formal/mutants/make_mutants.py build/mutproof/src
    sby -f -d build/mutproof/m18_victim formal/mutants/m18_victim.sby
+   sby -f -d build/mutproof/enc_slot_small formal/mutants/enc_slot.sby small
+   sby -f -d build/mutproof/enc_slot_default formal/mutants/enc_slot.sby default
+   sby -f -d build/mutproof/enc_slot_max formal/mutants/enc_slot.sby max
    sby -f -d build/mutproof/dir_ptr_slot formal/mutants/dir_env.sby ptr_slot
    sby -f -d build/mutproof/dir_ptr_slot_bmc formal/mutants/dir_env.sby ptr_slot_bmc
    sby -f -d build/mutproof/dir_ptr_slot_cover formal/mutants/dir_env.sby ptr_slot_cover

@@ -475,11 +475,10 @@ Mutants
 ``dv/mutants/draw.py`` with shuf from the RTL lines on which one of its
 operators applies, half from control lines. Each row names the test that
 runs it, and ``make mutants`` applies every row to a copy of the RTL and runs
-that test. In the last run 25 are killed, M21 and M29 survive and are proved
-equivalent (``dv/mutants/proved.tsv``, see "Manukau-HN formal proofs"), M13
-and M25 are waived with their reasons in ``dv/mutants/waived.tsv``, and M18
-survives with neither a killing test nor a closed proof
-(``dv/mutants/open.tsv``). Survivors of the first run were given tests that
+that test. In the last run 25 are killed, M18, M21 and M29 survive and are
+proved equivalent (``dv/mutants/proved.tsv``, see "Manukau-HN formal
+proofs"), and M13 and M25 are waived with their reasons in
+``dv/mutants/waived.tsv``. Survivors of the first run were given tests that
 kill them: ``top_victim_reservation``, ``top_random_errors``,
 ``top_axi_b_delay_errors``, ``top_write_beat_gap`` and ``top_mem_line_order``.
 

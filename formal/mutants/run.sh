@@ -10,6 +10,9 @@ python3 formal/mutants/make_mutants.py "$out/src"
 
 # M18
 sby -f -d "$out/m18_victim" formal/mutants/m18_victim.sby
+for task in small default max; do
+  sby -f -d "$out/enc_slot_$task" formal/mutants/enc_slot.sby "$task"
+done
 sby -f -d "$out/dir_ptr_slot_bmc" formal/mutants/dir_env.sby ptr_slot_bmc
 sby -f -d "$out/dir_ptr_slot_cover" formal/mutants/dir_env.sby ptr_slot_cover
 
