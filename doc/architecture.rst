@@ -322,6 +322,10 @@ Admission
 =========
 
 Admission takes one request per cycle, in order, from the request buffer.
+The buffer keeps a copy of its head entry in a register of its own, so the
+decode, the CAM probe and the allocation start from flops and not from the
+buffer's read multiplexer. The copy is loaded as the entry becomes the head,
+from the input flit when the buffer is empty, and costs no cycle.
 
 - It checks the source and opcode against the source kind, the slice bits,
   and the atomic operation, size and alignment, in that order. A failure gets Comp
@@ -409,8 +413,11 @@ order). A CAM over outstanding transactions keeps per-line order:
   same line.
 
 A line is one INCR burst of two 32-byte beats at ``{line, 6'b0}``. Read data
-goes to the data buffer, and the read completion is reported once the last
-beat is in the buffer, with an error flag if any beat had SLVERR or DECERR.
+goes to the data buffer through a two-entry R buffer whose head is a register
+of its own, for the same reason as the request buffer: the data buffer's
+write select, byte mask and read hazard check start from flops. The read
+completion is reported once the last beat is in the buffer, with an error
+flag if any beat had SLVERR or DECERR.
 Write completions are reported on B. Every error response is also logged.
 
 Victim engine

@@ -1,7 +1,8 @@
 // Synchronous FIFO with valid/ready on both sides.
 module mkh_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter HEAD_REG = 0  // 1: m_data comes from a register of its own
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -35,7 +36,6 @@ module mkh_fifo #(
   // HANDSHAKE
   assign s_ready = !rst && (count_reg != FULL);
   assign m_valid = !rst && (count_reg != {COUNT_W{1'b0}});
-  assign m_data  = store_reg[rd_ptr_reg];
   assign count   = count_reg;
 
   assign push    = s_valid && s_ready;
@@ -77,5 +77,31 @@ module mkh_fifo #(
       store_reg[wr_ptr_reg] <= s_data;
     end
   end
+
+  // HEAD
+  // With HEAD_REG the oldest entry is copied into a register as it becomes the
+  // head, so the consumer sees no read mux and no pointer fanout. The copy is
+  // loaded from the input when the FIFO is empty or holds only the entry that
+  // leaves, and from the next storage entry otherwise.
+  generate
+    if (HEAD_REG) begin : g_head_reg
+      wire [PTR_W-1:0] rd_ptr_step = (rd_ptr_reg == LAST) ? {PTR_W{1'b0}} : rd_ptr_reg + 1'b1;
+      wire head_from_input = (count_reg == {COUNT_W{1'b0}}) ||
+          (pop && (count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1}));
+      reg [WIDTH-1:0] head_reg;
+
+      always @(posedge clk) begin
+        if (push && head_from_input) begin
+          head_reg <= s_data;
+        end else if (pop) begin
+          head_reg <= store_reg[rd_ptr_step];
+        end
+      end
+
+      assign m_data = head_reg;
+    end else begin : g_head_mux
+      assign m_data = store_reg[rd_ptr_reg];
+    end
+  endgenerate
 
 endmodule

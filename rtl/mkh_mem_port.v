@@ -580,7 +580,8 @@ module mkh_mem_port #(
   // READ DATA BUFFER
   mkh_fifo #(
       .WIDTH(RBUF_W),
-      .DEPTH(RBUF_DEPTH)
+      .DEPTH(RBUF_DEPTH),
+      .HEAD_REG(1)
   ) u_rbuf (
       .clk(clk),
       .rst(rst),

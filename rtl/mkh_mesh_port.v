@@ -245,8 +245,9 @@ module mkh_mesh_port #(
   wire                                req_pop;
 
   mkh_fifo #(
-      .WIDTH(REQ_FLIT_W),
-      .DEPTH(REQ_DEPTH)
+      .WIDTH   (REQ_FLIT_W),
+      .DEPTH   (REQ_DEPTH),
+      .HEAD_REG(1)
   ) u_req_fifo (
       .clk    (clk),
       .rst    (rst),
