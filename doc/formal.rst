@@ -340,10 +340,11 @@ case, and we do not count it against the equivalence.
 
 ``dir_env.sby`` states the creation property as an assertion on the outputs
 of ``mkh_dir`` with every input free, which would make the second item a
-proof as well. pdr does not close it. It was stopped after 8 minutes at
-frame 19 without a result, BMC passes to depth 22, and the first pointer-mode
-victim can appear at step 19 (cover task ``ptr_slot_cover``). We keep the
-bounded run as a cross-check.
+proof as well. pdr does not close it. One run was stopped after 8 minutes at
+frame 19 and another ended after 70 minutes on a loaded machine at frame 18,
+both without a result. BMC passes to depth 22, and the first pointer-mode victim
+can appear at step 19 (cover task ``ptr_slot_cover``). We keep the bounded
+run as a cross-check.
 
 M21 and M29 touch the fix-up pass bookkeeping of a tracker entry. Both
 become invisible only if a fix-up result (a remove result for the entry)
@@ -403,8 +404,8 @@ Results
    * - ``dir_env.sby ptr_slot``
      - no pointer-mode victim without a valid slot
      - abc pdr
-     - no result, stopped at frame 19
-     - 8 min
+     - no result, stopped at frame 19 and at frame 18
+     - 8 min and 70 min
    * - ``dir_env.sby ptr_slot_bmc``
      - the same property
      - smtbmc yices
