@@ -85,19 +85,31 @@ module mkh_trk_oarb #(
   generate
     for (c = 0; c < CLASSES; c = c + 1) begin : g_class
       wire [N-1:0] req = class_req[c*N+:N];
-      wire [N-1:0] mask;
-      wire [N-1:0] masked_req = req & mask;
-      wire [N-1:0] masked_below;
+      reg [N-1:0] mask_reg;  // requesters at or above the pointer
+      reg step_reg;  // the last cycle granted, step_mask_reg holds the new mask
+      reg [N-1:0] step_mask_reg;
+
+      // Both masks, the kept one and the one after the last grant, get their
+      // own prefix ORs, and step_reg picks among the results. Its fanout tree
+      // then settles beside the ORs instead of in front of them.
+      wire [N-1:0] kept_req = req & mask_reg;
+      wire [N-1:0] step_req = req & step_mask_reg;
+      wire [N-1:0] kept_below;
+      wire [N-1:0] step_below;
       wire [N-1:0] plain_below;
-      wire any_masked = |masked_req;
-      wire [N-1:0] grant_masked = masked_req & ~masked_below;
-      wire [N-1:0] grant_plain = req & ~plain_below;
 
       mkh_rr_arb_below #(
           .N(N)
-      ) u_masked_below (
-          .bits (masked_req),
-          .below(masked_below)
+      ) u_kept_below (
+          .bits (kept_req),
+          .below(kept_below)
+      );
+
+      mkh_rr_arb_below #(
+          .N(N)
+      ) u_step_below (
+          .bits (step_req),
+          .below(step_below)
       );
 
       mkh_rr_arb_below #(
@@ -106,6 +118,12 @@ module mkh_trk_oarb #(
           .bits (req),
           .below(plain_below)
       );
+
+      wire [N-1:0] masked_req = step_reg ? step_req : kept_req;
+      wire [N-1:0] masked_below = step_reg ? step_below : kept_below;
+      wire any_masked = step_reg ? (|step_req) : (|kept_req);
+      wire [N-1:0] grant_masked = masked_req & ~masked_below;
+      wire [N-1:0] grant_plain = req & ~plain_below;
 
       assign class_grant[c*N+:N] = any_masked ? grant_masked : grant_plain;
       assign class_idx[c*IDX_W+:IDX_W] = any_masked ? encode(grant_masked) : encode(grant_plain);
@@ -119,18 +137,12 @@ module mkh_trk_oarb #(
       // A grant moves the pointer past the winner one cycle late, and the
       // mask in use is taken from the stored step until then. The prefix ORs
       // thus end in a plain register and not in a wide enable.
-      reg [N-1:0] mask_reg;  // requesters at or above the pointer
-      reg step_reg;  // the last cycle granted, step_mask_reg holds the new mask
-      reg [N-1:0] step_mask_reg;
-
-      assign mask = step_reg ? step_mask_reg : mask_reg;
-
       always @(posedge clk) begin
         if (rst) begin
           mask_reg <= {N{1'b1}};
           step_reg <= 1'b0;
         end else begin
-          mask_reg <= mask;
+          mask_reg <= step_reg ? step_mask_reg : mask_reg;
           step_reg <= class_step[c];
         end
       end
