@@ -175,6 +175,4 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        reservation for the oldest tracker bounced on a held set, which
        bounces every other lookup on that set until the holder's lookup is
        accepted. The completion bound now covers bounces on a held set.
-     - ``top_victim_reservation``, ``dir_set_reservation``,
-       ``top_busy_set_bound`` (planned), and the set reservation assertions
-       of the tracker checker
+     - ``top_victim_reservation``, ``top_busy_set_bound`` (planned)

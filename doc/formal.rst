@@ -139,9 +139,7 @@ quickly.
 The tracker side is free but legal. The busy-way mask is a free input. Each
 victim tracker becomes live when D4 creates a victim in it, keeps the victim's
 line, and frees at any later cycle. Reservations are free on victim trackers
-that are not live. The set reservation input is held low, so no lookup is
-bounced for a reserved set in these proofs. Such a bounce has the same effect
-in D3 as the other bounce causes (no write, no snoop, no read).
+that are not live.
 
 We do not serialize tracker lookups per line in the harness, which is more
 than the trackers ever issue. We do hold back a ReadShared that could take a

@@ -451,9 +451,9 @@ Runs
 ====
 
 ``make test`` runs every line of ``dv/regress.list``: the 39 top-level tests
-and the nine directory unit tests, each at the default, minimum and maximum
+and the eight directory unit tests, each at the default, minimum and maximum
 parameter sets with seed 1 (two seeds for ``dir_random``), and three random
-tests again at the minimum set with other seeds, 149 runs in all. Seed 3 of
+tests again at the minimum set with other seeds, 146 runs in all. Seed 3 of
 ``top_random_backpressure`` first showed that the model counted an evicting
 copy as a reader, and it stays in the list.
 All of them pass. The performance figures of the last run are recorded in

@@ -38,9 +38,6 @@ module mkh_dir #(
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
-    set_resv_valid,
-    set_resv_trk,
-    set_resv_set,
     vic_live,
     vic_line,
     m_djob_valid,
@@ -126,9 +123,6 @@ module mkh_dir #(
   input wire [NUM_VIC-1:0] vic_free;
   input wire [NUM_VIC-1:0] vic_resv_valid;
   input wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
-  input wire set_resv_valid;
-  input wire [TRK_W-1:0] set_resv_trk;
-  input wire [SET_W-1:0] set_resv_set;
   input wire [NUM_VIC-1:0] vic_live;
   input wire [NUM_VIC*LINE_W-1:0] vic_line;
 
@@ -531,9 +525,6 @@ module mkh_dir #(
       .vic_free          (vic_free),
       .vic_resv_valid    (vic_resv_valid),
       .vic_resv_trk      (vic_resv_trk),
-      .set_resv_valid    (set_resv_valid),
-      .set_resv_trk      (set_resv_trk),
-      .set_resv_set      (set_resv_set),
       .vic_live          (vic_live),
       .vic_line          (vic_line),
       .m_djob_valid      (m_djob_valid),

@@ -37,9 +37,6 @@ module mkh_dir_resolve #(
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
-    set_resv_valid,
-    set_resv_trk,
-    set_resv_set,
     vic_live,
     vic_line,
     m_djob_valid,
@@ -124,11 +121,6 @@ module mkh_dir_resolve #(
   input wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
   input wire [NUM_VIC-1:0] vic_live;
   input wire [NUM_VIC*LINE_W-1:0] vic_line;
-
-  // set reservation
-  input wire set_resv_valid;
-  input wire [TRK_W-1:0] set_resv_trk;
-  input wire [SET_W-1:0] set_resv_set;
 
   // snoop job and memory read, straight from D3
   output wire m_djob_valid;
@@ -302,9 +294,8 @@ module mkh_dir_resolve #(
       (d4_vc_valid & vc_flush_reg & (fv_line_reg == d3_line));
 
   // BOUNCE
-  wire set_reserved = set_resv_valid & (set == set_resv_set) & (set_resv_trk != d3_trk);
   wire bounce_match = is_lookup & victim_match;
-  wire bounce_busy = (need_victim & ~plru_valid) | (is_lookup & set_reserved);
+  wire bounce_busy = need_victim & ~plru_valid;
   wire bounce_no_victim = need_victim & ~(|vic_usable);
   wire bounce = bounce_match | bounce_busy | bounce_no_victim;
   wire [BNC_W-1:0] bounce_why = bounce_match ? BNC_VICTIM_MATCH :

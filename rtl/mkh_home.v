@@ -274,9 +274,6 @@ module mkh_home #(
   wire [NUM_VIC-1:0] vic_free;
   wire [NUM_VIC-1:0] vic_resv_valid;
   wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
-  wire set_resv_valid;
-  wire [TRK_W-1:0] set_resv_trk;
-  wire [SET_W-1:0] set_resv_set;
   wire [NUM_VIC-1:0] vic_live;
   wire [NUM_VIC*LINE_W-1:0] vic_line;
   wire res_valid;
@@ -568,9 +565,6 @@ module mkh_home #(
       .vic_free(vic_free),
       .vic_resv_valid(vic_resv_valid),
       .vic_resv_trk(vic_resv_trk),
-      .set_resv_valid(set_resv_valid),
-      .set_resv_trk(set_resv_trk),
-      .set_resv_set(set_resv_set),
       .vic_live(vic_live),
       .vic_line(vic_line),
       .res_valid(res_valid),
@@ -680,9 +674,6 @@ module mkh_home #(
       .vic_free(vic_free),
       .vic_resv_valid(vic_resv_valid),
       .vic_resv_trk(vic_resv_trk),
-      .set_resv_valid(set_resv_valid),
-      .set_resv_trk(set_resv_trk),
-      .set_resv_set(set_resv_set),
       .vic_live(vic_live),
       .vic_line(vic_line),
       .m_djob_valid(djob_valid),

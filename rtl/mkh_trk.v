@@ -40,9 +40,6 @@ module mkh_trk #(
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
-    set_resv_valid,
-    set_resv_trk,
-    set_resv_set,
     vic_live,
     vic_line,
     res_valid,
@@ -155,9 +152,6 @@ module mkh_trk #(
   output wire [NUM_VIC-1:0] vic_free;
   output wire [NUM_VIC-1:0] vic_resv_valid;
   output wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
-  output wire set_resv_valid;
-  output wire [TRK_W-1:0] set_resv_trk;
-  output wire [SET_W-1:0] set_resv_set;
   output wire [NUM_VIC-1:0] vic_live;
   output wire [NUM_VIC*LINE_W-1:0] vic_line;
 
@@ -647,93 +641,6 @@ module mkh_trk #(
   assign vic_resv_valid = resv_valid_reg | resv_take;
   assign vic_resv_trk   = resv_trk_shown;
 
-  // SET RESERVATION
-  // Trackers bounced on a held set queue once each. The head's set is reserved
-  // for it until one of its lookups is accepted, and D3 bounces every other
-  // lookup on that set meanwhile.
-  wire lkp_res = res_valid && (res_kind == DOP_LOOKUP);
-  wire bounce_set = lkp_res && res_bounce && (res_bounce_why == BNC_SET_BUSY);
-
-  reg [NUM_REQ_TRK-1:0] set_wait_reg;  // bounced on a held set, lookup not yet accepted
-  reg [NUM_REQ_TRK-1:0] set_wait_next;
-  reg [NUM_REQ_TRK-1:0] set_queued_reg;  // has a place in the set queue
-  reg set_resv_valid_reg;
-  reg [TRK_W-1:0] set_resv_trk_reg;
-  reg [SET_W-1:0] set_resv_set_reg;
-
-  always @(*) begin
-    for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
-      set_wait_next[t] = set_wait_reg[t];
-      if (res_me[t] && (res_kind == DOP_LOOKUP)) begin
-        set_wait_next[t] = res_bounce && (set_wait_reg[t] || (res_bounce_why == BNC_SET_BUSY));
-      end
-    end
-  end
-
-  wire set_holder_res = set_resv_valid_reg && (res_trk == set_resv_trk_reg);
-  wire set_push = bounce_set && !(|(res_me & set_queued_reg)) && !set_holder_res;
-  wire set_head_valid;
-  wire [TRK_W-1:0] set_head_trk;
-  wire set_queue_ready;
-  wire [$clog2(NUM_REQ_TRK+1)-1:0] set_queue_count;
-  wire set_take = set_head_valid && !set_resv_valid_reg;
-
-  mkh_fifo #(
-      .WIDTH(TRK_W),
-      .DEPTH(NUM_REQ_TRK)
-  ) u_set_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(set_push),
-      .s_ready(set_queue_ready),
-      .s_data (res_trk),
-      .m_valid(set_head_valid),
-      .m_ready(set_take),
-      .m_data (set_head_trk),
-      .count  (set_queue_count)
-  );
-
-  reg [NUM_REQ_TRK-1:0] set_head_onehot;
-  reg [SET_W-1:0] set_head_set;
-
-  always @(*) begin
-    set_head_set = {SET_W{1'b0}};
-    for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
-      set_head_onehot[t] = set_head_trk == t[TRK_W-1:0];
-      if (set_head_onehot[t]) begin
-        set_head_set = set_head_set | line[t*LINE_W+LINE_SET_LSB+:SET_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      set_wait_reg <= {NUM_REQ_TRK{1'b0}};
-      set_queued_reg <= {NUM_REQ_TRK{1'b0}};
-      set_resv_valid_reg <= 1'b0;
-    end else begin
-      set_wait_reg <= set_wait_next;
-      set_queued_reg <= (set_queued_reg | (set_push ? res_me : {NUM_REQ_TRK{1'b0}}))
-          & ~(set_take ? set_head_onehot : {NUM_REQ_TRK{1'b0}});
-      if (set_take) begin
-        set_resv_valid_reg <= |(set_wait_next & set_head_onehot);
-      end else if (set_holder_res && lkp_res && !res_bounce) begin
-        set_resv_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (set_take) begin
-      set_resv_trk_reg <= set_head_trk;
-      set_resv_set_reg <= set_head_set;
-    end
-  end
-
-  assign set_resv_valid = set_resv_valid_reg;
-  assign set_resv_trk   = set_resv_trk_reg;
-  assign set_resv_set   = set_resv_set_reg;
-
   // WAY RELEASE BUS
   // One released way per cycle is announced with its set, to replay the
   // lookups that bounced on a busy set.
@@ -905,8 +812,7 @@ module mkh_trk #(
   // alone reads the chain state.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_arb = rel_hi ^ (^rel_idx) ^ (^rel_held) ^ (^top_held) ^ trsp_hi ^ cd_hi ^ mreq_hi
-      ^ wait_ready ^ (^wait_count) ^ set_queue_ready ^ (^set_queue_count)
-      ^ (^chained) ^ (^lookup_pending)
+      ^ wait_ready ^ (^wait_count) ^ (^chained) ^ (^lookup_pending)
       ^ (^busy[NUM_TRK-1:NUM_REQ_TRK]) ^ (^top_grant[NUM_TRK-1:NUM_REQ_TRK])
       ^ (^trsp_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^trsp_held[NUM_TRK-1:NUM_REQ_TRK])
       ^ (^cd_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^cd_held[NUM_TRK-1:NUM_REQ_TRK])

@@ -118,13 +118,6 @@ module mkh_trk_sva #(
     wait_valid,
     wait_ready,
     wait_take,
-    set_push,
-    set_queue_ready,
-    set_wait,
-    set_queued,
-    set_resv_valid,
-    set_resv_trk,
-    set_resv_set,
     mreq_held,
     cd_held,
     trsp_held
@@ -242,13 +235,6 @@ module mkh_trk_sva #(
   input wire wait_valid;
   input wire wait_ready;
   input wire wait_take;
-  input wire set_push;
-  input wire set_queue_ready;
-  input wire [NUM_REQ_TRK-1:0] set_wait;
-  input wire [NUM_REQ_TRK-1:0] set_queued;
-  input wire set_resv_valid;
-  input wire [TRK_W-1:0] set_resv_trk;
-  input wire [SET_W-1:0] set_resv_set;
   input wire [NUM_TRK-1:0] mreq_held;
   input wire [NUM_TRK-1:0] cd_held;
   input wire [NUM_TRK-1:0] trsp_held;
@@ -380,32 +366,6 @@ module mkh_trk_sva #(
       assert property (@(posedge clk) disable iff (rst)
           vic_resv_valid[v] |-> busy[vic_resv_trk[v*TRK_W+:TRK_W]]
           && lookup_pending[vic_resv_trk[v*TRK_W+:TRK_W]]);
-    end
-  endgenerate
-
-  // SET RESERVATION
-  a_set_queue_not_full :
-  assert property (@(posedge clk) disable iff (rst) set_push |-> set_queue_ready);
-
-  a_set_holder_waits :
-  assert property (@(posedge clk) disable iff (rst)
-      set_resv_valid |-> set_resv_trk < NUM_REQ_TRK && set_wait[set_resv_trk]
-      && set_resv_set == line[set_resv_trk*LINE_W+LINE_SET_LSB+:SET_W]);
-
-  // Only the holder's lookup is accepted on a set reserved while the op was in D3.
-  a_set_resv_holds :
-  assert property (@(posedge clk) disable iff (rst)
-      res_valid && (res_kind == DOP_LOOKUP) && !res_bounce && $past(set_resv_valid)
-      && ($past(set_resv_set) == res_set) |-> res_trk == $past(set_resv_trk));
-
-  genvar w;
-  generate
-    for (w = 0; w < NUM_REQ_TRK; w = w + 1) begin : g_set_wait
-      // a waiting tracker is never lost between the queue and the reservation
-      a_set_wait_placed :
-      assert property (@(posedge clk) disable iff (rst)
-          set_wait[w] |-> busy[w] && lookup_pending[w]
-          && (set_queued[w] || (set_resv_valid && set_resv_trk == w)));
     end
   endgenerate
 
@@ -685,13 +645,6 @@ bind mkh_trk mkh_trk_sva #(
     .wait_valid(wait_valid),
     .wait_ready(wait_ready),
     .wait_take(wait_take),
-    .set_push(set_push),
-    .set_queue_ready(set_queue_ready),
-    .set_wait(set_wait_reg),
-    .set_queued(set_queued_reg),
-    .set_resv_valid(set_resv_valid_reg),
-    .set_resv_trk(set_resv_trk_reg),
-    .set_resv_set(set_resv_set_reg),
     .mreq_held(mreq_held),
     .cd_held(cd_held),
     .trsp_held(trsp_held)

@@ -27,9 +27,6 @@ module dir_env #(
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
-    set_resv_valid,
-    set_resv_trk,
-    set_resv_set,
     vic_live,
     vic_line
 );
@@ -55,9 +52,6 @@ module dir_env #(
   input wire [NUM_VIC-1:0] vic_free;
   input wire [NUM_VIC-1:0] vic_resv_valid;
   input wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
-  input wire set_resv_valid;
-  input wire [TRK_W-1:0] set_resv_trk;
-  input wire [SET_W-1:0] set_resv_set;
   input wire [NUM_VIC-1:0] vic_live;
   input wire [NUM_VIC*LINE_W-1:0] vic_line;
 

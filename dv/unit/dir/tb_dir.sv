@@ -37,9 +37,6 @@ module tb_dir;
   reg [NUM_VIC-1:0] vic_free = '1;
   reg [NUM_VIC-1:0] vic_resv_valid = '0;
   reg [NUM_VIC*TRK_W-1:0] vic_resv_trk = '0;
-  reg set_resv_valid = 1'b0;
-  reg [TRK_W-1:0] set_resv_trk = '0;
-  reg [SET_W-1:0] set_resv_set = '0;
   reg [NUM_VIC-1:0] vic_live = '0;
   reg [NUM_VIC*LINE_W-1:0] vic_line = '0;
   wire m_djob_valid;
@@ -119,9 +116,6 @@ module tb_dir;
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (vic_resv_trk),
-      .set_resv_valid   (set_resv_valid),
-      .set_resv_trk     (set_resv_trk),
-      .set_resv_set     (set_resv_set),
       .vic_live         (vic_live),
       .vic_line         (vic_line),
       .m_djob_valid     (m_djob_valid),
@@ -295,13 +289,6 @@ module tb_dir;
   logic [TRK_W-1:0] vic_set_resv_trk;
   logic [SET_W-1:0] refresh_req[$];
   longint resv_release_at[NUM_VIC];
-
-  // tests change the set reservation through the monitor as well
-  bit set_resv_req = 1'b0;
-  bit set_resv_req_valid;
-  logic [TRK_W-1:0] set_resv_req_trk;
-  logic [SET_W-1:0] set_resv_req_set;
-  longint set_resv_release_at = -1;
 
   // stimulus mix
   int top_rate = 0;
@@ -502,7 +489,6 @@ module tb_dir;
     logic [NUM_WAYS-1:0] busy;
     logic [NUM_VIC-1:0] usable;
     bit victim_match;
-    bit set_reserved;
     bit need_alloc;
     bit need_victim;
     bit change;
@@ -598,15 +584,12 @@ module tb_dir;
     need_victim = need_alloc && free_way < 0;
     way = (hit_way >= 0) ? hit_way : (free_way >= 0) ? free_way : plru_pick(m_plru[set], ~busy);
 
-    // a set reserved for another tracker bounces every lookup on it
-    set_reserved = set_resv_valid && set_resv_set == set && set_resv_trk != op.trk;
-
     // bounce
     if (op.kind == DOP_LOOKUP) begin
       if (victim_match) begin
         e.bounce = 1'b1;
         e.why = BNC_VICTIM_MATCH;
-      end else if ((need_victim && busy == '1) || set_reserved) begin
+      end else if (need_victim && busy == '1) begin
         e.bounce = 1'b1;
         e.why = BNC_SET_BUSY;
       end else if (need_victim && usable == '0) begin
@@ -842,12 +825,6 @@ module tb_dir;
         vic_resv_trk <= {NUM_VIC{vic_set_resv_trk}};
         vic_set_req = 1'b0;
       end
-      if (set_resv_req) begin
-        set_resv_valid <= set_resv_req_valid;
-        set_resv_trk <= set_resv_req_trk;
-        set_resv_set <= set_resv_req_set;
-        set_resv_req = 1'b0;
-      end
       while (refresh_req.size() > 0) refresh_mask(refresh_req.pop_front());
       drive();
     end
@@ -1042,22 +1019,6 @@ module tb_dir;
       end
       if (resv_release_at[v] == cycle) vic_resv_valid[v] <= 1'b0;
     end
-    if (resv_random && !set_resv_valid && rnd(40) == 0) begin
-      set_resv_valid <= 1'b1;
-      set_resv_trk <= TRK_W'(rnd(NUM_TRK - 2));
-      set_resv_set <= hot_sets[rnd(num_hot_sets)];
-      set_resv_release_at = cycle + 4 + longint'(rnd(40));
-    end
-    if (set_resv_release_at == cycle) set_resv_valid <= 1'b0;
-  endtask
-
-  task automatic reserve_set(input bit valid, input int trk, input logic [SET_W-1:0] set);
-    set_resv_req_valid = valid;
-    set_resv_req_trk = TRK_W'(trk);
-    set_resv_req_set = set;
-    set_resv_req = 1'b1;
-    @(posedge clk);
-    @(posedge clk);
   endtask
 
   // DRIVER
@@ -1470,44 +1431,6 @@ module tb_dir;
     end
   endtask
 
-  task automatic test_set_reservation();
-    int id;
-    logic [SET_W-1:0] set;
-    logic [SET_W-1:0] other;
-    set   = SET_W'(rnd(NUM_SETS));
-    other = set + 1'b1;
-    fill_set(set, 900, NUM_WAYS - 1);
-    fill_set(other, 950, 2);
-    reserve_set(1'b1, 3, set);
-    // another tracker's hit, miss and write on the reserved set
-    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(900, set), 2, 5), 0, id);
-    drain();
-    expect_outcome(id, 1'b1, BNC_SET_BUSY, RPL_NONE, "hit on a reserved set");
-    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_UNIQUE, make_line(940, set), 2, 6), 0, id);
-    drain();
-    expect_outcome(id, 1'b1, BNC_SET_BUSY, RPL_NONE, "miss on a reserved set");
-    issue(make_op(1'b0, DOP_LOOKUP, REQ_WRITE_BACK, make_line(901, set), 1, 7), 0, id);
-    drain();
-    expect_outcome(id, 1'b1, BNC_SET_BUSY, RPL_NONE, "write on a reserved set");
-    // an Evict is never bounced, and other sets are untouched
-    evict(make_line(902, set), 1, 0, id);
-    drain();
-    expect_outcome(id, 1'b0, BNC_NO_VICTIM, RPL_NONE, "evict on a reserved set");
-    expect_entry(make_line(902, set), DIR_INV, 0, "evict on a reserved set");
-    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(950, other), 2, 5), 0, id);
-    drain();
-    expect_outcome(id, 1'b0, BNC_NO_VICTIM, RPL_FWD, "other set");
-    // the holder allocates the free way, then the others go through
-    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(941, set), 2, 3), 0, id);
-    drain();
-    expect_outcome(id, 1'b0, BNC_NO_VICTIM, RPL_COMP_DATA, "holder");
-    expect_entry(make_line(941, set), DIR_OWN, 0, "holder");
-    reserve_set(1'b0, 0, set);
-    issue(make_op(1'b1, DOP_LOOKUP, REQ_READ_SHARED, make_line(900, set), 2, 5), 0, id);
-    drain();
-    expect_outcome(id, 1'b0, BNC_NO_VICTIM, RPL_FWD, "hit after the reservation");
-  endtask
-
   task automatic test_ecc();
     int id;
     int way;
@@ -1659,7 +1582,6 @@ module tb_dir;
       "dir_dr3_victim_pending": test_dr3_victim_pending();
       "dir_dr4_busy_way": test_dr4_busy_way();
       "dir_ecc": test_ecc();
-      "dir_set_reservation": test_set_reservation();
       "dir_random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
