@@ -206,33 +206,8 @@ We use exactly these:
 A victim tracker *v* is usable by tracker *t* when it is free and either
 unreserved or reserved for *t*, and it is not the one claimed by the op now in
 D4. A freed victim tracker is reserved for the tracker that has waited longest
-after a ``BNC_NO_VICTIM`` bounce, until that tracker's replay claims it.
-
-A set is reserved in the same way for the tracker that has waited longest
-after a ``BNC_SET_BUSY`` bounce:
-
-- The tracker unit keeps a waiting bit per request tracker, set by a
-  ``BNC_SET_BUSY`` bounce and cleared when a lookup of that tracker is
-  accepted. Another bounce kind in between leaves it set, so a holder that
-  then waits for a victim tracker keeps its set.
-- A tracker joins a queue of ``NUM_TRK-2`` places on a ``BNC_SET_BUSY``
-  bounce, unless it is already in it or holds the reservation, so no tracker
-  is in the queue twice. An entry left behind by a tracker that was served
-  before reaching the head stays in place, and stands for that tracker if it
-  bounces again.
-- When no reservation is held, the queue head is taken into the reservation
-  register with its tracker and set, or dropped if its waiting bit is clear.
-  The reservation ends when the holder's lookup is accepted.
-- D3 bounces every lookup on the reserved set from another tracker as
-  ``BNC_SET_BUSY``. The register binds the op in D3 from the cycle after it is
-  taken. A way freed before then can still go to another op, and the holder
-  then waits for the next release.
-
-The holder replays only on a release of its set, as every ``BNC_SET_BUSY``
-waiter does. This cannot hang: the holder either saw a release since its last
-issue, or a way of its set is still held and will be released. A tracker
-bounced only because another tracker held its set waits at most until the
-holder's own way is released.
+after a ``BNC_NO_VICTIM`` bounce, until that tracker's replay claims it. There
+is no such reservation for ``BNC_SET_BUSY``.
 
 Lookup results
 --------------

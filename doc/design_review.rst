@@ -171,8 +171,6 @@ in ``make test`` at the default, minimum and maximum parameter sets.
      - medium
      - Each freed victim tracker is reserved for the oldest tracker bounced
        on it, and a reservation taken in a cycle already binds the op in D3
-       that cycle. The same race on a fully busy set is closed by a set
-       reservation for the oldest tracker bounced on a held set, which
-       bounces every other lookup on that set until the holder's lookup is
-       accepted. The completion bound now covers bounces on a held set.
-     - ``top_victim_reservation``, ``top_busy_set_bound`` (planned)
+       that cycle. The same race on a fully busy set is still open and is
+       listed as a known issue.
+     - ``top_victim_reservation``

@@ -1708,11 +1708,6 @@ Reads and writes of one line at the memory port
   memory model therefore never sees a write outstanding together with another
   access to its line.
 
-Misses on a held set
-  See Stalls. The tracker at the head of the queue gets the next way that
-  frees in its set. Other misses bounced on a held set may be served in any
-  order, and every one completes within the bound given under Bounds.
-
 Retries and grants
   A tracker that frees while retries pend is reserved for a CreditGrant. A
   new request can never take it, and the resent request is always accepted.
@@ -1899,17 +1894,10 @@ The home may delay traffic only in these ways:
   are never lost under response backpressure, and Evicts wait at admission
   instead.
 - A tracker's lookup is delayed when it needs a victim tracker and none is
-  free, when every way of its set is held by other transactions, when its set
-  is reserved for another tracker, or when its line is being victimized. A
-  freed victim tracker is reserved for the tracker that has waited longest
-  for one, until that tracker's retry takes it.
-- Trackers delayed on a held or reserved set wait in a queue, in which each
-  has at most one place, taken no later than its first such delay. The home
-  reserves the set of the tracker at the head until that tracker's lookup is
-  accepted, and while a set is reserved every lookup of another tracker on
-  that set is delayed. A way that frees in a reserved set therefore goes to
-  the holder. Other waiting trackers may still take a freed way of a set that
-  is not reserved, so the order in which they are served is free.
+  free, when every way of its set is held by other transactions, or when its
+  line is being victimized. A freed victim tracker is reserved for the
+  tracker that has waited longest for one, until that tracker's retry takes
+  it.
 - It holds ``RREADY`` low in cycles in which data from the mesh writes the
   data buffer, and may hold ``BREADY`` low.
 - It sends on an output channel only with a credit.
@@ -1993,21 +1981,6 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - ``ceil((NUM_TRK-2)/2)`` (``V`` + ``P``)
      - Wait after bounces for lack of a victim tracker. Freed victim trackers
        go to the longest waiter first, two at a time.
-   * - ``R``
-     - 3 ``X`` + ``Y`` + 5 ``P`` + 2 ``NUM_TRK``
-     - One set reservation, from being taken to its holder's accepted lookup.
-       In the worst case a victim of the holder's line finishes (``V``), the
-       pass in flight returns, and the holder waits twice for a way of the
-       set to be released and once for a victim tracker, each wait ending
-       with a pass. A held way is released within ``X`` of its lookup, and
-       releases are announced one per cycle, round robin over the trackers.
-   * - ``H``
-     - (``NUM_TRK`` - 2) (``R`` + 2)
-     - Wait after the first bounce on a held or reserved set. The queue holds
-       each request tracker at most once, so at most ``NUM_TRK`` - 3
-       reservations come before the tracker's own. A reservation is taken in
-       the cycle after the previous one ends, and a queue entry of a tracker
-       that no longer waits is dropped in one cycle.
    * - ``C``
      - ``min(NA, NUM_TRK-2)`` + 1
      - Transactions that can be ahead on one line: one request per agent,
@@ -2034,11 +2007,10 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - As above, with at most ``W`` high grants between two low grants,
        after waiting for ``HIGH_RESERVE`` + 1 trackers to be free
    * - Request completion
-     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``H`` + ``P``)
+     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``P``)
      - ``G`` is ``Gh``, ``Gl`` or 0 if the request was not retried. Every
        transaction ahead on the line and the request itself take at most
-       ``X`` after their bounces, which end within ``Y`` for a victim tracker
-       and within ``H`` on a held set.
+       ``X`` after their bounces.
    * - Evict completion
      - 8 ``P`` + 9 ``O``
      - Eight requests ahead in the request buffer, a place in the Evict
@@ -2053,6 +2025,10 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
 While a flush runs (see "Manukau-HN registers", section Flush), new requests
 get RetryAck and no grant is sent, so the retry and completion bounds above
 count from the end of the flush for requests that meet one.
+
+A lookup bounced because every way of its set is held has no reservation, so
+a newer miss can take the way that frees. The completion bound therefore
+excludes repeated bounces on a fully busy set, which is a known issue.
 
 Directory entry
 ===============

@@ -530,4 +530,4 @@ Not covered yet
   lines.
 - Uncorrectable and correctable directory ECC errors, which need error
   injection.
-- Repeated bounces on a held set. ``top_busy_set_bound`` is planned.
+- Repeated bounces on a fully busy set, which the completion bound excludes.
