@@ -108,9 +108,9 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        stage. D1 is data out and syndromes, D2 correction, single-way
        patching, tag compare and membership, D3 way select, encoder, decode
        and new row, D4 encode and write.
-     - ``make synth`` (runs; the clock is missed by 86.2 ps, with every
-       failing path ending in the memory port's per-tracker entries and none
-       inside D3), ``top_latency``,
+     - ``make synth`` (runs; the clock is missed by 163.6 ps, with every
+       failing path running from admission's allocation register into the
+       data buffer's byte masks and none inside D3), ``top_latency``,
        ``dir_same_set_back_to_back``, ``dir_alloc_free_race``
    * - DR-10
      - A whole-row forward, lane extract, 64-bit add, select and merge in one
