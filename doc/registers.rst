@@ -484,7 +484,10 @@ in the cycle after the write, unless a new write to ``ERR_INJECT`` arrives in
 that cycle. A bit position at or above ``CODE_W`` flips nothing.
 
 Ops that read the set before the write reached the RAM take the entry as
-written from the forwarding window. Every later op reads the flipped code word.
+written from the forwarding window. Later ops read the flipped code word
+until an op writes that way again. An op in the forwarding window that
+writes the same way therefore removes the injection, and no ECC event is
+raised for it.
 
 .. list-table::
    :header-rows: 1
