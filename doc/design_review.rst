@@ -5,9 +5,11 @@ Manukau-HN design review
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases through
 it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
-A second review of the revised plan found SR-1 to SR-5. Every fix below is
-now part of "Manukau-HN interface" and "Manukau-HN architecture". Tests marked
-planned do not exist yet. Every test named here without that mark passes
+A second review of the revised plan found SR-1 to SR-5. A third review, of
+the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
+fully busy sets, found TR-1 to TR-7 from the documents alone. Every fix
+below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
+that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
 in ``make test`` at the default, minimum and maximum parameter sets.
 
 .. list-table::
@@ -176,3 +178,63 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        that cycle. The same race on a fully busy set is still open and is
        listed as a known issue.
      - ``top_victim_reservation``
+   * - TR-1
+     - A reservation of the freed way of a fully busy set for its oldest
+       bounced miss, beside the victim-tracker reservation: both victim
+       trackers get reserved for misses that the set reservation keeps
+       bouncing, and the set's holder then never gets a victim tracker.
+     - high
+     - The set reservation was built and then taken out of the build
+       (it also hung ``top_mem_line_order`` at the minimum set). A request
+       bounced on a fully busy set still has no reservation and no stated
+       bound, listed as a known issue. A new scheme must give the set's
+       holder first claim on a freed victim tracker.
+     - none in the build
+   * - TR-2
+     - An atomic queued behind an atomic that itself waits behind a recall
+       stays bound to the home-buffer line that the recall frees, and later
+       runs on whatever line reuses the slot.
+     - high
+     - The release at the end of a recall drops every atomic still queued on
+       the line back to a lookup, and the interface says so.
+     - ``top_amo_recall_queued`` covers recall behind queued atomics. The
+       exact chain of the case (an atomic chained behind the recall, then one
+       queued behind that) has no directed test yet, listed as a known
+       issue.
+   * - TR-3
+     - A home-buffer replacement has no place in the victim trackers'
+       oldest-first order, so under a steady stream of replacing misses an
+       atomic that needs a line can wait without bound.
+     - medium
+     - Not fixed. Listed as a known issue.
+     - none
+   * - TR-4
+     - The engine's copies into the data buffer held ``RREADY`` low in
+       cycles that the interface's stall list does not allow.
+     - low
+     - Memory read data now takes the data buffer's write port ahead of the
+       engine's copies.
+     - The far-atomic random tests. No port check of the ``RREADY`` rule
+       exists yet.
+   * - TR-5
+     - A request that meets a flush has no stated completion bound, because
+       the flush's length is not stated and its drain waits for granted
+       requests that no agent assumption bounds.
+     - medium
+     - Not fixed. Listed as a known issue.
+     - none
+   * - TR-6
+     - The injection text said every later op reads the flipped code word,
+       which is false when an op in the forwarding window writes the same
+       way again.
+     - low
+     - "Manukau-HN registers" now says that the injection lasts until the
+       way is written again, with no event.
+     - none beyond ``top_ecc_inject``, which does not aim at that window
+   * - TR-7
+     - The interface promised the head of the set-reservation queue the next
+       way that frees, while the architecture bound the reservation one
+       cycle late.
+     - low
+     - Moot while the set reservation is out of the build (TR-1).
+     - none
