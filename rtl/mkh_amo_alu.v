@@ -65,17 +65,49 @@ module mkh_amo_alu #(
   wire [VALUE_W:0] old_extended = {signed_op & old_value[VALUE_W-1], old_value};
 
   // ARITHMETIC
-  // Add and compare in 32-bit halves, the upper half chosen by the lower
-  // carry or order, to keep the carry chains short enough for one stage.
-  wire [WORD_W:0] sum_low = {1'b0, old_value[WORD_W-1:0]} + {1'b0, operand_value[WORD_W-1:0]};
-  wire [WORD_W-1:0] sum_high = old_value[VALUE_W-1:WORD_W] + operand_value[VALUE_W-1:WORD_W];
-  wire [WORD_W-1:0] sum_high_carry = sum_high + 1'b1;
-  wire [VALUE_W-1:0] sum = {sum_low[WORD_W] ? sum_high_carry : sum_high, sum_low[WORD_W-1:0]};
+  // Add and compare in 16-bit chunks. Each chunk adds with and without a
+  // carry in and the carries only select, so no carry chain is longer than
+  // one chunk and the forwarded lane still fits the stage.
+  localparam CHUNK_W = 16;
+  localparam CHUNKS = VALUE_W / CHUNK_W;
 
-  wire high_less = $signed(old_extended[VALUE_W:WORD_W]) < $signed(operand_value[VALUE_W:WORD_W]);
-  wire high_equal = old_extended[VALUE_W:WORD_W] == operand_value[VALUE_W:WORD_W];
-  wire low_less = old_extended[WORD_W-1:0] < operand_value[WORD_W-1:0];
-  wire old_less = high_less || (high_equal && low_less);
+  reg [VALUE_W-1:0] sum;
+  reg [CHUNKS-1:0] carry;
+  reg [CHUNK_W:0] chunk_sum_plain;
+  reg [CHUNK_W:0] chunk_sum_carry;
+  reg [CHUNKS-1:0] chunk_less;
+  reg [CHUNKS-1:0] chunk_equal;
+  reg old_less;
+  reg decided;
+  integer chunk;
+
+  always @(*) begin
+    carry[0] = 1'b0;
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      chunk_sum_plain = {1'b0, old_value[chunk*CHUNK_W+:CHUNK_W]}
+          + {1'b0, operand_value[chunk*CHUNK_W+:CHUNK_W]};
+      chunk_sum_carry = {1'b0, old_value[chunk*CHUNK_W+:CHUNK_W]}
+          + {1'b0, operand_value[chunk*CHUNK_W+:CHUNK_W]} + {{CHUNK_W{1'b0}}, 1'b1};
+      sum[chunk*CHUNK_W+:CHUNK_W] = carry[chunk] ? chunk_sum_carry[CHUNK_W-1:0] :
+          chunk_sum_plain[CHUNK_W-1:0];
+      if (chunk < CHUNKS - 1) begin
+        carry[chunk+1] = carry[chunk] ? chunk_sum_carry[CHUNK_W] : chunk_sum_plain[CHUNK_W];
+      end
+      chunk_less[chunk] = old_extended[chunk*CHUNK_W+:CHUNK_W] < operand_value[chunk*CHUNK_W+:CHUNK_W];
+      chunk_equal[chunk] = old_extended[chunk*CHUNK_W+:CHUNK_W] == operand_value[chunk*CHUNK_W+:CHUNK_W];
+    end
+
+    // bit 64 carries the sign of signed ops, so it orders the other way
+    old_less = old_extended[VALUE_W] && !operand_value[VALUE_W];
+    decided = old_extended[VALUE_W] != operand_value[VALUE_W];
+    for (chunk = CHUNKS - 1; chunk >= 0; chunk = chunk - 1) begin
+      if (!decided && !chunk_equal[chunk]) begin
+        old_less = chunk_less[chunk];
+        decided = 1'b1;
+      end
+    end
+  end
+
   wire compare_equal = ((old_lane ^ compare_lane) & bit_mask) == {AMO_LANE_W{1'b0}};
 
   // RESULT
