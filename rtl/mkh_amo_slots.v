@@ -231,15 +231,30 @@ module mkh_amo_slots #(
   end
 
   // RECENCY
+  // A use reaches the recency rows one cycle late, which keeps the issue pick
+  // off the row update. The touched line cannot be a candidate meanwhile,
+  // because it is busy in the issue stage or still holds its filling tracker.
+  reg touch_valid_reg;
+  reg [AMO_SLOT_W-1:0] touch_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      touch_valid_reg <= 1'b0;
+    end else begin
+      touch_valid_reg <= touch_valid;
+    end
+    touch_slot_reg <= touch_slot;
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < AMO_LINES; i = i + 1) begin
       if (rst) begin
         newer_reg[i] <= {AMO_LINES{1'b0}};
-      end else if (touch_valid) begin
-        if (touch_slot == i[AMO_SLOT_W-1:0]) begin
+      end else if (touch_valid_reg) begin
+        if (touch_slot_reg == i[AMO_SLOT_W-1:0]) begin
           newer_reg[i] <= ~({{(AMO_LINES - 1) {1'b0}}, 1'b1} << i);
         end else begin
-          newer_reg[i] <= newer_reg[i] & ~({{(AMO_LINES - 1) {1'b0}}, 1'b1} << touch_slot);
+          newer_reg[i] <= newer_reg[i] & ~({{(AMO_LINES - 1) {1'b0}}, 1'b1} << touch_slot_reg);
         end
       end
     end
