@@ -27,7 +27,7 @@ endef
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -57,10 +57,15 @@ clean:
 # Line, branch and cover-bin coverage of the top-level tests at the default set,
 # with Verilator running the same testbench.
 COV_DIR := $(BUILD)/coverage
+# The testbench's test tasks become one coroutine of some 50 MB of C++, which
+# takes over a quarter of an hour to compile with optimization, so the model
+# is compiled at -O0 and split into small files.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-MULTIDRIVEN --top-module tb_home
+  -Wno-MULTIDRIVEN --top-module tb_home --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O0 \
+  dv/coverage.vlt
 
 coverage:
+	@mkdir -p $(COV_DIR)/obj
 	$(call step,coverage-build,verilator $(COV_FLAGS) -j $$(nproc) -f dv/tb/tb.f dv/model/mkh_ref.c \
 	  -Mdir $(COV_DIR)/obj -o tb_home)
 	$(call step,coverage-runs,dv/coverage_run.sh dv/regress.list $(COV_DIR)/obj/tb_home $(COV_DIR))
@@ -94,7 +99,7 @@ model-%:
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	$(call step,model-$*,timeout 300 $(BUILD)/model/$*)
 
-# FORMAL (outside CI until every unit runs at the top level)
+# FORMAL
 formal:
 	$(call step,formal-sharer-enc-prove,TMPDIR=/tmp sby -f -d $(BUILD)/formal/sharer_enc_prove formal/sharer_enc.sby prove)
 	$(call step,formal-sharer-enc-cover,TMPDIR=/tmp sby -f -d $(BUILD)/formal/sharer_enc_cover formal/sharer_enc.sby cover)
