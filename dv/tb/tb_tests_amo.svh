@@ -350,7 +350,9 @@ task automatic test_amo_errors();
       default: ;
     endcase
     ref_set_error(line, state == 1 ? REF_ERR_RD_DECERR : REF_ERR_RD_SLVERR);
-    amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+    // the clean-owner case sends a CAS, so both atomic kinds see a failed fill
+    amo_run(amo_free_agent(line), state == 2, amo_addr(line, AMO_SIZE_64), state == 2 ? 0 : AMO_ADD, AMO_SIZE_64,
+            random_operand(), '0, key);
     if (reqs[key].rstatus != STS_DATA_ERR)
       fail($sformatf("atomic fill with a read error, case %0d: status %0d", state, reqs[key].rstatus));
     ref_set_home_owned(line, 0);
