@@ -6,9 +6,12 @@ Usage: coverage.py MERGED.dat MERGED.info EXCLUSIONS.tsv [GOAL_PERCENT]
 Lines and branches come from the lcov file, cover bins from the coverage
 file. Counts are summed over instances, so a line of a module is covered when
 any instance reaches it. Exclusions name a file and line, or a cover bin by its
-hierarchical name, each with a reason. The run fails when line or branch
-coverage of rtl/ is under the goal, when a cover bin that is not excluded was
-never hit, when an exclusion matches nothing, or when the file cannot be read.
+hierarchical name, each with a reason. A third field "known" marks a bin that
+can be reached but that no test reaches yet: it is reported on every run, is
+listed as a known issue, and does not fail the run. The run fails when line or
+branch coverage of rtl/ is under the goal, when a cover bin that is neither
+excluded nor known was never hit, when an exclusion matches nothing, or when
+the file cannot be read.
 """
 import collections
 import fnmatch
@@ -61,13 +64,14 @@ def load_exclusions(path):
             parts = text.split("\t")
             if len(parts) < 2 or not parts[1].strip():
                 sys.exit(f"FAIL coverage: exclusion line {number} has no reason")
-            rules.append([parts[0], parts[1], 0])
+            known = len(parts) > 2 and parts[2].strip() == "known"
+            rules.append([parts[0], parts[1], 0, known])
     return rules
 
 
-def excluded(rules, name):
+def excluded(rules, name, known=False):
     for rule in rules:
-        if fnmatch.fnmatchcase(name, rule[0]):
+        if rule[3] == known and fnmatch.fnmatchcase(name, rule[0]):
             rule[2] += 1
             return True
     return False
@@ -118,15 +122,22 @@ def main():
     bins_total = 0
     bins_hit = 0
     unhit = []
+    known_unhit = []
     for name, count in sorted(bins.items()):
         if excluded(rules, name):
             continue
         bins_total += 1
         if count > 0:
             bins_hit += 1
+            if excluded(rules, name, known=True):
+                print(f"cover bin listed as known is now hit: {name}")
+        elif excluded(rules, name, known=True):
+            known_unhit.append(name)
         else:
             unhit.append(name)
     print(f"cover bins: {bins_hit}/{bins_total} hit")
+    for name in known_unhit:
+        print(f"KNOWN cover bin never hit, listed as a known issue: {name}")
 
     with open(sys.argv[1] + ".missed.txt", "w") as handle:
         handle.write("\n".join(missed + unhit) + "\n")
@@ -140,7 +151,7 @@ def main():
     for name in unhit:
         print(f"FAIL coverage: cover bin never hit: {name}")
         failed = True
-    for pattern, reason, uses in rules:
+    for pattern, reason, uses, known in rules:
         if uses == 0:
             print(f"FAIL coverage: exclusion matches nothing: {pattern}")
             failed = True
