@@ -425,8 +425,11 @@ Far-atomic engine
 
 The engine holds ``AMO_LINES`` = 32 lines in M. ``mkh_amo_slots`` keeps the
 resident-line CAM (line, valid, reserved for a fill, leaving), a count of
-atomics bound to each line, and an age matrix for LRU. Admission probes the
-CAM beside the tracker CAM.
+atomics bound to each line, and an age matrix for LRU. A use reaches the age
+matrix one cycle late to keep the issue pick off its update, which changes no
+choice, because the used line is busy in the issue stage or still holds its
+filling tracker in that cycle. Admission probes the CAM beside the tracker
+CAM.
 
 Atomics use the tracker chain as their per-line queue. Every atomic gets
 DBIDResp at allocation, and its operand beat goes to a per-tracker operand
@@ -506,7 +509,9 @@ pipeline has five stages:
 - Issue (cycle 0) reads the row.
 - Load (1) picks the 128-bit lane of addr[4] and aligns the operand and the
   compare value.
-- Execute (2) runs the ALU. The 64-bit add and compare work in 32-bit halves.
+- Execute (2) runs the ALU. The 64-bit add and compare work in 16-bit
+  chunks, each adding with and without a carry in, so the carries and the
+  order only select.
 - Commit (3) writes the op's *n* bytes and drives the result, so the result
   latency is 3 cycles. Beat reads take 2 cycles.
 - Retire (4) keeps the written lane one more cycle.
