@@ -336,6 +336,12 @@ and M29. Three or more flipped bits in one code word can be miscorrected into
 any entry, the one that M18 tells apart included. SECDED does not cover that
 case, and we do not count it against the equivalence.
 
+Since the far-atomic engine and the RAS unit joined, the miters give the new
+ports of the tracker entry and the victim engine free inputs shared by both
+copies and compare the new outputs, and ``dir_env`` gives the engine's and the
+RAS unit's op ports free inputs. Error injection is tied off in ``dir_env``,
+so its results hold for a directory without injected errors.
+
 ``dir_env.sby`` states the creation property as an assertion on the outputs
 of ``mkh_dir`` with every input free, which would make the second item a
 proof as well. pdr does not close it. One run was stopped after 8 minutes at

@@ -916,22 +916,35 @@ Two reachable items were still open after that run and have no test:
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 30 deliberate one-line faults, drawn once by
-``dv/mutants/draw.py`` with shuf from the RTL lines on which one of its
-operators applies, half from control lines. Each row names the test that
-runs it, and ``make mutants`` applies every row to a copy of the RTL and runs
-that test. In the last run 25 are killed, M18, M21 and M29 survive and are
-proved equivalent (``dv/mutants/proved.tsv``, see "Manukau-HN formal
-proofs"), and M13 and M25 are waived with their reasons in
-``dv/mutants/waived.tsv``. Survivors of the first run were given tests that
-kill them: ``top_victim_reservation``, ``top_random_errors``,
-``top_axi_b_delay_errors``, ``top_write_beat_gap`` and ``top_mem_line_order``.
+``dv/mutants/table.tsv`` holds 48 deliberate one-line faults, the first 30
+drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on which one
+of its operators applies, half from control lines, and 18 more drawn the same
+way for the units that joined later, each set committed before any run: four
+for the RAS unit (M31 to M34, in proportion to its 101 of 779 candidate
+lines), six for the far-atomic exec (M35 to M40) and eight for the rest of
+the far-atomic engine (M41 to M48). Rows follow their lines when other
+changes move them. Each row names the test that runs it, and ``make
+mutants`` applies every row to a copy of the RTL and runs that test.
 
-The RAS unit joined later with four rows, M31 to M34, drawn before any run in
-proportion to its candidate lines (101 of 779). The mutant script, run on
-these four rows, kills M32, M33 and M34 with their first tests. M31 survived
-``top_regs``, which raises no ECC event, and its row now names
-``top_ecc_inject``, which kills it.
+In the last full run (``make mutants`` in ``.ci/run``) 41 were killed, M13
+and M25 are waived with their reasons in ``dv/mutants/waived.tsv``, M46 is
+listed as open, and M18, M21, M26 and M29 survived. Since then:
+
+- M26 had been killed by ``top_axi_b_delay_errors`` before the memory port
+  changes of the RAS unit and the timing work. Its row now names
+  ``top_mem_line_order``, which kills it.
+- The proofs of M18, M21 and M29 did not elaborate, because their miters
+  lacked the ports that the far-atomic engine and the RAS unit added. With
+  the ports added, M18's proofs pass again. The entry miter of M21 and M29
+  no longer closes with the atomic inputs free, so both are listed as open
+  in ``dv/mutants/open.tsv`` (see "Manukau-HN formal proofs").
+
+Earlier survivors were given tests that kill them: ``top_victim_reservation``,
+``top_random_errors``, ``top_axi_b_delay_errors``, ``top_write_beat_gap`` and
+``top_mem_line_order``. M31 survived ``top_regs``, which raises no ECC event,
+and its row now names ``top_ecc_inject``, which kills it. The far-atomic ALU
+has no rows, because the draw script skips declaration lines, where all of
+its logic sits.
 
 Netlist runs
 ============
@@ -953,7 +966,8 @@ of the netlist starts unknown.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
 
-All three pass on the current RTL. As a check of the check, a copy of the
+All three passed on the RTL before the RAS unit and the far-atomic engine
+joined the build, and have not been run since. As a check of the check, a copy of the
 netlist with one input of the gate that drives ``m_axi_arvalid`` tied to x
 fails ``top_reset_only`` ("a control output is unknown"). No unreset register
 was planted.

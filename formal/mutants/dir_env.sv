@@ -28,7 +28,12 @@ module dir_env #(
     vic_resv_valid,
     vic_resv_trk,
     vic_live,
-    vic_line
+    vic_line,
+    s_eop_valid,
+    s_eop_line,
+    s_rop_valid,
+    s_rop_kind,
+    s_rop_line
 );
   `include "mkh_defs.vh"
 
@@ -54,6 +59,11 @@ module dir_env #(
   input wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
   input wire [NUM_VIC-1:0] vic_live;
   input wire [NUM_VIC*LINE_W-1:0] vic_line;
+  input wire s_eop_valid;
+  input wire [LINE_W-1:0] s_eop_line;
+  input wire s_rop_valid;
+  input wire [DOP_W-1:0] s_rop_kind;
+  input wire [LINE_W-1:0] s_rop_line;
 
   // DIRECTORY
   wire init_done;
@@ -99,6 +109,16 @@ module dir_env #(
   wire [SET_W-1:0] ecc_set;
   wire [WAY_W-1:0] ecc_way;
   wire [ECC_W-1:0] ecc_syndrome;
+  wire s_eop_ready;
+  wire s_rop_ready;
+  wire inj_taken;
+  wire rres_valid;
+  wire [SET_W-1:0] rres_set;
+  wire rres_again;
+
+  // no error injection
+  wire inj_valid = 1'b0;
+  wire [CODE_W-1:0] inj_mask = {CODE_W{1'b0}};
 
   mkh_dir #(
       .NUM_CA  (NUM_CA),
@@ -116,6 +136,11 @@ module dir_env #(
 
   always @(*) begin
     if (first) assume (rst);
+  end
+
+  // the RAS unit issues only scrub and flush ops
+  always @(*) begin
+    if (s_rop_valid) assume ((s_rop_kind == DOP_SCRUB) || (s_rop_kind == DOP_FLUSH));
   end
 
 `ifdef PTR_SLOT

@@ -61,7 +61,12 @@ module fix_entry_miter #(
     cd_fire,
     mreq_grant,
     mreq_held,
-    rel_grant
+    rel_grant,
+    alloc_res,
+    amo_iss_grant,
+    amo_res_sent,
+    amo_job_done,
+    amo_drop
 );
   `include "mkh_defs.vh"
 
@@ -120,8 +125,25 @@ module fix_entry_miter #(
   input wire mreq_grant;
   input wire mreq_held;
   input wire rel_grant;
+  input wire alloc_res;
+  input wire amo_iss_grant;
+  input wire amo_res_sent;
+  input wire amo_job_done;
+  input wire amo_drop;
 
   // COPIES
+  wire amo_iss_req_orig;
+  wire amo_iss_req_mut;
+  wire amo_iss_err_orig;
+  wire amo_iss_err_mut;
+  wire amo_job_req_orig;
+  wire amo_job_req_mut;
+  wire [AJOB_W-1:0] amo_job_kind_orig;
+  wire [AJOB_W-1:0] amo_job_kind_mut;
+  wire amo_res_mode_orig;
+  wire amo_res_mode_mut;
+  wire top_clear_orig;
+  wire top_clear_mut;
   wire probe_match_orig;
   wire probe_match_mut;
   wire vc_head_orig;
@@ -204,7 +226,13 @@ module fix_entry_miter #(
       .src           (src_orig),
       .txn           (txn_orig),
       .opcode        (opcode_orig),
-      .grant         (grant_orig)
+      .grant         (grant_orig),
+      .amo_iss_req   (amo_iss_req_orig),
+      .amo_iss_err   (amo_iss_err_orig),
+      .amo_job_req   (amo_job_req_orig),
+      .amo_job_kind  (amo_job_kind_orig),
+      .amo_res_mode  (amo_res_mode_orig),
+      .top_clear     (top_clear_orig)
   );
 
   `MUTANT #(
@@ -240,7 +268,13 @@ module fix_entry_miter #(
       .src           (src_mut),
       .txn           (txn_mut),
       .opcode        (opcode_mut),
-      .grant         (grant_mut)
+      .grant         (grant_mut),
+      .amo_iss_req   (amo_iss_req_mut),
+      .amo_iss_err   (amo_iss_err_mut),
+      .amo_job_req   (amo_job_req_mut),
+      .amo_job_kind  (amo_job_kind_mut),
+      .amo_res_mode  (amo_res_mode_mut),
+      .top_clear     (top_clear_mut)
   );
 
   // RESET AND POWER-UP
@@ -344,7 +378,13 @@ module fix_entry_miter #(
         (src_orig == src_mut) &&
         (txn_orig == txn_mut) &&
         (opcode_orig == opcode_mut) &&
-        (grant_orig == grant_mut));
+        (grant_orig == grant_mut) &&
+        (amo_iss_req_orig == amo_iss_req_mut) &&
+        (amo_iss_err_orig == amo_iss_err_mut) &&
+        (amo_job_req_orig == amo_job_req_mut) &&
+        (amo_job_kind_orig == amo_job_kind_mut) &&
+        (amo_res_mode_orig == amo_res_mode_mut) &&
+        (top_clear_orig == top_clear_mut));
       if (top_requested) assert (top_agent_orig == top_agent_mut);
 `ifdef STRICT_TOP_AGENT
       assert (top_agent_orig == top_agent_mut);

@@ -23,7 +23,8 @@ module m18_victim_miter #(
     dbuf_busy,
     m_tjob_ready,
     mreq_grant,
-    mreq_held
+    mreq_held,
+    amo_job_done
 );
   `include "mkh_defs.vh"
 
@@ -44,6 +45,7 @@ module m18_victim_miter #(
   input wire m_tjob_ready;
   input wire [NUM_VIC-1:0] mreq_grant;
   input wire [NUM_VIC-1:0] mreq_held;
+  input wire [NUM_VIC-1:0] amo_job_done;
 
   // COPIES
   wire [NUM_VIC-1:0] probe_match_orig;
@@ -70,6 +72,8 @@ module m18_victim_miter #(
   wire [TXN_W-1:0] m_tjob_fwd_txn_mut;
   wire [NUM_VIC-1:0] mreq_req_orig;
   wire [NUM_VIC-1:0] mreq_req_mut;
+  wire [NUM_VIC-1:0] amo_job_req_orig;
+  wire [NUM_VIC-1:0] amo_job_req_mut;
   wire [NUM_VIC-1:0] vic_free_orig;
   wire [NUM_VIC-1:0] vic_free_mut;
   wire [NUM_VIC-1:0] vic_live_orig;
@@ -104,6 +108,8 @@ module m18_victim_miter #(
       .m_tjob_fwd_txn   (m_tjob_fwd_txn_orig),
       .mreq_req         (mreq_req_orig),
       .vic_free         (vic_free_orig),
+      .amo_job_req      (amo_job_req_orig),
+      .amo_job_done     (amo_job_done),
       .vic_live         (vic_live_orig),
       .vic_line         (vic_line_orig),
       .vic_has_succ     (vic_has_succ_orig),
@@ -133,6 +139,8 @@ module m18_victim_miter #(
       .m_tjob_fwd_txn   (m_tjob_fwd_txn_mut),
       .mreq_req         (mreq_req_mut),
       .vic_free         (vic_free_mut),
+      .amo_job_req      (amo_job_req_mut),
+      .amo_job_done     (amo_job_done),
       .vic_live         (vic_live_mut),
       .vic_line         (vic_line_mut),
       .vic_has_succ     (vic_has_succ_mut),
@@ -199,6 +207,7 @@ module m18_victim_miter #(
         (m_tjob_fwd_txn_orig == m_tjob_fwd_txn_mut) &&
         (mreq_req_orig == mreq_req_mut) &&
         (vic_free_orig == vic_free_mut) &&
+        (amo_job_req_orig == amo_job_req_mut) &&
         (vic_live_orig == vic_live_mut) &&
         (vic_line_orig == vic_line_mut) &&
         (vic_has_succ_orig == vic_has_succ_mut) &&
