@@ -25,7 +25,10 @@ job runs at this size:
      - 14
 
 Each proof has a harness in ``formal/`` that drives the unit with legal
-stimulus and keeps an abstract model of the entries beside it. The harness
+stimulus and keeps an abstract model of the entries beside it. The directory
+harness drives tracker and admission ops only. The ports of the RAS unit's
+scrub and flush ops, the far-atomic engine's replacement op and error
+injection are tied off, so those ops are not covered by the directory proofs. The harness
 states every property as a clocked assertion of one expression, which is the
 form the proof front end accepts. A random testbench (``tb_formal``) runs the
 same harnesses in the simulator, with the properties written again as

@@ -355,7 +355,20 @@ module mkh_dir_fv #(
       .ecc_fatal        (ecc_fatal),
       .ecc_set          (ecc_set),
       .ecc_way          (ecc_way),
-      .ecc_syndrome     (ecc_syndrome)
+      .ecc_syndrome     (ecc_syndrome),
+      .s_eop_valid      (1'b0),
+      .s_eop_ready      (),
+      .s_eop_line       ({LINE_W{1'b0}}),
+      .s_rop_valid      (1'b0),
+      .s_rop_ready      (),
+      .s_rop_kind       ({DOP_W{1'b0}}),
+      .s_rop_line       ({LINE_W{1'b0}}),
+      .inj_valid        (1'b0),
+      .inj_mask         ({CODE_W{1'b0}}),
+      .inj_taken        (),
+      .rres_valid       (),
+      .rres_set         (),
+      .rres_again       ()
   );
 
   // OP PIPE
