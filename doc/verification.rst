@@ -882,8 +882,9 @@ simulator. The step fails when line or branch coverage of ``rtl/`` is under
 exclusion matches nothing. Unreached lines, branches and bins are listed in
 ``build/coverage/merged.dat.missed.txt``.
 
-The last completed ``make coverage`` run was made on the RTL before the RAS
-unit, without the corner tests and with no exclusions:
+The last ``make coverage`` run (in ``.ci/run``, on the RTL with the RAS unit
+and the far-atomic engine, every default-set top-level test passing under
+Verilator) measured:
 
 .. list-table::
    :header-rows: 1
@@ -893,25 +894,18 @@ unit, without the corner tests and with no exclusions:
      - Lines
      - Branches
      - Cover bins hit
-   * - ``make coverage``, RTL before the RAS unit
-     - 1305 of 1337 (97.6 %)
-     - 657 of 675 (97.3 %)
-     - 204 of 262
+   * - ``make coverage``
+     - 2108 of 2110 (99.9 %)
+     - 1042 of 1044 (99.8 %)
+     - 250 of 251
 
-The corner tests, seed 2 of ``top_random_errors`` and the exclusions were
-written from the 58 bins and 32 lines it left unreached. No coverage run has
-completed on the RTL with the RAS unit or the far-atomic engine. With the RAS
-tests, one compile unit of the coverage build ran past 30 minutes on a shared
-machine, and each build was overtaken by the next landing.
-
-Two reachable items were still open after that run and have no test:
-
-- SnpInv to an agent with a WriteBack outstanding (``inv_x_write_back``).
-  It needs the WriteBack to leave the input buffer after a forward from its
-  write-back buffer, four more readers and a broadcast ReadUnique.
-- The ECC report select in the resolve stage and the fatal-way path in the
-  match stage, which need error injection at the top level. The RAS tests
-  (``top_ecc_inject``) may now reach them, but no coverage run has shown it.
+Line and branch coverage is counted on ``rtl/`` only (``dv/coverage.vlt``).
+The bin not hit is a SnpInv to an agent with a WriteBack outstanding
+(``inv_x_write_back``), which is reachable but needs the WriteBack to leave
+the input buffer after a forward from its write-back buffer, four more
+readers and a broadcast ReadUnique. No test arranges that yet, and it is
+marked ``known`` in the exclusions file, so the step reports it without
+failing.
 
 Mutants
 =======

@@ -27,26 +27,35 @@ DPI.
   | D0-D4, SECDED,     |  reads from D3 | buffer         |
   | sharer encoder     |     |          +------+---------+
   +--------------------+     |                 |
-                        +----v-----------------v--+
-                        |        memory port      |----> AXI4 master
-                        +-------------------------+
+       +------------------+  +----v-----------------v--+
+  APB->| RAS: registers,  |  |        memory port      |----> AXI4 master
+  irq<-| logs, scrub,     |  +-------------------------+
+       | flush, injection |  +-------------------------+
+       +------------------+  | far-atomic engine: home |
+                             | buffer, queues, ALU     |
+                             +-------------------------+
 ```
+
+The far-atomic engine sits beside admission, the trackers and the data
+buffer. The RAS unit drives a lowest-priority op source of the directory and
+reads its ECC events, admission's refusals and the memory port's errors.
 
 ## Features in this build
 
 - Four credited mesh channels with flit pack and unpack (`mkh_mesh_port`).
 - Admission with address, opcode and source checks, protocol retry with
   CreditGrant, two QoS classes with a high-class reservation and a low-class
-  anti-starvation weight, and Evict completions with reserved queue space
-  (`mkh_admit`).
+  anti-starvation weight, both set over APB, and Evict completions with
+  reserved queue space (`mkh_admit`).
 - Trackers with a line address CAM, wait chains in arrival order, line locks,
   and every flow of the specification for ReadShared, ReadUnique, Upgrade,
-  WriteBack, Evict, ReadOnce and WritePartial, including forwarding from the
-  owner, the not-forwarded fallback, the was-evicting fix-up and read-error
-  removal (`mkh_trk`).
-- Victim engine: the two reserved victim trackers invalidate, recall and write
-  back replaced directory entries, and a freed victim tracker is reserved for
-  the oldest tracker that bounced for lack of one (`mkh_victim_eng`).
+  WriteBack, Evict, ReadOnce, WritePartial and the atomics, including
+  forwarding from the owner, the not-forwarded fallback, the was-evicting
+  fix-up and read-error removal (`mkh_trk`).
+- Victim engine: the two reserved victim trackers invalidate, recall and
+  write back replaced directory entries and home-owned lines, and a freed
+  victim tracker is reserved for the oldest tracker that bounced for lack of
+  one (`mkh_victim_eng`).
 - Directory pipeline of five stages on the RAM wrapper with same-set
   forwarding, busy-way claims, tree PLRU, SECDED on every entry with in-line
   correction, victim creation and the stated bounces (`mkh_dir`), and the
@@ -54,21 +63,30 @@ DPI.
   pointer mode (`mkh_sharer_enc`).
 - Snoop engine with pointer fan-out, broadcast over every caching agent but
   one, list and broadcast turns, and ack counting (`mkh_snoop_eng`).
+- Far-atomic engine: 32-line home buffer held in M, resident-line CAM probed
+  by admission, per-line in-order queue on the tracker chain, operand rows,
+  an ALU pipeline for SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32
+  and 64 bits and CAS on 32, 64 and 128 bits with same-word forwarding,
+  fills from memory or a recalled owner, recall, merge of partial writes,
+  least-recently-used replacement and the flush hook (`mkh_amo*`).
+- RAS and configuration: APB registers of the register map, ECC, AXI error
+  and request error logs, error injection into directory writes, scrub and
+  flush sequencers and the interrupt (`mkh_ras`, `mkh_ras_seq`). The register
+  header is `sw/mkh_home_regs.h`.
 - Line data buffer with requester-byte merge (`mkh_dbuf`) and an AXI4 memory
   port with up to `MAX_RD` reads outstanding and per-line ordering
   (`mkh_mem_port`).
 
 The documents are in `doc/`: the interface specification
 (`doc/interface.rst`), the microarchitecture, the register map, the design
-review table, the models, the formal proofs and the test plan. The register
-header is `sw/mkh_home_regs.h`. Which tool runs each step is in
-`tools/README.rst`.
+review table, the models, the formal proofs and the test plan. Which tool
+runs each step is in `tools/README.rst`.
 
 ## Measured results
 
-Measured by `make test` (top-level performance tests, seed 1). The same run
-passed all 146 lines that `dv/regress.list` held before the far-atomic tests
-were added.
+Measured by `make test` (performance tests, seed 1), in the run in which all
+269 lines of `dv/regress.list` ran (266 pass, the 3 listed known
+issues fail).
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
@@ -82,64 +100,79 @@ The minimum set has 16 trackers, 14 reads in flight and 256 directory
 entries, and its two throughput figures are printed as information. The
 atomic throughput test (`top_amo_throughput`) runs at the default set only.
 
-Measured by `make synth-unit UNIT=mkh_amo` (far-atomic engine with its home
-buffer, default size, same corner and clock): 53,487 cells, 9,862 registers
-and 8 register-file macros, worst setup slack +43.5 ps with no failing
-endpoint.
+Measured by `make coverage` (top-level tests at the default set, Verilator):
+RTL lines 2,108 of 2,110 (99.9 %), branches 1,042 of
+1,044 (99.8 %), and 250 of the 251 cover bins that are not excluded, against
+a goal of 90 %. The bin not hit is listed below; the exclusions and their
+reasons are in `dv/coverage_exclusions.tsv`.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
-clock, constraints in `syn/mkh_home.sdc`): 200,534 cells, 29,980 registers
-and 550 register-file macros in 178,031 square microns. Worst setup slack is
--172.4 ps with 161 failing endpoints (total -9,042 ps), so the 400 MHz target
-is missed; see the known issues. At the layout parameter set (32 trackers,
-512 sets) synthesis meets 2.5 ns with +143.8 ps.
+clock, constraints in `syn/mkh_home.sdc`): 290,695 cells, 42,603 registers
+and 1,106 register-file macros in 293,492 square microns. Worst setup slack
+is -188.9 ps with 144 failing endpoints (total -11,782 ps), so the 400 MHz
+target is missed; see the known issues. The layout estimate of the same run
+is +12.6 ps.
+
+Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the RTL before
+the RAS unit and the far-atomic engine joined): every net routed with no
+router violation, 174,209 standard cells and 148 register-file macros,
+150,083 square microns of die at 37.6 % utilization. Worst setup and hold
+slack are +310.1 and +34.4 ps at the slow corner and +778.8 and +14.7 ps at
+the fast corner. On that RTL `make equiv-pnr` proved the routed netlist
+equal to the RTL, and `make gates-pnr` (`top_flows`) and `make
+gates-pnr-reset` (`top_reset_only` from unknown state) passed.
 
 ## Known issues
 
-- The far-atomic engine's flush hook is tied off until the RAS unit drives
-  it, so flushing a home buffer line is not tested.
-- Mutant M46 (the issue pick's round-robin start) survives and is listed in
-  `dv/mutants/open.tsv`. It looks equivalent, but no proof has been written.
-- `top_req_err_log` fails when the far-atomic agents are in the testbench:
-  its refused AtomicAlu outside the slice gets the Comp with the
-  request-error status and log code 0 that the specification gives, but the
-  agent does not expect a refusal of an atomic that is well formed.
-- A home buffer replacement has no place in the victim trackers'
-  oldest-first order. While misses keep every freed victim tracker reserved,
-  the replacement is refused again and again, and the atomic that needs the
-  line has no completion bound.
-- A fill that waits for a free home buffer line has no reservation of the
-  line that its replacement frees, so another fill can take it and the wait
-  has no stated bound. The engine's jobs (fills, copies, merges) also run one
-  at a time, which costs latency, not correctness, under many misses.
-- The RAS and configuration unit is not built. Every APB access completes with
-  PSLVERR, `irq` stays low, QoS settings hold their reset values, and scrub,
-  flush, error logs and error injection are absent.
+- Full-size synthesis misses the 2.5 ns clock by 188.9 ps (144 endpoints,
+  `make synth`) after two rounds of RTL fixes. The failing paths are the
+  far-atomic ALU's forwarded lane into its commit register, the home buffer
+  slots' use counts from the tracker and victim states, and the trackers'
+  memory request stage.
+- The layout, its equivalence check and the gate-level runs were made on the
+  RTL before the RAS unit and the far-atomic engine, and have not been
+  repeated on the current RTL.
+- `top_amo_replace_race` fails at the three sets (listed as a known issue in
+  `dv/regress.list`): when the least recently used home buffer line has
+  every other way of its set held, the engine replaces another line.
 - A request bounced on a fully busy set has no reservation of the freed way,
   so it can lose it to newer misses repeatedly and has no stated completion
-  bound.
+  bound. A reservation was built and taken out again, because it deadlocks
+  against the victim-tracker reservation (review row TR-1) and hung
+  `top_mem_line_order` at the minimum set. `top_busy_set_bound` passes, but
+  its bound is too loose to show the starvation.
+- A home buffer replacement has no place in the victim trackers'
+  oldest-first order (TR-3), and a fill that waits for a free home buffer
+  line has no reservation of the line its replacement frees, so an atomic
+  that needs a line has no completion bound under a steady stream of
+  replacing misses. The engine's jobs (fills, copies, merges) run one at a
+  time, which costs latency under many misses.
+- A request that meets a flush has no stated completion bound (TR-5).
+- Review rows TR-2 and TR-4 are fixed without a directed test of their exact
+  cases.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
   AXI R busy (25.4 %) figures are below the targets, which are met at the
   default and maximum sets.
-- Full-size synthesis misses the 2.5 ns clock by 172.4 ps (161 endpoints)
-  after two rounds of RTL fixes. The worst paths run from the memory port's
-  read buffer into the data buffer's pending counters, and from the request
-  buffer through admission into the tracker entries.
-- The layout (`make pnr`, 32 trackers and 512 sets) does not finish detailed
-  routing: it stops at about 6,200 router violations, most of them at signal
-  pins of the 128x64 register-file abstract that sit 24 nm from a wide power
-  rail. Equivalence of a routed netlist and gate-level simulation were
-  therefore not run.
+- `make model-pipeline` does not finish within its five-minute limit (12
+  minutes on the shared machine) since home-owned entries and the clear pass
+  were added to the pipeline model, and the five-minute runs of both models
+  leave out parts of the atomic flows (see "Protocol and pipeline models").
 - The directory pipeline's slot-allocation proof is bounded at depth 18 and
-  does not reach victim creation; the sharer encoder's proof is complete.
-- Mutant M18 (an unused default in the victim engine) survives every test,
-  and its equivalence proof rests on a directory property proved only to
-  depth 22. Two other survivors are waived with their reasons.
-- Line and branch coverage is not collected yet.
-- `make model-pipeline` does not finish within its five-minute limit on the
-  shared build machine since home-owned entries and the clear pass were added
-  to the pipeline model (see "Protocol and pipeline models", Running the
-  models).
+  does not reach victim creation; the sharer encoder's proof is complete. No
+  formal proof covers the far-atomic engine or the RAS unit, whose
+  properties run only as assertions in simulation.
+- Mutants M21, M29 (tracker fix-up bookkeeping) and M46 (the issue pick's
+  round-robin start) survive without a closed equivalence proof and are
+  listed in `dv/mutants/open.tsv`. The entry miter that proved M21 and M29
+  no longer closes since the tracker entry gained the atomic ports, and no
+  proof has been written for M46.
+  The far-atomic ALU has no mutant rows, because the draw script skips
+  declaration lines, where all of its logic sits.
+- The cover bin of a SnpInv to an agent with a WriteBack outstanding is
+  reachable but no test reaches it; `make coverage` reports it as a known
+  issue.
+- ECC count saturation, two errors in one directory row, and an event in the
+  same cycle as a clearing write are not tested (see the test plan).
 
 ## Running
 
@@ -150,18 +183,18 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang at the default, minimum and
-maximum parameter sets), `make test` (the 8 directory unit tests and the 39
-top-level tests, every one at all three sets because the corners change
-widths, pointer overflow and counted mode; `dir_random` adds a second seed
-at the default and minimum sets, and three random tests run again at the
-minimum set with other seeds; 146 runs listed in `dv/regress.list`), `make elab`
-(latches, loops, undriven and multiply driven nets at the three sets) and
-`make mutants` (deliberate one-line faults of `dv/mutants/table.tsv` against
-their tests). Outside CI, `make model` runs the two Murphi models (Debian
-package `rumur`), `make formal` the SymbiYosys proofs and their simulation
-bench, `make synth` the full-size synthesis and `make pnr` the layout at the
-reduced size. The simulator, synthesis and elaboration commands are
-in `tools/flow.mk`.
+maximum parameter sets), `make test` (every line of `dv/regress.list`: the
+directory and far-atomic exec unit tests and the top-level tests, each at
+the three sets because the corners change widths, pointer overflow and
+counted mode, and a few random tests at more seeds), `make elab` (latches,
+loops, undriven and multiply driven nets at the three sets), `make mutants`
+(the deliberate one-line faults of `dv/mutants/table.tsv` against their
+tests), `make coverage` and `make formal` (the SymbiYosys proofs and their
+simulation bench). Outside CI, `make model` runs the two Murphi models
+(Debian package `rumur`), `make synth` the full-size synthesis and `make pnr`
+the layout at the reduced size, with `make equiv-pnr`, `make gates-pnr` and
+`make gates-pnr-reset` after it. The simulator, synthesis and elaboration
+commands are in `tools/`.
 
 | Parameter | Default | Minimum set | Maximum set |
 |---|---|---|---|
