@@ -59,6 +59,10 @@ function automatic longint make_line(longint tag, int set);
   return line & ((64'd1 << LINE_W) - 1);
 endfunction
 
+function automatic bit in_slice(longint addr);
+  return ((addr >> OFFSET_W) & ((64'd1 << SLICE_W) - 1)) == longint'(slice_id);
+endfunction
+
 function automatic int line_set(longint line);
   return int'((line >> SLICE_W) & (NUM_SETS - 1));
 endfunction

@@ -75,8 +75,7 @@ function automatic int issue_atomic(int agent, int cas, longint addr, int amo_op
   int key;
   int refused;
   cline_t c;
-  refused = amo_malformed(cas, addr, amo_op, amo_size) ||
-      (((addr >> OFFSET_W) & ((1 << SLICE_W) - 1)) != longint'(slice_id));
+  refused = amo_malformed(cas, addr, amo_op, amo_size) || !in_slice(addr);
   c = get_line(agent, addr >> OFFSET_W);
   if (agent < NUM_CA && c.state != LST_I)
     fail($sformatf("testbench sent an atomic from agent %0d, which holds line %h in state %0d", agent,

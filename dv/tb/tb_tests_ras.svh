@@ -202,7 +202,7 @@ function automatic int refusal_code(int agent, int op, longint addr);
   if (op > REQ_ATOMIC_CAS || agent >= NUM_AGENTS_TB) return MKH_REQ_ERR_CODE_OPCODE;
   if (agent < NUM_CA && (op == REQ_READ_ONCE || op == REQ_WRITE_PARTIAL)) return MKH_REQ_ERR_CODE_OPCODE;
   if (agent >= NUM_CA && op <= REQ_EVICT) return MKH_REQ_ERR_CODE_OPCODE;
-  if (((addr >> OFFSET_W) & 15) != longint'(slice_id)) return MKH_REQ_ERR_CODE_ADDR;
+  if (!in_slice(addr)) return MKH_REQ_ERR_CODE_ADDR;
   if (op == REQ_ATOMIC_ALU || op == REQ_ATOMIC_CAS) return MKH_REQ_ERR_CODE_ATOMIC;
   return -1;
 endfunction
