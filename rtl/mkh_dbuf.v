@@ -280,7 +280,8 @@ module mkh_dbuf #(
   // WRITE SELECT
   // Data in always takes the port, and memory read data waits with ready low.
   // Engine copies take the cycles left over. An atomic operand is not written
-  // here and leaves the mask empty, so the fill that follows writes the whole line.
+  // here and leaves the mask empty, so the fill that follows writes the whole
+  // line, and it does not hold memory read data back.
   assign dati_is_write = s_dati_opcode == DATI_WRITE;
   assign dati_operand = dati_is_write && amo_reg[s_dati_htxn];
   assign dati_line = dati_is_write && !dati_operand;
@@ -295,8 +296,8 @@ module mkh_dbuf #(
   assign dati_held = mask_reg[dati_row*BE_W+:BE_W];
   assign rdat_held = mask_reg[rdat_row*BE_W+:BE_W];
   assign ewr_held = mask_reg[ewr_row*BE_W+:BE_W];
-  assign s_rdat_ready = !rst && !s_dati_valid;
-  assign s_ewr_ready = !rst && !s_dati_valid && !s_rdat_valid;
+  assign s_rdat_ready = !rst && !dati_take;
+  assign s_ewr_ready = !rst && !dati_take && !s_rdat_valid;
 
   assign write_en = dati_take || rdat_take || ewr_take;
   assign write_row = dati_take ? dati_row : rdat_take ? rdat_row : ewr_row;

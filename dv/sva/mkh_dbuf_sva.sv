@@ -243,7 +243,9 @@ module mkh_dbuf_sva #(
 
   // PORT SHARING
   a_dati_wins :
-  assert property (@(posedge clk) disable iff (rst) s_dati_valid |-> !s_rdat_ready);
+  assert property (@(posedge clk) disable iff (rst) s_dati_valid && !dati_operand |-> !s_rdat_ready);
+  a_operand_passes_read :
+  assert property (@(posedge clk) disable iff (rst) s_dati_valid && dati_operand |-> s_rdat_ready);
   a_one_read :
   assert property (@(posedge clk) disable iff (rst) $onehot0(read_grant));
   a_read_after_write :
