@@ -30,6 +30,7 @@ rtl/mkh_amo_alu.v
 rtl/mkh_amo_exec.v
 rtl/mkh_amo.v
 rtl/mkh_mem_port.v
+rtl/mkh_sat_count.v
 rtl/mkh_ras_seq.v
 rtl/mkh_ras.v
 rtl/mkh_home.v

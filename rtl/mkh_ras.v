@@ -157,7 +157,6 @@ module mkh_ras #(
   // FIELDS
   localparam [31:0] ID_VALUE = 32'h4D48_0100;
   localparam CNT_BITS = 16;
-  localparam [CNT_BITS-1:0] CNT_MAX = {CNT_BITS{1'b1}};
   localparam LOG_SET_W = 12;
   localparam LOG_WAY_W = 4;
   localparam LOG_SYN_W = 8;
@@ -319,8 +318,8 @@ module mkh_ras #(
   localparam ECC_LOG_W = LOG_SYN_W + LOG_WAY_W + LOG_SET_W;
   wire [ECC_LOG_W-1:0] ecc_event = {ecc_syn_field, ecc_way_field, ecc_set_field};
 
-  reg [CNT_BITS-1:0] ce_count_reg;
-  reg [CNT_BITS-1:0] ue_count_reg;
+  wire [CNT_BITS-1:0] ce_count;
+  wire [CNT_BITS-1:0] ue_count;
   reg ce_log_valid_reg;
   reg [ECC_LOG_W-1:0] ce_log_reg;
   reg ue_log_valid_reg;
@@ -329,18 +328,25 @@ module mkh_ras #(
   reg first_fatal_reg;
   reg [ECC_LOG_W-1:0] first_log_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      ce_count_reg <= {CNT_BITS{1'b0}};
-      ue_count_reg <= {CNT_BITS{1'b0}};
-    end else if (wr_ecc_count) begin
-      ce_count_reg <= {{(CNT_BITS - 1) {1'b0}}, ecc_ce};
-      ue_count_reg <= {{(CNT_BITS - 1) {1'b0}}, ecc_ue};
-    end else begin
-      if (ecc_ce && ce_count_reg != CNT_MAX) ce_count_reg <= ce_count_reg + 1'b1;
-      if (ecc_ue && ue_count_reg != CNT_MAX) ue_count_reg <= ue_count_reg + 1'b1;
-    end
-  end
+  mkh_sat_count #(
+      .WIDTH(CNT_BITS)
+  ) u_ce_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(wr_ecc_count),
+      .hit  (ecc_ce),
+      .count(ce_count)
+  );
+
+  mkh_sat_count #(
+      .WIDTH(CNT_BITS)
+  ) u_ue_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(wr_ecc_count),
+      .hit  (ecc_ue),
+      .count(ue_count)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -396,8 +402,8 @@ module mkh_ras #(
   reg [1:0] axi_log_resp_reg;
   reg [LOG_ID_W-1:0] axi_log_id_reg;
   reg [LINE_W-1:0] axi_log_line_reg;
-  reg [CNT_BITS-1:0] axi_rd_count_reg;
-  reg [CNT_BITS-1:0] axi_wr_count_reg;
+  wire [CNT_BITS-1:0] axi_rd_count;
+  wire [CNT_BITS-1:0] axi_wr_count;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -421,18 +427,25 @@ module mkh_ras #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      axi_rd_count_reg <= {CNT_BITS{1'b0}};
-      axi_wr_count_reg <= {CNT_BITS{1'b0}};
-    end else if (wr_axi_err_count) begin
-      axi_rd_count_reg <= {{(CNT_BITS - 1) {1'b0}}, merr_read};
-      axi_wr_count_reg <= {{(CNT_BITS - 1) {1'b0}}, merr_wr};
-    end else begin
-      if (merr_read && axi_rd_count_reg != CNT_MAX) axi_rd_count_reg <= axi_rd_count_reg + 1'b1;
-      if (merr_wr && axi_wr_count_reg != CNT_MAX) axi_wr_count_reg <= axi_wr_count_reg + 1'b1;
-    end
-  end
+  mkh_sat_count #(
+      .WIDTH(CNT_BITS)
+  ) u_axi_rd_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(wr_axi_err_count),
+      .hit  (merr_read),
+      .count(axi_rd_count)
+  );
+
+  mkh_sat_count #(
+      .WIDTH(CNT_BITS)
+  ) u_axi_wr_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(wr_axi_err_count),
+      .hit  (merr_wr),
+      .count(axi_wr_count)
+  );
 
   // REQUEST ERROR LOG
   reg req_log_valid_reg;
@@ -440,7 +453,7 @@ module mkh_ras #(
   reg [TXN_W-1:0] req_log_txn_reg;
   reg [LOG_SRC_W-1:0] req_log_src_reg;
   reg [ADDR_W-1:0] req_log_addr_reg;
-  reg [CNT_BITS-1:0] req_count_reg;
+  wire [CNT_BITS-1:0] req_count;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -464,15 +477,15 @@ module mkh_ras #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      req_count_reg <= {CNT_BITS{1'b0}};
-    end else if (wr_req_err_count) begin
-      req_count_reg <= {{(CNT_BITS - 1) {1'b0}}, aerr_valid};
-    end else if (aerr_valid && req_count_reg != CNT_MAX) begin
-      req_count_reg <= req_count_reg + 1'b1;
-    end
-  end
+  mkh_sat_count #(
+      .WIDTH(CNT_BITS)
+  ) u_req_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(wr_req_err_count),
+      .hit  (aerr_valid),
+      .count(req_count)
+  );
 
   // ERROR INJECTION
   // The flip mask is decoded from the write data itself, so it is ready in the same cycle
@@ -581,7 +594,7 @@ module mkh_ras #(
         read_value[0] = flush_busy;
         read_value[1] = flush_done_reg;
       end
-      R_ECC_COUNT: read_value = {ue_count_reg, ce_count_reg};
+      R_ECC_COUNT: read_value = {ue_count, ce_count};
       R_ECC_CE_LOG: begin
         read_value[0+:ECC_LOG_W] = ce_log_reg;
         read_value[31] = ce_log_valid_reg;
@@ -603,7 +616,7 @@ module mkh_ras #(
       end
       R_AXI_ERR_ADDR_LO: read_value = axi_log_addr[31:0];
       R_AXI_ERR_ADDR_HI: read_value[15:0] = axi_log_addr[ADDR_W-1:32];
-      R_AXI_ERR_COUNT: read_value = {axi_wr_count_reg, axi_rd_count_reg};
+      R_AXI_ERR_COUNT: read_value = {axi_wr_count, axi_rd_count};
       R_REQ_ERR_LOG: begin
         read_value[0+:LOG_SRC_W] = req_log_src_reg;
         read_value[16+:TXN_W] = req_log_txn_reg;
@@ -612,7 +625,7 @@ module mkh_ras #(
       end
       R_REQ_ERR_ADDR_LO: read_value = req_log_addr_reg[31:0];
       R_REQ_ERR_ADDR_HI: read_value[15:0] = req_log_addr_reg[ADDR_W-1:32];
-      R_REQ_ERR_COUNT: read_value[CNT_BITS-1:0] = req_count_reg;
+      R_REQ_ERR_COUNT: read_value[CNT_BITS-1:0] = req_count;
       R_ERR_INJECT: begin
         read_value[0] = inj_arm_reg;
         read_value[1] = inj_double_reg;
