@@ -17,7 +17,6 @@ module mkh_admit #(
     cfg_low_weight,
     cfg_high_reserve,
     hold,
-    quiet,
     s_areq_valid,
     s_areq_ready,
     s_areq_opcode,
@@ -80,9 +79,8 @@ module mkh_admit #(
   input wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   input wire [TRK_W-1:0] cfg_high_reserve;
 
-  // flush: new requests are retried and no grant is sent
+  // flush: every request but an Evict is retried and no grant is sent
   input wire hold;
-  output wire quiet;
 
   // requests from the mesh port
   input wire s_areq_valid;
@@ -257,15 +255,18 @@ module mkh_admit #(
   wire aop_free = !aop_valid_reg || m_aop_ready;
   wire ecomp_full = ecomp_used_reg == ECOMP_FULL;
 
+  // Under a flush hold a request is taken only while the op register is empty, so
+  // Evicts leave every other D0 cycle to the flush walk.
   assign s_areq_ready = init_done && arsp_push_ready && !grant_valid_reg && aop_free &&
-      !(op_evict && ecomp_full);
+      !(op_evict && ecomp_full) && !(hold && aop_valid_reg);
 
   wire req_fire = s_areq_valid && s_areq_ready;
   wire resv_held = (s_areq_qos == QOS_HIGH) ? (resv_high != {FREE_W{1'b0}}) :
       (resv_low != {FREE_W{1'b0}});
   wire use_resv = s_areq_granted && resv_held;
-  wire tracker_ok = use_resv ||
-      (!hold && !pend_any_high && !pend_any_low && (s_areq_qos == QOS_HIGH ? avail_any : avail_low));
+  // A granted request that meets a flush is retried and gives its reservation back.
+  wire tracker_ok = !hold && (use_resv ||
+      (!pend_any_high && !pend_any_low && (s_areq_qos == QOS_HIGH ? avail_any : avail_low)));
 
   wire take_error = req_fire && req_error;
   wire take_evict = req_fire && !req_error && op_evict;
@@ -504,8 +505,6 @@ module mkh_admit #(
       end
     end
   endgenerate
-
-  assign quiet = (resv_high == {FREE_W{1'b0}}) && (resv_low == {FREE_W{1'b0}}) && !grant_valid_reg;
 
   assign resv_high = g_class[QOS_HIGH].resv_reg;
   assign resv_low = g_class[QOS_LOW].resv_reg;

@@ -155,7 +155,6 @@ module mkh_home #(
   wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   wire [TRK_W-1:0] cfg_high_reserve;
   wire admit_hold;
-  wire admit_quiet;
   wire rop_valid;
   wire rop_ready;
   wire [DOP_W-1:0] rop_kind;
@@ -514,7 +513,6 @@ module mkh_home #(
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
       .hold(admit_hold),
-      .quiet(admit_quiet),
       .s_areq_valid(areq_valid),
       .s_areq_ready(areq_ready),
       .s_areq_opcode(areq_opcode),
@@ -1081,7 +1079,6 @@ module mkh_home #(
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
       .admit_hold(admit_hold),
-      .admit_quiet(admit_quiet),
       .trk_free(trk_free),
       .vic_free(vic_free),
       .aerr_valid(aerr_valid),

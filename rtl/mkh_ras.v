@@ -25,7 +25,6 @@ module mkh_ras #(
     cfg_low_weight,
     cfg_high_reserve,
     admit_hold,
-    admit_quiet,
     trk_free,
     vic_free,
     aerr_valid,
@@ -83,7 +82,6 @@ module mkh_ras #(
   output wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   output wire [TRK_W-1:0] cfg_high_reserve;
   output wire admit_hold;
-  input wire admit_quiet;
   input wire [NUM_TRK-1:0] trk_free;
   input wire [NUM_VIC-1:0] vic_free;
 
@@ -278,7 +276,6 @@ module mkh_ras #(
       .flush_start   (flush_start),
       .trk_free      (trk_free),
       .vic_free      (vic_free),
-      .admit_quiet   (admit_quiet),
       .admit_hold    (admit_hold),
       .amo_flush_req (amo_flush_req),
       .amo_flush_done(amo_flush_done),

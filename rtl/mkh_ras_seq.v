@@ -17,7 +17,6 @@ module mkh_ras_seq #(
     flush_start,
     trk_free,
     vic_free,
-    admit_quiet,
     admit_hold,
     amo_flush_req,
     amo_flush_done,
@@ -51,7 +50,6 @@ module mkh_ras_seq #(
   input wire [NUM_TRK-1:0] trk_free;
   // verilator lint_on UNUSEDSIGNAL
   input wire [NUM_VIC-1:0] vic_free;
-  input wire admit_quiet;
   output wire admit_hold;
 
   // far-atomic engine flush hook
@@ -94,7 +92,6 @@ module mkh_ras_seq #(
   reg [SET_W-1:0] walk_set_reg;
   reg walk_end_reg;  // every set issued since the last rewind
   reg [FLIGHT_W-1:0] flight_reg;
-  reg finish_reg;
   reg [SET_W-1:0] scrub_set_reg;
   reg [SCRUB_PASS_W-1:0] scrub_passes_reg;
   reg [TIMER_W-1:0] scrub_timer_reg;
@@ -105,7 +102,7 @@ module mkh_ras_seq #(
     if (rst) begin
       drained_reg <= 1'b0;
     end else begin
-      drained_reg <= (&trk_free[NUM_REQ_TRK-1:0]) & (&vic_free) & admit_quiet;
+      drained_reg <= (&trk_free[NUM_REQ_TRK-1:0]) & (&vic_free);
     end
   end
 
@@ -176,7 +173,6 @@ module mkh_ras_seq #(
     if (rst) begin
       state_reg  <= FST_IDLE;
       settle_reg <= 2'd0;
-      finish_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       if (state_next != state_reg) begin
@@ -184,14 +180,13 @@ module mkh_ras_seq #(
       end else if (~settle_reg[1]) begin
         settle_reg <= settle_reg + 1'b1;
       end
-      finish_reg <= (state_reg == FST_FINISH) & (state_next == FST_IDLE);
     end
   end
 
   assign admit_hold = (state_reg != FST_IDLE);
   assign amo_flush_req = (state_reg == FST_ENGINE);
   assign flush_busy = (state_reg != FST_IDLE);
-  assign flush_finish = finish_reg;
+  assign flush_finish = (state_reg == FST_FINISH) & (state_next == FST_IDLE);
 
   // SCRUB
   always @(posedge clk) begin

@@ -125,11 +125,11 @@ module mkh_ras_sva #(
   assert property (@(posedge clk) disable iff (rst) amo_flush_req |-> admit_hold);
 
   a_finish_drained :
-  assert property (@(posedge clk) disable iff (rst) flush_finish |-> !flush_busy && $past(
+  assert property (@(posedge clk) disable iff (rst) flush_finish |-> flush_busy && $past(
       requests_drained
   ) && $past(
       &vic_free
-  ));
+  ) ##1 !flush_busy);
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (rst) flush_start |-> !flush_busy ##1 flush_busy);

@@ -36,6 +36,8 @@ req_t reqs[int];
 int next_txn[NUM_AGENTS_TB];
 int outstanding[NUM_AGENTS_TB];
 int retried[NUM_AGENTS_TB*2][$];  // keys of retried requests per agent and class
+bit resend_held[NUM_AGENTS_TB];  // the agent keeps its CreditGrants unused
+int held_grants[$];  // keys whose grant arrived while their agent held resends
 int data_wait[$];  // keys whose write data waits for its delay
 longint data_due[$];
 int requests_issued;
@@ -120,7 +122,9 @@ function automatic void agents_reset();
     outstanding[a] = 0;
     retried[2*a].delete();
     retried[2*a+1].delete();
+    resend_held[a] = 0;
   end
+  held_grants.delete();
 endfunction
 
 function automatic void traffic_defaults();
@@ -463,7 +467,8 @@ function automatic void agent_response(int agent, msg_t m);
       return;
     end
     key = retried[2*agent+m.qos].pop_front();
-    resend(key);
+    if (resend_held[agent]) held_grants.push_back(key);
+    else resend(key);
     return;
   end
 
@@ -481,13 +486,15 @@ function automatic void agent_response(int agent, msg_t m);
 
   case (m.op)
     RSPO_RETRY: begin
-      if (r.granted) fail($sformatf("granted request of agent %0d txn %0d got RetryAck", agent, m.txn));
+      if (r.granted && !flush_may_retry(r.send_cycle))
+        fail($sformatf("granted request of agent %0d txn %0d got RetryAck outside a flush", agent, m.txn));
       if (r.op == REQ_EVICT) fail($sformatf("Evict of agent %0d txn %0d got RetryAck", agent, m.txn));
       r.phase = RQ_RETRIED;
       r.retries++;
       r.retry_cycle = now;
-      reqs[key] = r;
       retried[2*agent+r.qos].push_back(key);
+      r.retry_rank = retried[2*agent+r.qos].size();
+      reqs[key] = r;
       sample_retry(r.qos, 0);
     end
 

@@ -215,6 +215,38 @@ function automatic longint bound_evict();
   return 8 * (2 * NUM_TRK + 8) + 9 * 3 * NUM_TRK * mesh_tc();
 endfunction
 
+// request completion without retries and without the held-set term, as the interface states it
+function automatic longint bound_stated_completion();
+  longint x, y, p, c, na;
+  x = bound_x();
+  p = 2 * NUM_TRK + 8;
+  y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
+  na = NUM_AGENTS_TB;
+  c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
+  return (c + 1) * (x + y + p);
+endfunction
+
+// retry to grant of the j-th pending high-class retry of an agent
+function automatic longint bound_grant_high(int rank);
+  longint x, y, p, o;
+  x = bound_x();
+  p = 2 * NUM_TRK + 8;
+  o = 3 * NUM_TRK * mesh_tc();
+  y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
+  return 2 * rank * NUM_AGENTS_TB * (x + y + o);
+endfunction
+
+// START to DONE: drain, home buffer, walk over every way of every set, last victims
+function automatic longint bound_flush();
+  longint v, p, drain, home, walk;
+  v = bound_x();
+  p = 2 * NUM_TRK + 8;
+  drain = bound_stated_completion() + v;
+  home = AMO_LINES * (v + p + 8);
+  walk = 2 * NUM_SETS + longint'(NUM_SETS) * NUM_WAYS * (v + 2 * p);
+  return drain + home + walk + v + 16;
+endfunction
+
 // WATCHDOGS
 longint watchdog_limit;  // cycles a test may run
 longint progress_limit;  // cycles without any completion while requests are open
@@ -248,6 +280,7 @@ function automatic void check_request_bounds();
   foreach (reqs[key]) begin
     if (reqs[key].phase == RQ_DONE || reqs[key].first_send == 0) continue;
     limit = reqs[key].op == REQ_EVICT ? bound_evict() : bound_request(reqs[key].retries);
+    limit += flush_allowance(reqs[key].first_send, reqs[key].op == REQ_EVICT);
     if (now - reqs[key].first_send > limit) begin
       fail($sformatf("request %0d of agent %0d txn %0d line %h open for %0d cycles, bound %0d", reqs[key].op,
                      reqs[key].agent, reqs[key].txn, reqs[key].line, now - reqs[key].first_send, limit));

@@ -43,6 +43,7 @@ typedef struct {
   int phase;
   int granted;
   int retries;
+  int retry_rank;  // place among the agent's retried requests of its class at the last RetryAck
   int beats;  // bit mask of CompData beats received
   bit [511:0] rdata;
   int rstate;
