@@ -74,9 +74,9 @@ Units
        and the home buffer, issue, result queue, home buffer and ALU
        pipeline, replacement
    * - RAS and configuration
-     - ``mkh_ras.v``, ``mkh_ras_seq.v``
-     - APB registers, logs, interrupt, error injection, scrub and flush
-       sequencers
+     - ``mkh_ras.v``, ``mkh_ras_seq.v``, ``mkh_sat_count.v``
+     - APB registers, logs, saturating counts, interrupt, error injection,
+       scrub and flush sequencers
 
 Timing budget
 =============
@@ -324,9 +324,12 @@ from the input flit when the buffer is empty, and costs no cycle.
 - The engine's resident-line CAM is probed in the same cycle as the tracker
   CAM. An atomic whose line is resident, and whose line has no tracker or an
   atomic at the tail, joins the queue and sends no lookup.
-- While a flush holds it (``admit_hold``), a new request that needs a
-  tracker gets RetryAck and no grant is committed. ``admit_quiet`` tells the
-  flush that no reservation and no grant is left.
+- While a flush holds it (``admit_hold``), every request but an Evict gets
+  RetryAck and no grant is committed. A granted request gives its
+  reservation back and counts as a pending retry again, so the flush never
+  waits on a reservation. Under the hold admission takes a request only
+  while its op register is empty, which leaves every other D0 cycle to the
+  flush walk when Evicts arrive back to back.
 
 The round-robin pickers are rotating find-first trees, one mux level per index
 bit, so the pick stays within the cycle at 128 trackers and 272 agents.
@@ -558,16 +561,16 @@ The flush sequencer goes through four states:
    * - State
      - Work
    * - Drain
-     - ``admit_hold`` is high. Admission retries new requests and sends no
-       grant. The state ends once every tracker is free and admission holds
-       no reservation (``admit_quiet``).
+     - ``admit_hold`` is high. Admission retries every request but an Evict
+       and sends no grant. The state ends once every tracker is free.
    * - Engine
      - ``amo_flush_req`` is high until the engine answers ``amo_flush_done``
        and the trackers are free again.
    * - Walk
      - One ``DOP_FLUSH`` op per set, issued back to back.
    * - Finish
-     - Waits for both victim trackers to be free, then sets ``DONE``.
+     - Waits for both victim trackers to be free, then sets ``DONE`` and the
+       interrupt bit and drops ``admit_hold`` on the same clock edge.
 
 A flush op reads its row in D0 to D2 like any op. D3 takes the lowest valid
 way that no transaction holds, writes it invalid and creates a victim for the

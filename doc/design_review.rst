@@ -221,8 +221,15 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        the flush's length is not stated and its drain waits for granted
        requests that no agent assumption bounds.
      - medium
-     - Not fixed. Listed as a known issue.
-     - none
+     - Admission now retries every request that reaches it during a flush,
+       granted ones included, and a granted one gives its reservation back,
+       so the drain waits only for trackers. "Manukau-HN interface" states the
+       flush length ``F`` and the completion bound of a request that meets a
+       flush.
+     - ``top_flush_bound``, which keeps a CreditGrant unused through the
+       flush and measures the flush and the requests sent during it against
+       the stated bounds. It fails on the earlier design, whose flush waits
+       for that grant, by the testbench's cycle watchdog.
    * - TR-6
      - The injection text said every later op reads the flipped code word,
        which is false when an op in the forwarding window writes the same

@@ -1552,7 +1552,9 @@ The home relies on these rules. An agent model must follow every one of them.
     CreditGrant is used by exactly one resent request. An agent with several
     retried requests of a class resends them in the order they were retried.
     Evicts are never retried and never carry ``granted``. An agent has at
-    most 31 retried requests of one class waiting for a grant.
+    most 31 retried requests of one class waiting for a grant. A resent
+    request that gets RetryAck again (during a flush) is waiting for a
+    grant once more and is resent after a later CreditGrant in the same way.
 16. Agents and the mesh always sink snoops, responses and data, and return
     credits for them.
 
@@ -1729,7 +1731,8 @@ Reads and writes of one line at the memory port
 
 Retries and grants
   A tracker that frees while retries pend is reserved for a CreditGrant. A
-  new request can never take it, and the resent request is always accepted.
+  new request can never take it, and the resent request is accepted unless
+  it reaches admission while a flush runs (see Retry and QoS).
 
 QoS classes
   See Retry and QoS. Between classes the high class wins, limited by
@@ -1792,8 +1795,12 @@ and are never retried.
   ``HIGH_RESERVE`` must be below ``NUM_TRK-2`` or the low class stops.
 - Within a class, the agent granted is the next agent after the last one
   granted in that class, in ID order, that has a pending retry.
-- A request with ``granted`` 1 is always accepted and uses the reserved
-  tracker.
+- A request with ``granted`` 1 is accepted and uses the reserved tracker.
+- While a flush runs (see "Manukau-HN registers", section Flush), every
+  request except Evict gets RetryAck and no CreditGrant is sent. A request
+  with ``granted`` 1 then gives its reservation back, and the home counts a
+  pending retry for it as for a new request, so it is granted again after
+  the flush.
 
 ``QOS_LOW_WEIGHT`` and ``HIGH_RESERVE`` are fields of the QOS register in
 the document "Manukau-HN registers".
@@ -1904,9 +1911,11 @@ The home may delay traffic only in these ways:
 - It withholds request credits while its request buffer is full. Admission
   stops taking requests while the sweep runs, while the directory takes
   tracker ops ahead of new requests, and while an Evict at its head waits for
-  completion space.
+  completion space. While a flush runs it also takes no request in the cycle
+  after it passed an Evict to the directory, so Evicts leave at least every
+  other directory cycle to the flush.
 - It answers a request that needs a tracker with RetryAck (see Retry and QoS),
-  and every new request except Evict while a flush runs.
+  and every request except Evict while a flush runs, granted ones included.
 - It issues an Evict to the directory only after reserving one of the
   ``ECOMP_DEPTH`` = 8 places of the Evict completion queue. The place is
   released when the Comp leaves on the response channel, so Evict completions
@@ -2031,9 +2040,10 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        transaction ahead on the line and the request itself take at most
        ``X`` after their bounces.
    * - Evict completion
-     - 8 ``P`` + 9 ``O``
+     - 8 ``P`` + 9 ``O``, plus 8 while a flush runs
      - Eight requests ahead in the request buffer, a place in the Evict
-       completion queue, one pass, one reply
+       completion queue, one pass, one reply. During a flush admission
+       waits one cycle after each Evict.
    * - Broadcast duration
      - 2 ``J`` ``Nb`` ``Tc`` + 1 to the last snoop, plus ``Ts`` to the last
        answer
@@ -2041,9 +2051,52 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
        the channel with credits it takes ``Nb`` cycles.
 
-While a flush runs (see "Manukau-HN registers", section Flush), new requests
-get RetryAck and no grant is sent, so the retry and completion bounds above
-count from the end of the flush for requests that meet one.
+A flush (see "Manukau-HN registers", section Flush) waits only for trackers
+and memory, never for an agent to resend a granted request, because admission
+retries every request that arrives while it runs. Its length from the
+``START`` write to ``DONE`` is bounded by ``F`` below, where ``AMO_LINES`` =
+32 is the home buffer and ``NUM_VIC`` = 2 the victim trackers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - Term
+     - Bound
+     - Derivation
+   * - ``Fd``
+     - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V``
+     - Drain. Admission takes no request, so the trackers busy at
+       ``START`` finish within the completion bound of their requests, and
+       the victims they created within ``V`` after that.
+   * - ``Fh``
+     - ``AMO_LINES`` (``V`` + ``P`` + 8)
+     - Home buffer. One replacement op at a time, each through a pass and a
+       hold of 8 cycles, then a victim tracker that writes the line back. A
+       replacement that finds no free victim tracker is tried again after the
+       hold, and one frees within ``V``.
+   * - ``Fw``
+     - 2 ``NUM_SETS`` + ``NUM_SETS`` ``NUM_WAYS`` (``V`` + 2 ``P``)
+     - Walk. Without valid entries a flush op issues at least every other
+       cycle, because only Evicts compete for the directory. Every valid
+       entry adds the wait for a victim tracker (one frees within ``V``), the
+       pass that takes the entry, and the rewind behind it with the victim
+       trackers' own passes.
+   * - ``F``
+     - ``Fd`` + ``Fh`` + ``Fw`` + ``V`` + 16
+     - Whole flush. The last victims of the walk, and the sequencer's
+       sampling, which takes up to three cycles in each of its states.
+
+A request that reaches admission while a flush runs gets RetryAck, whether
+or not it carries ``granted``, and no CreditGrant is sent until the flush
+ends. Its retry to grant bound (``Gh`` or ``Gl``, with *j* its place among
+the agent's retries of its class) therefore counts from the end of the
+flush, and it completes within ``F`` + ``G`` + (``C`` + 1) (``X`` + ``Y`` +
+``P``) of the cycle in which it reached the home, not counting the time the
+agent takes to resend it. A request that held a tracker when the flush began
+is not delayed by it, because flush ops take only directory cycles that no
+other source wants. The same exclusion of repeated bounces on a fully busy
+set applies.
 
 A lookup bounced because every way of its set is held has no reservation, so
 a newer miss can take the way that frees. The completion bound therefore

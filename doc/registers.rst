@@ -304,15 +304,13 @@ Flush
 -----
 
 Writing 1 to ``START`` begins a flush. While it runs, admission answers every
-new request (``granted`` 0) except Evict with RetryAck and sends no
-CreditGrant. A request with ``granted`` 1 that holds a reservation is still
-accepted, because its tracker was reserved before the flush began. Evicts are
-served as usual.
+request except Evict with RetryAck and sends no CreditGrant. A request with
+``granted`` 1 is retried too and gives its reservation back, so the flush
+never waits for an agent to resend. Evicts are served as usual.
 
 The flush runs these steps in order:
 
-1. It waits until every tracker is free and no reservation for a grant is
-   left.
+1. It waits until every tracker is free.
 2. It asks the far-atomic engine to write every home-buffer line back to
    memory and clear it, and waits until that is done and the trackers are
    free again.
@@ -321,9 +319,10 @@ The flush runs these steps in order:
 4. It waits until the victim trackers are free, then sets ``DONE`` and the
    ``FLUSH_DONE`` interrupt bit.
 
-Admission then resumes, starting with grants for the retries that it refused.
-``START`` is ignored while ``BUSY`` is set. When ``DONE`` is set the
-directory holds no valid entry.
+Admission resumes in the cycle in which ``DONE`` is set, starting with grants
+for the retries that it refused. ``START`` is ignored while ``BUSY`` is set.
+When ``DONE`` is set the directory holds no valid entry. The length of a
+flush is bounded in "Manukau-HN interface", section Bounds.
 
 .. list-table::
    :header-rows: 1

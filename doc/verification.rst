@@ -162,7 +162,8 @@ away, Comp to a WriteBack whose agent is still the owner, a second snoop
 while one waits behind an Evict, a CompData with the wrong granted state,
 status or beat count, a DBIDResp, Comp or CompData with no request waiting,
 a response whose class differs from its request, a granted request that gets
-RetryAck, and a CreditGrant with no retried request of its class.
+RetryAck outside a flush, and a CreditGrant with no retried request of its
+class.
 
 The model checks single writer or multiple readers on every state change of
 every agent, which is every cycle in which the answer can change. A copy
@@ -223,10 +224,12 @@ values from the ports alone:
 - Refusals. Every Comp with ``STS_REQ_ERR``, with the source, txn and address
   of its request and the code that the check order of the interface
   specification gives.
-- Flush. Every new request (``granted`` 0, not an Evict) sent from two cycles
+- Flush. Every request but an Evict, granted or not, sent from two cycles
   after the ``START`` write until ``irq`` rises for ``FLUSH_DONE`` must get
   RetryAck (or Comp with ``STS_REQ_ERR``), and no CreditGrant may leave from
-  64 cycles after ``START`` until then.
+  64 cycles after ``START`` until then. Any request open during the flush
+  has the flush bound ``F`` added to its completion bound, and an Evict 8
+  cycles.
 
 These checks allow for the pipeline between a port and the register block:
 
@@ -658,6 +661,21 @@ finds it.
        from memory with no snoop. Also ``START`` while ``BUSY``, no second
        flush, scrub paused during the second flush, and traffic after each
        flush.
+   * - ``top_flush_bound``
+     - Random traffic with atomics leaves entries and home buffer lines. A
+       burst of high-class reads against a 300-cycle memory fills the
+       trackers, and one agent keeps the CreditGrants of its retried reads
+       unused. ``START`` comes while the trackers are busy and two of those
+       grants are held. Eight new reads and one held grant's resend during
+       the flush must get RetryAck. The flush, from ``START`` to the
+       interrupt, must end within ``F`` of "Manukau-HN interface" (section
+       Bounds) while the other held grant stays unused, and that grant's
+       resend after ``DONE`` must be accepted, and memory must equal the
+       model afterwards. Each request sent during the
+       flush must complete within ``F`` + ``Gh`` + (``C`` + 1) (``X`` +
+       ``Y`` + ``P``) of its send, with *j* its place at its last RetryAck.
+       The same test on the design before that section was written, whose
+       drain waited for the grant, stops at the cycle watchdog.
    * - ``top_reset_mid_flush``
      - Three resets 5 to ``NUM_SETS`` cycles after ``START`` under traffic,
        every register at its reset value afterwards, traffic, and a whole
@@ -972,8 +990,11 @@ Not covered yet
 - The order of an atomic against the memory write of a recall is not
   checked at the memory port. Memory is compared only once the fabric has
   drained.
-- Flushing home-owned lines runs only in ``top_flush`` with ``+amo``, which
-  is not a line of the regression list.
+- Flushing home-owned lines is checked only by ``top_flush_bound``, which
+  compares memory with the model after the flush. A one-off probe of the
+  engine (not part of the testbench) counted 5 resident lines at its flush
+  step at the default set and 4 at the minimum set, seed 1. No test
+  asserts that lines are resident at that step.
 - ECC count saturation. It would take 65,535 injections of at least 40
   cycles each, so ``top_err_count_saturate`` saturates the memory and
   request error counts only.

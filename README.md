@@ -147,7 +147,6 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
   that needs a line has no completion bound under a steady stream of
   replacing misses. The engine's jobs (fills, copies, merges) run one at a
   time, which costs latency under many misses.
-- A request that meets a flush has no stated completion bound (TR-5).
 - Review rows TR-2 and TR-4 are fixed without a directed test of their exact
   cases.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
