@@ -13,6 +13,7 @@ skipped=0
 waived=0
 proved=0
 known=0
+gone=0
 
 # equivalence proof of a surviving mutant: every listed sby job must pass
 prove() {
@@ -33,6 +34,12 @@ while IFS=$'\t' read -r id place kind op old new test; do
   line=${place##*:}
   unit=$(basename "$file" .v)
   grep -qx "$unit" "$units" || continue
+  reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$(dirname "$table")/gone.tsv")
+  if [ -n "$reason" ]; then
+    echo "GONE mutant $id ($place): $reason"
+    gone=$((gone + 1))
+    continue
+  fi
   work="$build/$id"
   rm -rf "$work"
   mkdir -p "$work"
@@ -89,5 +96,5 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   fi
 done <"$table"
 
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known known issues, $skipped without a result"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known known issues, $gone with their line gone, $skipped without a result"
 [ $survived -eq 0 ] && [ $skipped -eq 0 ]
