@@ -2055,7 +2055,7 @@ A flush (see "Manukau-HN registers", section Flush) waits only for trackers
 and memory, never for an agent to resend a granted request, because admission
 retries every request that arrives while it runs. Its length from the
 ``START`` write to ``DONE`` is bounded by ``F`` below, where ``AMO_LINES`` =
-32 is the home buffer and ``NUM_VIC`` = 2 the victim trackers.
+32 is the size of the home buffer.
 
 .. list-table::
    :header-rows: 1
@@ -2066,7 +2066,7 @@ retries every request that arrives while it runs. Its length from the
      - Derivation
    * - ``Fd``
      - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V``
-     - Drain. Admission takes no request, so the trackers busy at
+     - Drain. Admission gives no request a tracker, so the trackers busy at
        ``START`` finish within the completion bound of their requests, and
        the victims they created within ``V`` after that.
    * - ``Fh``
@@ -2095,8 +2095,8 @@ flush, and it completes within ``F`` + ``G`` + (``C`` + 1) (``X`` + ``Y`` +
 ``P``) of the cycle in which it reached the home, not counting the time the
 agent takes to resend it. A request that held a tracker when the flush began
 is not delayed by it, because flush ops take only directory cycles that no
-other source wants. The same exclusion of repeated bounces on a fully busy
-set applies.
+other source wants. Like the completion bound, these bounds exclude repeated
+bounces on a fully busy set (see below).
 
 A lookup bounced because every way of its set is held has no reservation, so
 a newer miss can take the way that frees. The completion bound therefore
