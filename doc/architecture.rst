@@ -589,8 +589,8 @@ sees the new victim. The flush victim is selected beside the replacement
 victim and merged after the D4 registers, so the flush adds no logic to the
 way select path of D3.
 
-``make synth-unit UNIT=mkh_ras`` meets 2.5 ns at the default size with 601 ps
-of slack (2,151 cells, 484 registers).
+``make synth-unit UNIT=mkh_ras`` meets 2.5 ns at the default size with 498 ps
+of slack and no failing endpoint (2,124 cells, 483 registers).
 
 Reset and init
 ==============

@@ -928,14 +928,16 @@ failing.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 48 deliberate one-line faults, the first 30
+``dv/mutants/table.tsv`` holds 49 deliberate one-line faults, the first 30
 drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on which one
 of its operators applies, half from control lines, and 18 more drawn the same
 way for the units that joined later, each set committed before any run: four
 for the RAS unit (M31 to M34, in proportion to its 101 of 779 candidate
 lines), six for the far-atomic exec (M35 to M40) and eight for the rest of
 the far-atomic engine (M41 to M48). Rows follow their lines when other
-changes move them. Each row names the test that runs it, and ``make
+changes move them. A row whose line is gone stays in the table and is named
+with its reason in ``dv/mutants/gone.tsv``, which the script reports as
+gone, not as a kill. Each row names the test that runs it, and ``make
 mutants`` applies every row to a copy of the RTL and runs that test.
 
 In the last full run (``make mutants`` in ``.ci/run``) 41 were killed, M13
@@ -950,6 +952,15 @@ listed as open, and M18, M21, M26 and M29 survived. Since then:
   the ports added, M18's proofs pass again. The entry miter of M21 and M29
   no longer closes with the atomic inputs free, so both are listed as open
   in ``dv/mutants/open.tsv`` (see "Manukau-HN formal proofs").
+
+The RAS unit's five error counts then became instances of one module
+(``mkh_sat_count.v``). M32's line went with them, so M32 is listed in
+``dv/mutants/gone.tsv``, and M49 carries its fault (the clearing write
+setting the upper count bits) to the module's clearing line, which every
+count uses. The RAS rows alone (``dv/mutants/run.sh`` with the units
+``mkh_ras``, ``mkh_ras_seq`` and ``mkh_sat_count``) then gave M31, M33, M34
+and M49 killed by their tests and M32 gone. The other rows were not run
+again for this change.
 
 Earlier survivors were given tests that kill them: ``top_victim_reservation``,
 ``top_random_errors``, ``top_axi_b_delay_errors``, ``top_write_beat_gap`` and
