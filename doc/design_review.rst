@@ -228,8 +228,9 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        flush.
      - ``top_flush_bound``, which keeps a CreditGrant unused through the
        flush and measures the flush and the requests sent during it against
-       the stated bounds. It fails on the earlier design, whose flush waits
-       for that grant, by the testbench's cycle watchdog.
+       the stated bounds. Run on the earlier design at the minimum set, whose
+       flush waits for that grant, it fails by the testbench's cycle
+       watchdog.
    * - TR-6
      - The injection text said every later op reads the flipped code word,
        which is false when an op in the forwarding window writes the same

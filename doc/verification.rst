@@ -675,7 +675,11 @@ finds it.
        flush must complete within ``F`` + ``Gh`` + (``C`` + 1) (``X`` +
        ``Y`` + ``P``) of its send, with *j* its place at its last RetryAck.
        The same test on the design before that section was written, whose
-       drain waited for the grant, stops at the cycle watchdog.
+       drain waited for the grant, stopped at the cycle watchdog (run once
+       at the minimum set, seed 1). ``F`` is far above the measured lengths
+       (1,958 cycles against 13,597,770 at the minimum set, 6,518 against
+       some 4.5e10 at the default set), so the test catches a flush that
+       does not end, through the watchdog, rather than a slow one.
    * - ``top_reset_mid_flush``
      - Three resets 5 to ``NUM_SETS`` cycles after ``START`` under traffic,
        every register at its reset value afterwards, traffic, and a whole
