@@ -1454,6 +1454,7 @@ task automatic run_test();
       bit found;
       run_test_amo(test_name, found);
       if (!found) run_test_ras(test_name, found);
+      if (!found) run_test_ras2(test_name, found);
       if (!found) run_test_corner(test_name, found);
       if (!found) fail($sformatf("no test named %s", test_name));
     end
