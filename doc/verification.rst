@@ -700,6 +700,74 @@ finds it.
        its own enable on, ones written to the other status bits, and its
        status bit cleared. ``irq`` from a failed write with the reset
        enables.
+   * - ``top_ecc_count_saturate``
+     - ReadShared and Evict loops on 32 lines, each in a set of its own,
+       with ``ERR_INJECT`` written again after every APB write (single and
+       double faults in turn) and scrub at ``INTERVAL`` 0, until both ECC
+       counts are within 128 of 0xFFFF. The counts must never fall or exceed
+       the injections of their kind, ``IRQ_STATUS`` must hold no cause but
+       ``ECC_CE`` and ``ECC_UE``, and ``irq`` must be high while it holds
+       one. Then one fault at a time in a freed way, found by a ReadOnce.
+       Each event must add exactly one, saturating, overwrite only the log
+       of its kind and leave ``ECC_FIRST_LOG`` at the first event since its
+       clear. The correctable count goes to 0xFFFF first and then the
+       uncorrectable one, each for three events past 0xFFFF, with the status
+       bit and ``irq`` checked against the enables past saturation. A write
+       then clears both counts and keeps every log, and ``ECC_FIRST_LOG``
+       keeps an uncorrectable first event through a correctable one.
+   * - ``top_ecc_two_errors``
+     - Two lines hold ways 0 and 1 of a set, and their Evicts go out back to
+       back or two cycles apart. The first Evict's write takes one armed
+       fault, and a second ``ERR_INJECT`` write is swept over 16 cycles
+       around it, in four combinations: single and single, double and
+       double, single in way 0 with double in way 1, single in way 1 with
+       double in way 0. The log of each trial shows where the second fault
+       went. Every combination must put both faults in one row at least
+       once. The next op on that row must then report exactly one event
+       (the lowest way with an uncorrectable error, else the lowest with a
+       correctable one), count it once in its kind, leave the other kind's
+       log unchanged and rewrite both ways, so a second ReadOnce in its
+       forwarding window and a third one later report nothing.
+   * - ``top_clear_same_cycle``
+     - A refusal, a failed read, a failed write, a correctable and an
+       uncorrectable directory error and the end of a flush, each fired at a
+       fixed cycle in a quiet slice, with one APB access started at each of
+       19 offsets around the event. Reads and clears are swept on the log,
+       the count, ``ECC_FIRST_LOG`` and the ``IRQ_STATUS`` bit of each
+       source. A clear must leave the event or zero and never the value from
+       before, a log must keep or clear its address with it, and ``irq`` must
+       rise for every event. Each register must keep the event at the offset
+       of its clear in the event's cycle (see below).
+   * - ``top_ecc_window_overwrite``
+     - An Evict frees way 0 with a single fault injected, and another
+       agent's ReadShared of the same line follows 0 to 11 cycles later and
+       allocates way 0 again, two rounds. The fault must be reported by the
+       ReadShared or by nothing, never by a later read of the row, and at
+       least one ReadShared must fall in the Evict's forwarding window. A
+       ReadUnique then checks the entry against the model.
+   * - ``top_err_count_clear``
+     - ``top_err_count_saturate``, then a write to each saturated count,
+       which must read zero with its log kept, and one more refusal, failed
+       read and failed write, each counted once. It runs at the minimum set
+       only.
+
+The tests above that start with ``top_ecc_`` corrupt a way that an Evict
+frees, so the faulty code word is an invalid entry and even an uncorrectable
+error loses no coherence. The event is raised by the next op that reads the
+row, a ReadOnce of a line without an entry where nothing else is checked.
+
+Clears that meet an event. Only ``IRQ_STATUS`` can be watched every cycle
+from the ports, through ``irq``. ``top_clear_same_cycle`` takes the offset
+whose clear of ``IRQ_STATUS`` would make ``irq`` fall in the cycle in which
+it rises for the event, and that clear must keep the event. For a log or a
+count it measures two things: the first offset at which a read shows the
+event and the last at which a clear keeps it. We take the read and write
+timing of the register block as the same for every register, so the
+distance between these two offsets must equal the one measured on
+``IRQ_STATUS``. A register whose clear won over an event in the same cycle
+would show a distance one smaller. The equal timing is an assumption of the
+testbench, not a statement of the specification, and the sweep has not been
+run against a register block with a planted fault.
 
 The flush test issues atomics as well when it runs with ``+amo``. In the
 current build every atomic is refused, no line is home owned and the flush's
@@ -859,7 +927,8 @@ Runs
 ``make test`` runs every line of ``dv/regress.list``. Every top-level test
 and every directory and far-atomic exec unit test runs at the default,
 minimum and maximum parameter sets with seed 1 (two seeds for
-``dir_random``, and ``top_amo_throughput`` at the default set only), and a
+``dir_random``, ``top_amo_throughput`` at the default set only and
+``top_err_count_clear`` at the minimum set only), and a
 few random tests run again with other seeds, among them seed 6 of
 ``top_amo_random`` at the default set. Seed 3 of ``top_random_backpressure``
 first showed that the model counted an evicting copy as a reader, and it
@@ -1010,14 +1079,7 @@ Not covered yet
   engine (not part of the testbench) counted 5 resident lines at its flush
   step at the default set and 4 at the minimum set, seed 1. No test
   asserts that lines are resident at that step.
-- ECC count saturation. It would take 65,535 injections of at least 40
-  cycles each, so ``top_err_count_saturate`` saturates the memory and
-  request error counts only.
-- Two errors in one directory row, and so the rule that the lowest way with
-  an uncorrectable error is reported. Each injection corrupts one way, and
-  the next op on the set repairs it, so injection cannot build such a row.
-- An event in the same cycle as a write that clears its register. No test
-  aims at that cycle.
+- Rows with faults in more than two ways, or in ways above 1.
 - A refused request with ``granted`` set, which must release its reserved
   tracker, and a request from a source at or above ``NUM_CA+NUM_IO``. The
   testbench agents never send either.

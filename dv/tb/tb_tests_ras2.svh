@@ -105,14 +105,19 @@ task automatic bulk_injections(output longint singles, output longint doubles);
   injections = 0;
   while (!test_over) begin
     apb_read(MKH_ECC_COUNT, count);
-    corrected = get_field(count, MKH_ECC_COUNT_CORRECTED_MASK, MKH_ECC_COUNT_CORRECTED_SHIFT);
+    corrected   = get_field(count, MKH_ECC_COUNT_CORRECTED_MASK, MKH_ECC_COUNT_CORRECTED_SHIFT);
     uncorrected = get_field(count, MKH_ECC_COUNT_UNCORRECTED_MASK, MKH_ECC_COUNT_UNCORRECTED_SHIFT);
     if (corrected < last_corrected || uncorrected < last_uncorrected)
-      fail($sformatf("ECC_COUNT went back from %0d and %0d to %0d and %0d", last_corrected, last_uncorrected,
-                     corrected, uncorrected));
+      fail($sformatf(
+           "ECC_COUNT went back from %0d and %0d to %0d and %0d",
+           last_corrected,
+           last_uncorrected,
+           corrected,
+           uncorrected
+           ));
     if (corrected > singles || uncorrected > doubles)
       fail($sformatf("ECC_COUNT %h after %0d single and %0d double injections", count, singles, doubles));
-    last_corrected = corrected;
+    last_corrected   = corrected;
     last_uncorrected = uncorrected;
 
     // only the two ECC causes, and irq follows them
@@ -142,8 +147,8 @@ task automatic bulk_injections(output longint singles, output longint doubles);
       injections++;
     end
   end
-  $display("bulk phase: %0d single and %0d double injections, counts %0d and %0d", singles, doubles,
-           last_corrected, last_uncorrected);
+  $display("bulk phase: %0d single and %0d double injections, counts %0d and %0d", singles, doubles, last_corrected,
+           last_uncorrected);
 endtask
 
 task automatic bulk_phase();
@@ -152,7 +157,7 @@ task automatic bulk_phase();
   int key;
   for (int i = 0; i < BULK_LOOPS; i++) begin
     bulk_agent[i] = i % NUM_CA;
-    bulk_line[i] = line_in_set((ecc_next_set + i) % NUM_SETS);
+    bulk_line[i]  = line_in_set((ecc_next_set + i) % NUM_SETS);
   end
   apb_write(MKH_SCRUB_CTRL, MKH_SCRUB_CTRL_ENABLE_MASK);
   bulk_on = 1;
@@ -191,17 +196,16 @@ task automatic drive_to_saturation(int double_flip, inout longint corrected, ino
   mask = double_flip ? MKH_IRQ_ECC_UE_MASK : MKH_IRQ_ECC_CE_MASK;
   past = 0;
   while (past < 3 && !test_over) begin
-    if (past == 0 && (double_flip ? uncorrected : corrected) >= longint'(COUNT_MAX))
-      apb_write(MKH_IRQ_ENABLE, '0);
+    if (past == 0 && (double_flip ? uncorrected : corrected) >= longint'(COUNT_MAX)) apb_write(MKH_IRQ_ENABLE, '0);
     ecc_single_event(double_flip, c);
     if (double_flip) uncorrected++;
     else corrected++;
     if ((double_flip ? uncorrected : corrected) > longint'(COUNT_MAX)) past++;
     expect_ecc(corrected, uncorrected, $sformatf("%s event %0d", kind, double_flip ? uncorrected : corrected));
-    apb_expect(double_flip ? MKH_ECC_UE_LOG : MKH_ECC_CE_LOG, ecc_log_value(c),
-               $sformatf("%s event %0d, log of its kind", kind, double_flip ? uncorrected : corrected));
-    apb_expect(double_flip ? MKH_ECC_CE_LOG : MKH_ECC_UE_LOG, other_log,
-               $sformatf("%s event, log of the other kind", kind));
+    apb_expect(double_flip ? MKH_ECC_UE_LOG : MKH_ECC_CE_LOG, ecc_log_value(c), $sformatf(
+               "%s event %0d, log of its kind", kind, double_flip ? uncorrected : corrected));
+    apb_expect(double_flip ? MKH_ECC_CE_LOG : MKH_ECC_UE_LOG, other_log, $sformatf(
+               "%s event, log of the other kind", kind));
     if (first_log == 0) first_log = ecc_first_value(c);
     apb_expect(MKH_ECC_FIRST_LOG, first_log, $sformatf("%s event, ECC_FIRST_LOG", kind));
 
@@ -230,7 +234,7 @@ task automatic test_ecc_count_saturate();
 
   bulk_phase();
   apb_read(MKH_ECC_COUNT, count);
-  corrected = get_field(count, MKH_ECC_COUNT_CORRECTED_MASK, MKH_ECC_COUNT_CORRECTED_SHIFT);
+  corrected   = get_field(count, MKH_ECC_COUNT_CORRECTED_MASK, MKH_ECC_COUNT_CORRECTED_SHIFT);
   uncorrected = get_field(count, MKH_ECC_COUNT_UNCORRECTED_MASK, MKH_ECC_COUNT_UNCORRECTED_SHIFT);
   if (corrected == COUNT_MAX || uncorrected == COUNT_MAX)
     $display("a count reached 0xFFFF in the bulk phase, so its last steps are not checked one by one");
@@ -257,11 +261,22 @@ task automatic test_ecc_count_saturate();
   expect_ecc(1, 1, "one event of each kind after the clear");
   clear_irq_status();
 
+  // ECC_FIRST_LOG keeps an uncorrectable first event through a correctable one
+  apb_write(MKH_ECC_FIRST_LOG, '0);
+  apb_expect(MKH_ECC_FIRST_LOG, '0, "ECC_FIRST_LOG after a write of zero");
+  ecc_single_event(1, c);
+  first_log = ecc_first_value(c);
+  ecc_single_event(0, c);
+  apb_expect(MKH_ECC_FIRST_LOG, first_log, "ECC_FIRST_LOG after an uncorrectable then a correctable event");
+  apb_expect(MKH_ECC_CE_LOG, ecc_log_value(c), "ECC_CE_LOG after the last event");
+  expect_ecc(2, 2, "two events of each kind after the clear");
+  clear_irq_status();
+
   if (memory.check_memory() != 0) fail("memory differs from the model after the bulk phase");
   apb_expect(MKH_AXI_ERR_COUNT, '0, "AXI_ERR_COUNT after ECC injection alone");
   apb_expect(MKH_REQ_ERR_COUNT, '0, "REQ_ERR_COUNT after ECC injection alone");
   memory.read_latency = 40;
-  memory.ready_rate = 800;
+  memory.ready_rate   = 800;
 endtask
 
 // TWO ERRORS IN ONE ROW
@@ -300,8 +315,8 @@ task automatic two_error_trial(row_combo_t combo, int set, int gap, int offset, 
   longint corrected, uncorrected;
   string label;
   second_way = 1 - combo.first_way;
-  agent[0] = other_agent(-1);
-  agent[1] = other_agent(agent[0]);
+  agent[0]   = other_agent(-1);
+  agent[1]   = other_agent(agent[0]);
   take_new_line(agent[0], set, line[0]);
   take_new_line(agent[1], set, line[1]);
   wait_quiet();
@@ -316,9 +331,16 @@ task automatic two_error_trial(row_combo_t combo, int set, int gap, int offset, 
     second_b = random_code_bit(second_a);
     s2 = expected_syndrome(second_a, second_b, combo.second_double);
   end while (s2 == s1);
-  label = $sformatf("set %0d, %s fault in way %0d then %s in way %0d, gap %0d, second write at %0d", set,
-                    combo.first_double ? "double" : "single", combo.first_way,
-                    combo.second_double ? "double" : "single", second_way, gap, offset);
+  label = $sformatf(
+      "set %0d, %s fault in way %0d then %s in way %0d, gap %0d, second write at %0d",
+      set,
+      combo.first_double ? "double" : "single",
+      combo.first_way,
+      combo.second_double ? "double" : "single",
+      second_way,
+      gap,
+      offset
+  );
 
   apb_read(MKH_ECC_COUNT, count_before);
   apb_read(MKH_ECC_CE_LOG, ce_before);
@@ -366,15 +388,15 @@ task automatic two_error_trial(row_combo_t combo, int set, int gap, int offset, 
       get_field(count_before, MKH_ECC_COUNT_UNCORRECTED_MASK, MKH_ECC_COUNT_UNCORRECTED_SHIFT);
   outcome = -1;
   if (corrected + uncorrected != 1) begin
-    fail($sformatf("%s: %0d correctable and %0d uncorrectable events from the row, expected one", label, corrected,
-                   uncorrected));
+    fail($sformatf(
+         "%s: %0d correctable and %0d uncorrectable events from the row, expected one", label, corrected, uncorrected));
     return;
   end
   apb_read(uncorrected ? MKH_ECC_UE_LOG : MKH_ECC_CE_LOG, rdata);
-  apb_expect(uncorrected ? MKH_ECC_CE_LOG : MKH_ECC_UE_LOG, uncorrected ? ce_before : ue_before,
-             $sformatf("%s, log of the kind not reported", label));
-  apb_expect(MKH_ECC_FIRST_LOG, rdata | field(uncorrected, MKH_ECC_LOG_FATAL_MASK, MKH_ECC_LOG_FATAL_SHIFT),
-             $sformatf("%s, ECC_FIRST_LOG", label));
+  apb_expect(uncorrected ? MKH_ECC_CE_LOG : MKH_ECC_UE_LOG, uncorrected ? ce_before : ue_before, $sformatf(
+             "%s, log of the kind not reported", label));
+  apb_expect(MKH_ECC_FIRST_LOG, rdata | field(uncorrected, MKH_ECC_LOG_FATAL_MASK, MKH_ECC_LOG_FATAL_SHIFT), $sformatf(
+             "%s, ECC_FIRST_LOG", label));
   expect_irq_status(uncorrected ? MKH_IRQ_ECC_UE_MASK : MKH_IRQ_ECC_CE_MASK, label);
   clear_irq_status();
 
@@ -388,14 +410,25 @@ task automatic two_error_trial(row_combo_t combo, int set, int gap, int offset, 
     outcome = armed ? ROW_LATE : ROW_LOST;
     reported_double = combo.first_double;
   end else begin
-    fail($sformatf("%s: the row reported %h, expected %h with both faults in it, %h or %h with one", label, rdata,
-                   row_log(set, second_way, s2), row_log(set, combo.first_way, s2),
-                   row_log(set, combo.first_way, s1)));
+    fail($sformatf(
+         "%s: the row reported %h, expected %h with both faults in it, %h or %h with one",
+         label,
+         rdata,
+         row_log(
+             set, second_way, s2
+         ),
+         row_log(
+             set, combo.first_way, s2
+         ),
+         row_log(
+             set, combo.first_way, s1
+         )
+         ));
     return;
   end
   if (reported_double != (uncorrected != 0)) fail($sformatf("%s: log %h was counted as the other kind", label, rdata));
-  if (armed && outcome != ROW_LATE) fail($sformatf("%s: the second injection is still armed, but the row reported %h",
-                                                   label, rdata));
+  if (armed && outcome != ROW_LATE)
+    fail($sformatf("%s: the second injection is still armed, but the row reported %h", label, rdata));
 endtask
 
 task automatic test_ecc_two_errors();
@@ -414,20 +447,120 @@ task automatic test_ecc_two_errors();
   foreach (combos[i]) begin
     foreach (tally[j]) tally[j] = 0;
     trials = 0;
-    for (int gap = 0; gap < 3; gap++)
+    for (int gap = 0; gap < 3; gap++) begin
+      string pattern;
+      pattern = "";
       for (int offset = 0; offset < 16; offset++) begin
         two_error_trial(combos[i], set, gap, offset, outcome);
         if (outcome >= 0) tally[outcome]++;
+        pattern = {
+          pattern,
+          outcome < 0 ? "?" : outcome == ROW_NONE ? "2" : outcome == ROW_EARLY ? "e" :
+                   outcome == ROW_LATE ? "l" : outcome == ROW_LOST ? "x" : "s"
+        };
         trials++;
         set = (set + 1) % NUM_SETS;
       end
-    $display("%s in way %0d, then %s: %0d trials, both in the row %0d, one by an early write %0d, left armed %0d, lost %0d, seen by the second Evict %0d",
-             combos[i].first_double ? "double" : "single", combos[i].first_way,
-             combos[i].second_double ? "double" : "single", trials, tally[ROW_NONE], tally[ROW_EARLY],
-             tally[ROW_LATE], tally[ROW_LOST], tally[ROW_SEEN]);
-    if (tally[ROW_NONE] == 0)
-      fail($sformatf("no trial of combination %0d put both faults in one row", i));
+      $display("  Evicts %0d cycles apart, second write at offsets 0 to 15: %s", gap, pattern);
+    end
+    $display(
+        "%s in way %0d, then %s: %0d trials, both in the row %0d, one by an early write %0d, %s %0d, %s %0d, %s %0d",
+        combos[i].first_double ? "double" : "single", combos[i].first_way,
+        combos[i].second_double ? "double" : "single", trials, tally[ROW_NONE], tally[ROW_EARLY], "left armed",
+        tally[ROW_LATE], "lost", tally[ROW_LOST], "seen by the second Evict", tally[ROW_SEEN]);
+    if (tally[ROW_NONE] == 0) fail($sformatf("no trial of combination %0d put both faults in one row", i));
   end
+endtask
+
+// A WRITE IN THE FORWARDING WINDOW
+// An agent's Evict frees way 0 with a single fault injected, and another agent's ReadShared of
+// the same line follows a few cycles later and allocates way 0 again. A ReadShared that reads
+// the row from the forwarding window rewrites the way, so no event may ever come of the fault.
+// One that reads the RAM reports it. Either way the fault is reported at most once.
+task automatic window_trial(int set, int gap, output int by_read, output int by_later);
+  int a, b, key_evict, key_read, bit_a;
+  longint line;
+  bit [31:0] count_before, count_middle, count_after;
+  string label;
+  a = other_agent(-1);
+  b = other_agent(a);
+  take_new_line(a, set, line);
+  wait_quiet();
+  wait_cycles(16);
+  label = $sformatf("ReadShared %0d cycles behind the Evict in set %0d", gap, set);
+  apb_read(MKH_ECC_COUNT, count_before);
+  bit_a = random_code_bit();
+  apb_write(MKH_ERR_INJECT, inject_value(0, bit_a, 0));
+  key_evict = issue(a, REQ_EVICT, line);
+  wait_cycles(gap);
+  key_read = issue(b, REQ_READ_SHARED, line);
+  wait_done(key_evict);
+  wait_done(key_read);
+  wait_cycles(16);
+  expect_disarmed(label);
+  apb_read(MKH_ECC_COUNT, count_middle);
+  read_row(set);
+  apb_read(MKH_ECC_COUNT, count_after);
+  by_read  = int'(count_middle - count_before);
+  by_later = int'(count_after - count_middle);
+  if (by_read + by_later > 1 || by_read < 0 || by_later < 0)
+    fail(
+        $sformatf(
+        "%s: ECC_COUNT went from %h to %h and %h for one injected fault", label, count_before, count_middle, count_after
+        ));
+
+  // the entry names the new holder alone
+  flow (other_agent(a, b), REQ_READ_UNIQUE, line, label);
+  clear_irq_status();
+endtask
+
+task automatic test_ecc_window_overwrite();
+  int by_read, by_later, set, removed;
+  string pattern;
+  mesh_quiet_knobs();
+  memory.read_latency = 8;
+  memory.ready_rate   = 1000;
+  apb_write(MKH_IRQ_ENABLE, '0);
+  set = $urandom_range(NUM_SETS - 1, 0);
+  removed = 0;
+  for (int round = 0; round < 2; round++) begin
+    pattern = "";
+    for (int gap = 0; gap < 12; gap++) begin
+      window_trial(set, gap, by_read, by_later);
+      set = (set + 1) % NUM_SETS;
+      pattern = {pattern, by_read ? "r" : by_later ? "L" : "0"};
+      if (by_read == 0 && by_later == 0) removed++;
+      if (by_later) fail($sformatf("gap %0d: the fault outlived the ReadShared that rewrote its way", gap));
+    end
+    $display("ReadShared 0 to 11 cycles behind the Evict, event by the ReadShared (r), later (L) or none (0): %s",
+             pattern);
+  end
+  if (removed == 0) fail("no ReadShared reached the forwarding window of the Evict");
+endtask
+
+// SATURATED MEMORY AND REQUEST COUNTS
+task automatic test_err_count_clear();
+  longint line;
+  int key;
+  test_err_count_saturate();
+  apb_write(MKH_REQ_ERR_COUNT, $urandom());
+  req_fails = 0;
+  check_req_log("after a write to the saturated REQ_ERR_COUNT");
+  refuse_and_check(other_agent(-1), REQ_READ_ONCE, fresh_line() << OFFSET_W, MKH_REQ_ERR_CODE_OPCODE,
+                   "first refusal after the saturated count was cleared");
+  apb_write(MKH_AXI_ERR_COUNT, '0);
+  axi_read_fails  = 0;
+  axi_write_fails = 0;
+  check_axi_log("after a write to the saturated AXI_ERR_COUNT");
+  line = fresh_line();
+  ref_set_error(line, REF_ERR_RD_SLVERR | REF_ERR_WR_DECERR);
+  run(io_agent(), REQ_READ_ONCE, line, key);
+  run(io_agent(), REQ_WRITE_PARTIAL, line, key);
+  wait_memory_quiet();
+  check_axi_log("one failed read and one failed write after the saturated count was cleared");
+  if (axi_read_fails != 1 || axi_write_fails != 1)
+    fail($sformatf(
+         "the port showed %0d failed reads and %0d failed writes, one each expected", axi_read_fails, axi_write_fails));
 endtask
 
 // CLEARS THAT MEET AN EVENT
@@ -438,7 +571,7 @@ endtask
 // and the fall after a clear gives the write's. We take the read and write timing of the
 // register block as the same for every register, so the distance between the two transitions
 // must be the same for every register as for IRQ_STATUS. A clear that won over an event in the
-// same cycle would move the write transition one offset early.
+// same cycle would move the write switch_offset one offset early.
 localparam int EV_REQ = 0;  // refused request
 localparam int EV_AXI_RD = 1;  // failed memory read
 localparam int EV_AXI_WR = 2;  // failed memory write
@@ -486,7 +619,8 @@ endfunction
 
 function automatic string sel_name(int source, int sel);
   case (sel)
-    SEL_LOG: return source == EV_REQ ? "REQ_ERR_LOG" : source <= EV_AXI_WR ? "AXI_ERR_LOG" :
+    SEL_LOG:
+    return source == EV_REQ ? "REQ_ERR_LOG" : source <= EV_AXI_WR ? "AXI_ERR_LOG" :
         source == EV_CE ? "ECC_CE_LOG" : "ECC_UE_LOG";
     SEL_COUNT: return source == EV_REQ ? "REQ_ERR_COUNT" : source <= EV_AXI_WR ? "AXI_ERR_COUNT" : "ECC_COUNT";
     SEL_FIRST: return "ECC_FIRST_LOG";
@@ -507,7 +641,8 @@ endfunction
 
 function automatic bit [APB_ADDR_W-1:0] sel_offset(int source, int sel);
   case (sel)
-    SEL_LOG: return source == EV_REQ ? MKH_REQ_ERR_LOG : source <= EV_AXI_WR ? MKH_AXI_ERR_LOG :
+    SEL_LOG:
+    return source == EV_REQ ? MKH_REQ_ERR_LOG : source <= EV_AXI_WR ? MKH_AXI_ERR_LOG :
         source == EV_CE ? MKH_ECC_CE_LOG : MKH_ECC_UE_LOG;
     SEL_COUNT: return source == EV_REQ ? MKH_REQ_ERR_COUNT : source <= EV_AXI_WR ? MKH_AXI_ERR_COUNT : MKH_ECC_COUNT;
     SEL_FIRST: return MKH_ECC_FIRST_LOG;
@@ -553,7 +688,7 @@ task automatic ev_prepare(int source, bit earlier, output longint line, output i
       ecc_next_set = (ecc_next_set + 1) % NUM_SETS;
       line = line_in_set(c.set);
     end
-    default: ;
+    default:   ;
   endcase
 endtask
 
@@ -577,15 +712,15 @@ task automatic ev_settle(int source, int key, inject_case_t c, output sweep_even
   e = '{default: 0};
   case (source)
     EV_REQ: begin
-      e.log = req_log_value(req_events[$]);
+      e.log  = req_log_value(req_events[$]);
       e.addr = req_events[$].addr;
     end
     EV_AXI_RD, EV_AXI_WR: begin
-      e.log = axi_log_value(axi_events[$]);
+      e.log  = axi_log_value(axi_events[$]);
       e.addr = axi_events[$].addr;
     end
     EV_CE, EV_UE: begin
-      e.log = ecc_log_value(c);
+      e.log   = ecc_log_value(c);
       e.first = ecc_first_value(c);
     end
     default: ;
@@ -606,8 +741,17 @@ task automatic sweep_trial(int source, int sel, int access, int offset, output i
   string label;
   bitmask = ev_irq_bit(source);
   offset_reg = sel_offset(source, sel);
-  label = $sformatf("%s, %s %s at offset %0d", ev_name(source), sel_name(source, sel),
-                    access == ACCESS_WRITE ? "cleared" : "read", offset);
+  label = $sformatf(
+      "%s, %s %s at offset %0d",
+      ev_name(
+          source
+      ),
+      sel_name(
+          source, sel
+      ),
+      access == ACCESS_WRITE ? "cleared" : "read",
+      offset
+  );
   outcome = -1;
   ev_clear(source);
   apb_write(MKH_IRQ_ENABLE, bitmask);
@@ -622,8 +766,8 @@ task automatic sweep_trial(int source, int sel, int access, int offset, output i
   end
 
   ev_prepare(source, 0, line, c);
-  sweep_rise = -1;
-  sweep_fall = -1;
+  sweep_rise  = -1;
+  sweep_fall  = -1;
   sweep_watch = 1;
   fork
     begin
@@ -672,13 +816,13 @@ task automatic sweep_trial(int source, int sel, int access, int offset, output i
   end
 
   if (access == ACCESS_READ) begin
-    if (new_value == old_value) fail($sformatf("%s: the event leaves the register at %h, as before it", label,
-                                               new_value));
+    if (new_value == old_value)
+      fail($sformatf("%s: the event leaves the register at %h, as before it", label, new_value));
     if (sel == SEL_IRQ) rdata &= bitmask;
     if (rdata == new_value) outcome = 1;
     else if (rdata == old_value) outcome = 0;
-    else fail($sformatf("%s: read %h, expected %h before the event or %h after it", label, rdata, old_value,
-                        new_value));
+    else
+      fail($sformatf("%s: read %h, expected %h before the event or %h after it", label, rdata, old_value, new_value));
     return;
   end
 
@@ -687,27 +831,33 @@ task automatic sweep_trial(int source, int sel, int access, int offset, output i
   if (sel == SEL_IRQ) final_value &= bitmask;
   if (final_value == new_value) outcome = 1;
   else if (final_value == 0) outcome = 0;
-  else fail($sformatf("%s: %h after the clear, expected %h with the event kept or zero (%h before it)", label,
-                      final_value, new_value, old_value));
+  else
+    fail($sformatf(
+         "%s: %h after the clear, expected %h with the event kept or zero (%h before it)",
+         label,
+         final_value,
+         new_value,
+         old_value
+         ));
   if (sel == SEL_LOG && source <= EV_AXI_WR) begin
     apb_read(source == EV_REQ ? MKH_REQ_ERR_ADDR_LO : MKH_AXI_ERR_ADDR_LO, lo);
     apb_read(source == EV_REQ ? MKH_REQ_ERR_ADDR_HI : MKH_AXI_ERR_ADDR_HI, hi);
     if (outcome == 1 && {hi[15:0], lo} !== new_event.addr[47:0])
-      fail($sformatf("%s: the log kept the event but its address reads %h_%h, expected %h", label, hi, lo,
-                     new_event.addr));
+      fail($sformatf(
+           "%s: the log kept the event but its address reads %h_%h, expected %h", label, hi, lo, new_event.addr));
     if (outcome == 0 && {hi, lo} !== 0)
       fail($sformatf("%s: the log was cleared but its address reads %h_%h", label, hi, lo));
   end
 endtask
 
-// Sweeps one register with one kind of access. transition is the first offset that found the
+// Sweeps one register with one kind of access. switch_offset is the first offset that found the
 // event (a read) or the last that kept it (a write).
 task automatic sweep_register(int source, int sel, int access, int first_offset, int last_offset, longint rise,
-                              output int transition, output longint fall);
+                              output int switch_offset, output longint fall);
   int outcome, previous;
   longint trial_rise, trial_fall;
   string pattern;
-  transition = -1000;
+  switch_offset = -1000;
   fall = -1;
   previous = access == ACCESS_READ ? 0 : 1;
   pattern = "";
@@ -715,8 +865,17 @@ task automatic sweep_register(int source, int sel, int access, int first_offset,
     sweep_trial(source, sel, access, offset, outcome, trial_rise, trial_fall);
     pattern = {pattern, outcome < 0 ? "?" : outcome ? "1" : "0"};
     if (trial_rise >= 0 && trial_rise != rise)
-      fail($sformatf("%s, %s: irq rose %0d cycles after the event was fired, %0d in the first trial", ev_name(source),
-                     sel_name(source, sel), trial_rise, rise));
+      fail($sformatf(
+           "%s, %s: irq rose %0d cycles after the event was fired, %0d in the first trial",
+           ev_name(
+               source
+           ),
+           sel_name(
+               source, sel
+           ),
+           trial_rise,
+           rise
+           ));
     if (outcome < 0) continue;
     if (access == ACCESS_WRITE && sel == SEL_IRQ && outcome == 0) begin
       if (fall >= 0 && trial_fall != fall)
@@ -724,15 +883,15 @@ task automatic sweep_register(int source, int sel, int access, int first_offset,
       fall = trial_fall;
     end
     if (outcome != previous) begin
-      if (transition != -1000)
+      if (switch_offset != -1000)
         fail($sformatf("%s, %s: outcome changed twice along the sweep", ev_name(source), sel_name(source, sel)));
-      transition = access == ACCESS_READ ? offset : offset - 1;
+      switch_offset = access == ACCESS_READ ? offset : offset - 1;
     end
     previous = outcome;
   end
   $display("%s, %s %s at offsets %0d to %0d: %s", ev_name(source), sel_name(source, sel),
            access == ACCESS_READ ? "read" : "cleared", first_offset, last_offset, pattern);
-  if (transition == -1000 || transition < first_offset || transition >= last_offset)
+  if (switch_offset == -1000 || switch_offset < first_offset || switch_offset >= last_offset)
     fail($sformatf("%s, %s: the sweep did not cross the event", ev_name(source), sel_name(source, sel)));
 endtask
 
@@ -740,13 +899,17 @@ task automatic sweep_source(int source, ref int same_cycle[NUM_EV]);
   int sels[$];
   int outcome, first_offset, last_offset, irq_read, irq_write, read_at, write_at, distance;
   longint rise, fall, unused;
-  sels = source == EV_FLUSH ? '{SEL_IRQ} : source >= EV_CE ? '{SEL_IRQ, SEL_LOG, SEL_COUNT, SEL_FIRST} :
-      '{SEL_IRQ, SEL_LOG, SEL_COUNT};
+  sels = source == EV_FLUSH ?
+  '{SEL_IRQ}
+  : source >= EV_CE ?
+  '{SEL_IRQ, SEL_LOG, SEL_COUNT, SEL_FIRST}
+  :
+  '{SEL_IRQ, SEL_LOG, SEL_COUNT};
 
   // the cycle of the irq rise, then the sweep around it
   sweep_trial(source, SEL_IRQ, ACCESS_NONE, 0, outcome, rise, unused);
   first_offset = int'(rise) - SWEEP_BEFORE;
-  last_offset = int'(rise) + SWEEP_AFTER;
+  last_offset  = int'(rise) + SWEEP_AFTER;
   if (source == EV_FLUSH && first_offset < 4) first_offset = 4;
 
   sweep_register(source, SEL_IRQ, ACCESS_WRITE, first_offset, last_offset, rise, irq_write, fall);
@@ -757,8 +920,14 @@ task automatic sweep_source(int source, ref int same_cycle[NUM_EV]);
   // the clear at the offset whose fall would meet the rise is the one in the event's cycle
   same_cycle[source] = int'(rise - fall);
   if (irq_write != same_cycle[source])
-    fail($sformatf("%s: IRQ_STATUS kept the event up to offset %0d, the clear in the event's cycle is at %0d",
-                   ev_name(source), irq_write, same_cycle[source]));
+    fail($sformatf(
+         "%s: IRQ_STATUS kept the event up to offset %0d, the clear in the event's cycle is at %0d",
+         ev_name(
+             source
+         ),
+         irq_write,
+         same_cycle[source]
+         ));
   if (source == EV_FLUSH) return;
   sweep_register(source, SEL_IRQ, ACCESS_READ, first_offset, last_offset, rise, irq_read, unused);
   distance = irq_write - irq_read;
@@ -767,11 +936,20 @@ task automatic sweep_source(int source, ref int same_cycle[NUM_EV]);
     if (sels[i] == SEL_IRQ) continue;
     sweep_register(source, sels[i], ACCESS_READ, first_offset, last_offset, rise, read_at, unused);
     sweep_register(source, sels[i], ACCESS_WRITE, first_offset, last_offset, rise, write_at, unused);
-    $display("%s, %s: first read with the event at %0d, last clear that keeps it at %0d, in its cycle at %0d",
-             ev_name(source), sel_name(source, sels[i]), read_at, write_at, read_at + distance);
+    $display("%s, %s: first read with the event at %0d, last clear that keeps it at %0d, in its cycle at %0d", ev_name(
+             source), sel_name(source, sels[i]), read_at, write_at, read_at + distance);
     if (write_at != read_at + distance)
-      fail($sformatf("%s, %s: kept by clears up to offset %0d, but the clear in the event's cycle is at %0d",
-                     ev_name(source), sel_name(source, sels[i]), write_at, read_at + distance));
+      fail($sformatf(
+           "%s, %s: kept by clears up to offset %0d, but the clear in the event's cycle is at %0d",
+           ev_name(
+               source
+           ),
+           sel_name(
+               source, sels[i]
+           ),
+           write_at,
+           read_at + distance
+           ));
   end
 endtask
 
@@ -801,6 +979,8 @@ task automatic run_test_ras2(string name, output bit found);
     "top_ecc_count_saturate": test_ecc_count_saturate();
     "top_ecc_two_errors": test_ecc_two_errors();
     "top_clear_same_cycle": test_clear_same_cycle();
+    "top_ecc_window_overwrite": test_ecc_window_overwrite();
+    "top_err_count_clear": test_err_count_clear();
     default: found = 1'b0;
   endcase
 endtask
