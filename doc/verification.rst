@@ -722,8 +722,9 @@ finds it.
        around it, in four combinations: single and single, double and
        double, single in way 0 with double in way 1, single in way 1 with
        double in way 0. The log of each trial shows where the second fault
-       went. Every combination must put both faults in one row at least
-       once. The next op on that row must then report exactly one event
+       went, which depends on timing alone, so every combination must give
+       the same pattern over the sweep and put both faults in one row at
+       least once. The next op on that row must then report exactly one event
        (the lowest way with an uncorrectable error, else the lowest with a
        correctable one), count it once in its kind, leave the other kind's
        log unchanged and rewrite both ways, so a second ReadOnce in its

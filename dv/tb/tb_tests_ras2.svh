@@ -435,6 +435,7 @@ task automatic test_ecc_two_errors();
   row_combo_t combos[4];
   int outcome, set, trials;
   int tally[5];
+  string pattern, first_pattern;
   mesh_quiet_knobs();
   memory.ready_rate = 1000;
   apb_write(MKH_IRQ_ENABLE, MKH_IRQ_ECC_CE_MASK | MKH_IRQ_ECC_UE_MASK);
@@ -446,10 +447,9 @@ task automatic test_ecc_two_errors();
   set = $urandom_range(NUM_SETS - 1, 0);
   foreach (combos[i]) begin
     foreach (tally[j]) tally[j] = 0;
-    trials = 0;
+    trials  = 0;
+    pattern = "";
     for (int gap = 0; gap < 3; gap++) begin
-      string pattern;
-      pattern = "";
       for (int offset = 0; offset < 16; offset++) begin
         two_error_trial(combos[i], set, gap, offset, outcome);
         if (outcome >= 0) tally[outcome]++;
@@ -461,14 +461,20 @@ task automatic test_ecc_two_errors();
         trials++;
         set = (set + 1) % NUM_SETS;
       end
-      $display("  Evicts %0d cycles apart, second write at offsets 0 to 15: %s", gap, pattern);
+      pattern = {pattern, gap < 2 ? " " : ""};
     end
-    $display(
-        "%s in way %0d, then %s: %0d trials, both in the row %0d, one by an early write %0d, %s %0d, %s %0d, %s %0d",
-        combos[i].first_double ? "double" : "single", combos[i].first_way,
-        combos[i].second_double ? "double" : "single", trials, tally[ROW_NONE], tally[ROW_EARLY], "left armed",
-        tally[ROW_LATE], "lost", tally[ROW_LOST], "seen by the second Evict", tally[ROW_SEEN]);
-    if (tally[ROW_NONE] == 0) fail($sformatf("no trial of combination %0d put both faults in one row", i));
+    $display("%s in way %0d, then %s: %0d trials, both in the row %0d, one by an early write %0d, %s %0d, %s %0d",
+             combos[i].first_double ? "double" : "single", combos[i].first_way,
+             combos[i].second_double ? "double" : "single", trials, tally[ROW_NONE], tally[ROW_EARLY], "left armed",
+             tally[ROW_LATE], "lost", tally[ROW_LOST]);
+    $display("  Evicts 0, 1 and 2 cycles apart, second write at offsets 0 to 15: %s", pattern);
+    if (tally[ROW_NONE] == 0)
+      fail($sformatf("combination %0d: no row held both faults, or its report broke the lowest-way rule", i));
+
+    // where the second injection lands depends on timing alone, so every combination must agree
+    if (i == 0) first_pattern = pattern;
+    else if (pattern != first_pattern)
+      fail($sformatf("combination %0d gave %s, combination 0 gave %s", i, pattern, first_pattern));
   end
 endtask
 
