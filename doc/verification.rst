@@ -746,6 +746,12 @@ finds it.
        ReadShared or by nothing, never by a later read of the row, and at
        least one ReadShared must fall in the Evict's forwarding window. A
        ReadUnique then checks the entry against the model.
+   * - ``top_ecc_log_clears``
+     - ``DOUBLE`` with ``BIT_B``, then with ``BIT_A``, past the code word
+       must count as a correctable error at the other position. Each ECC log
+       and ``ECC_COUNT`` is then cleared alone by a write of zero, and the
+       other three must keep their values. ``ECC_FIRST_LOG`` must take the
+       next event after its clear.
    * - ``top_err_count_clear``
      - ``top_err_count_saturate``, then a write to each saturated count,
        which must read zero with its log kept, and one more refusal, failed

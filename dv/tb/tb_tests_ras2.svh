@@ -569,6 +569,61 @@ task automatic test_err_count_clear();
          "the port showed %0d failed reads and %0d failed writes, one each expected", axi_read_fails, axi_write_fails));
 endtask
 
+// CLEARS APART AND BIT POSITIONS
+// Each ECC register clears alone, and DOUBLE with one position past the code word flips one bit.
+task automatic test_ecc_log_clears();
+  inject_case_t c, ce, ue;
+  bit [31:0] first_log;
+  int bit_a;
+  mesh_quiet_knobs();
+  memory.read_latency = 8;
+  apb_write(MKH_IRQ_ENABLE, '0);
+  ecc_next_set = $urandom_range(NUM_SETS - 1, 0);
+
+  // DOUBLE with BIT_B, then BIT_A, past the code word is a single fault
+  for (int past = 0; past < 2; past++) begin
+    bit_a = random_code_bit();
+    if (past == 0) corrupt_freed_way(ecc_next_set, 1, bit_a, code_w() + $urandom_range(127 - code_w(), 0), c);
+    else corrupt_freed_way(ecc_next_set, 1, code_w() + $urandom_range(127 - code_w(), 0), bit_a, c);
+    c.double_flip = 0;
+    c.syndrome = expected_syndrome(bit_a, 0, 0);
+    ecc_next_set = (ecc_next_set + 1) % NUM_SETS;
+    read_row(c.set);
+    if (past == 0) first_log = ecc_first_value(c);
+    expect_ecc(past + 1, 0, $sformatf("DOUBLE with BIT_%s past the code word", past ? "A" : "B"));
+    apb_expect(MKH_ECC_CE_LOG, ecc_log_value(c), $sformatf(
+               "DOUBLE with BIT_%s past the code word, ECC_CE_LOG", past ? "A" : "B"));
+  end
+  apb_expect(MKH_ECC_UE_LOG, '0, "ECC_UE_LOG after two single faults");
+
+  // one register cleared at a time, by a write of zero, the rest kept
+  ecc_single_event(1, ue);
+  ecc_single_event(0, ce);
+  expect_ecc(3, 1, "three correctable and one uncorrectable event");
+  apb_write(MKH_ECC_CE_LOG, '0);
+  apb_expect(MKH_ECC_CE_LOG, '0, "ECC_CE_LOG after a write of zero");
+  apb_expect(MKH_ECC_UE_LOG, ecc_log_value(ue), "ECC_UE_LOG after a write to ECC_CE_LOG");
+  apb_expect(MKH_ECC_FIRST_LOG, first_log, "ECC_FIRST_LOG after a write to ECC_CE_LOG");
+  expect_ecc(3, 1, "after a write to ECC_CE_LOG");
+  apb_write(MKH_ECC_UE_LOG, '0);
+  apb_expect(MKH_ECC_UE_LOG, '0, "ECC_UE_LOG after a write of zero");
+  apb_expect(MKH_ECC_FIRST_LOG, first_log, "ECC_FIRST_LOG after a write to ECC_UE_LOG");
+  expect_ecc(3, 1, "after a write to ECC_UE_LOG");
+  ecc_single_event(0, ce);
+  apb_write(MKH_ECC_FIRST_LOG, '0);
+  apb_expect(MKH_ECC_FIRST_LOG, '0, "ECC_FIRST_LOG after a write of zero");
+  apb_expect(MKH_ECC_CE_LOG, ecc_log_value(ce), "ECC_CE_LOG after a write to ECC_FIRST_LOG");
+  expect_ecc(4, 1, "after a write to ECC_FIRST_LOG");
+  ecc_single_event(1, ue);
+  apb_expect(MKH_ECC_FIRST_LOG, ecc_first_value(ue), "ECC_FIRST_LOG takes the next event");
+  apb_expect(MKH_ECC_CE_LOG, ecc_log_value(ce), "ECC_CE_LOG after an uncorrectable event");
+  apb_write(MKH_ECC_COUNT, '0);
+  expect_ecc(0, 0, "after a write of zero to ECC_COUNT");
+  apb_expect(MKH_ECC_UE_LOG, ecc_log_value(ue), "ECC_UE_LOG after a write to ECC_COUNT");
+  apb_expect(MKH_ECC_FIRST_LOG, ecc_first_value(ue), "ECC_FIRST_LOG after a write to ECC_COUNT");
+  clear_irq_status();
+endtask
+
 // CLEARS THAT MEET AN EVENT
 // Each event is fired at cycle T0 in a quiet slice, so it reaches the register block at a fixed
 // cycle, and one APB access is started at T0 plus an offset. A read sweep finds the first offset
@@ -987,6 +1042,7 @@ task automatic run_test_ras2(string name, output bit found);
     "top_clear_same_cycle": test_clear_same_cycle();
     "top_ecc_window_overwrite": test_ecc_window_overwrite();
     "top_err_count_clear": test_err_count_clear();
+    "top_ecc_log_clears": test_ecc_log_clears();
     default: found = 1'b0;
   endcase
 endtask
