@@ -583,10 +583,11 @@ RAS and configuration tests
 ---------------------------
 
 These tests drive the register block over APB and check every log, count and
-interrupt bit against the monitors above. Error injection is always armed
-while the slice is quiet, and the corrupted code word is written by an Evict
-of one of two sharers, so the entry has one write and the next op on its set
-finds it.
+interrupt bit against the monitors above. Up to ``top_irq``, error injection
+is always armed while the slice is quiet, and the corrupted code word is
+written by an Evict of one of two sharers, so the entry has one write and the
+next op on its set finds it. The later ECC tests are described below the
+table.
 
 .. list-table::
    :header-rows: 1
@@ -758,10 +759,18 @@ finds it.
        read and failed write, each counted once. It runs at the minimum set
        only.
 
-The tests above that start with ``top_ecc_`` corrupt a way that an Evict
-frees, so the faulty code word is an invalid entry and even an uncorrectable
-error loses no coherence. The event is raised by the next op that reads the
-row, a ReadOnce of a line without an entry where nothing else is checked.
+The flush test issues atomics as well when it runs with ``+amo``. In the
+current build every atomic is refused, no line is home owned and the flush's
+engine step ends at once, so the write-back of home-owned lines is not
+exercised yet. Only the part without ``+amo`` is in the regression list.
+
+The tests from ``top_ecc_count_saturate`` to ``top_ecc_log_clears`` mostly
+corrupt a way that an Evict frees, so the faulty code word is an invalid
+entry and even an uncorrectable error loses no coherence. The event is raised
+by the next op that reads the row, usually a ReadOnce of a line without an
+entry. In the bulk phase of ``top_ecc_count_saturate`` faults also land in
+the entries of the loops, and each loop line is held by its own agent alone,
+so a lost entry costs nothing there either.
 
 Clears that meet an event. Only ``IRQ_STATUS`` can be watched every cycle
 from the ports, through ``irq``. ``top_clear_same_cycle`` takes the offset
@@ -775,11 +784,6 @@ distance between these two offsets must equal the one measured on
 would show a distance one smaller. The equal timing is an assumption of the
 testbench, not a statement of the specification, and the sweep has not been
 run against a register block with a planted fault.
-
-The flush test issues atomics as well when it runs with ``+amo``. In the
-current build every atomic is refused, no line is home owned and the flush's
-engine step ends at once, so the write-back of home-owned lines is not
-exercised yet. Only the part without ``+amo`` is in the regression list.
 
 Performance tests
 -----------------
