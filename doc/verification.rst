@@ -752,7 +752,10 @@ table.
        must count as a correctable error at the other position. Each ECC log
        and ``ECC_COUNT`` is then cleared alone by a write of zero, and the
        other three must keep their values. ``ECC_FIRST_LOG`` must take the
-       next event after its clear.
+       next event after its clear. Last, two scrub passes run over a fault
+       with a double injection armed. The first must report the fault, the
+       second nothing, and ``ARM`` must stay set through both, because the
+       rewrite of a way in error takes no injection.
    * - ``top_err_count_clear``
      - ``top_err_count_saturate``, then a write to each saturated count,
        which must read zero with its log kept, and one more refusal, failed

@@ -573,7 +573,7 @@ endtask
 // Each ECC register clears alone, and DOUBLE with one position past the code word flips one bit.
 task automatic test_ecc_log_clears();
   inject_case_t c, ce, ue;
-  bit [31:0] first_log;
+  bit [31:0] first_log, armed;
   int bit_a;
   mesh_quiet_knobs();
   memory.read_latency = 8;
@@ -621,6 +621,23 @@ task automatic test_ecc_log_clears();
   expect_ecc(0, 0, "after a write of zero to ECC_COUNT");
   apb_expect(MKH_ECC_UE_LOG, ecc_log_value(ue), "ECC_UE_LOG after a write to ECC_COUNT");
   apb_expect(MKH_ECC_FIRST_LOG, ecc_first_value(ue), "ECC_FIRST_LOG after a write to ECC_COUNT");
+  clear_irq_status();
+
+  // scrub's rewrite of a way in error leaves an armed injection alone
+  bit_a = random_code_bit();
+  corrupt_freed_way(ecc_next_set, 0, bit_a, 0, c);
+  ecc_next_set = (ecc_next_set + 1) % NUM_SETS;
+  apb_write(MKH_ERR_INJECT, inject_value(1, bit_a, random_code_bit(bit_a)));
+  apb_read(MKH_ERR_INJECT, armed);
+  apb_write(MKH_SCRUB_CTRL, MKH_SCRUB_CTRL_ENABLE_MASK);
+  scrub_advance(longint'(NUM_SETS) + 1, 400 * longint'(NUM_SETS), "scrub over a fault with injection armed");
+  expect_ecc(1, 0, "scrub over a fault with injection armed");
+  apb_expect(MKH_ECC_CE_LOG, ecc_log_value(c), "ECC_CE_LOG after scrub found the fault");
+  apb_expect(MKH_ERR_INJECT, armed, "ERR_INJECT after scrub rewrote a way in error");
+  scrub_advance(longint'(NUM_SETS) + 1, 400 * longint'(NUM_SETS), "second scrub pass with injection armed");
+  expect_ecc(1, 0, "second scrub pass with injection armed");
+  apb_write(MKH_SCRUB_CTRL, MKH_SCRUB_CTRL_RESET);
+  apb_write(MKH_ERR_INJECT, '0);
   clear_irq_status();
 endtask
 
