@@ -974,6 +974,14 @@ ran and pass. ``top_regs``, ``top_flush``, ``top_reset_mid_flush`` and
 admission checkers stopped them, and have not run in Verilator since those
 checkers were corrected.
 
+The RAS log and count tests (``top_ecc_count_saturate`` to
+``top_err_count_clear``) build in Verilator without errors. Their
+default-set lines ran in a Verilator coverage build and pass.
+``top_ecc_count_saturate`` took 883 s of wall time (623 s of CPU time) there
+on a loaded machine, which is close to the limit of 1,200 s per run of
+``make coverage``. ``top_err_count_clear`` runs at the minimum set only and
+has not run in Verilator.
+
 Coverage
 ========
 
