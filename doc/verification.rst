@@ -744,8 +744,9 @@ table.
      - An Evict frees way 0 with a single fault injected, and another
        agent's ReadShared of the same line follows 0 to 11 cycles later and
        allocates way 0 again, two rounds. The fault must be reported by the
-       ReadShared or by nothing, never by a later read of the row, and at
-       least one ReadShared must fall in the Evict's forwarding window. A
+       ReadShared or by nothing, never by a later read of the row. At least
+       one ReadShared must fall in the Evict's forwarding window, and none
+       may fall in it once one with a shorter gap has reported the fault. A
        ReadUnique then checks the entry against the model.
    * - ``top_ecc_log_clears``
      - ``DOUBLE`` with ``BIT_B``, then with ``BIT_A``, past the code word

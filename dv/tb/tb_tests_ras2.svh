@@ -59,11 +59,6 @@ task automatic ecc_single_event(int double_flip, output inject_case_t c);
   read_row(c.set);
 endtask
 
-function automatic bit [31:0] ecc_count_value(longint corrected, longint uncorrected);
-  return field(saturated(corrected), MKH_ECC_COUNT_CORRECTED_MASK, MKH_ECC_COUNT_CORRECTED_SHIFT) |
-      field(saturated(uncorrected), MKH_ECC_COUNT_UNCORRECTED_MASK, MKH_ECC_COUNT_UNCORRECTED_SHIFT);
-endfunction
-
 // ECC COUNT SATURATION
 // Loops of ReadShared and Evict, one line per loop and each line in a set of its own, give a
 // stream of entry writes. ERR_INJECT is armed again after every APB write, so nearly every write
@@ -109,12 +104,7 @@ task automatic bulk_injections(output longint singles, output longint doubles);
     uncorrected = get_field(count, MKH_ECC_COUNT_UNCORRECTED_MASK, MKH_ECC_COUNT_UNCORRECTED_SHIFT);
     if (corrected < last_corrected || uncorrected < last_uncorrected)
       fail($sformatf(
-           "ECC_COUNT went back from %0d and %0d to %0d and %0d",
-           last_corrected,
-           last_uncorrected,
-           corrected,
-           uncorrected
-           ));
+           "ECC_COUNT fell from %0d and %0d to %0d and %0d", last_corrected, last_uncorrected, corrected, uncorrected));
     if (corrected > singles || uncorrected > doubles)
       fail($sformatf("ECC_COUNT %h after %0d single and %0d double injections", count, singles, doubles));
     last_corrected   = corrected;
@@ -154,7 +144,6 @@ endtask
 task automatic bulk_phase();
   cline_t c;
   longint singles, doubles;
-  int key;
   for (int i = 0; i < BULK_LOOPS; i++) begin
     bulk_agent[i] = i % NUM_CA;
     bulk_line[i]  = line_in_set((ecc_next_set + i) % NUM_SETS);
@@ -187,7 +176,7 @@ endtask
 // one event at a time until the count of its kind has stayed at 0xFFFF for three more events;
 // each event must add one, saturating, and overwrite the log of its kind alone
 task automatic drive_to_saturation(int double_flip, inout longint corrected, inout longint uncorrected,
-                                   inout bit [31:0] first_log, inout bit [31:0] other_log);
+                                   inout bit [31:0] first_log, input bit [31:0] other_log);
   inject_case_t c;
   longint past;
   string kind;
@@ -218,7 +207,6 @@ task automatic drive_to_saturation(int double_flip, inout longint corrected, ino
       clear_irq_status();
     end
   end
-  if (double_flip) other_log = ecc_log_value(c);
 endtask
 
 task automatic test_ecc_count_saturate();
@@ -285,7 +273,7 @@ endtask
 // first injection is armed ahead of them, and a second ERR_INJECT write is swept over the
 // cycles around the first Evict's write. It lands in the second way only when it arrives after
 // that write has taken the first injection and before the second Evict writes.
-localparam int ROW_NONE = 0;  // the second injection went to the second way: two errors
+localparam int ROW_BOTH = 0;  // the second injection went to the second way
 localparam int ROW_EARLY = 1;  // it replaced the first before the first write
 localparam int ROW_LATE = 2;  // it was left armed
 localparam int ROW_LOST = 3;  // it was taken by nothing and cleared
@@ -401,7 +389,7 @@ task automatic two_error_trial(row_combo_t combo, int set, int gap, int offset, 
   clear_irq_status();
 
   if (rdata == row_log(set, second_way, s2)) begin
-    outcome = ROW_NONE;
+    outcome = ROW_BOTH;
     reported_double = combo.second_double;
   end else if (rdata == row_log(set, combo.first_way, s2)) begin
     outcome = ROW_EARLY;
@@ -455,7 +443,7 @@ task automatic test_ecc_two_errors();
         if (outcome >= 0) tally[outcome]++;
         pattern = {
           pattern,
-          outcome < 0 ? "?" : outcome == ROW_NONE ? "2" : outcome == ROW_EARLY ? "e" :
+          outcome < 0 ? "?" : outcome == ROW_BOTH ? "2" : outcome == ROW_EARLY ? "e" :
                    outcome == ROW_LATE ? "l" : outcome == ROW_LOST ? "x" : "s"
         };
         trials++;
@@ -465,10 +453,10 @@ task automatic test_ecc_two_errors();
     end
     $display("%s in way %0d, then %s: %0d trials, both in the row %0d, one by an early write %0d, %s %0d, %s %0d",
              combos[i].first_double ? "double" : "single", combos[i].first_way,
-             combos[i].second_double ? "double" : "single", trials, tally[ROW_NONE], tally[ROW_EARLY], "left armed",
+             combos[i].second_double ? "double" : "single", trials, tally[ROW_BOTH], tally[ROW_EARLY], "left armed",
              tally[ROW_LATE], "lost", tally[ROW_LOST]);
     $display("  Evicts 0, 1 and 2 cycles apart, second write at offsets 0 to 15: %s", pattern);
-    if (tally[ROW_NONE] == 0)
+    if (tally[ROW_BOTH] == 0)
       fail($sformatf("combination %0d: no row held both faults, or its report broke the lowest-way rule", i));
 
     // where the second injection lands depends on timing alone, so every combination must agree
@@ -510,10 +498,7 @@ task automatic window_trial(int set, int gap, output int by_read, output int by_
   by_read  = int'(count_middle - count_before);
   by_later = int'(count_after - count_middle);
   if (by_read + by_later > 1 || by_read < 0 || by_later < 0)
-    fail(
-        $sformatf(
-        "%s: ECC_COUNT went from %h to %h and %h for one injected fault", label, count_before, count_middle, count_after
-        ));
+    fail($sformatf("%s: ECC_COUNT %h, then %h and %h for one fault", label, count_before, count_middle, count_after));
 
   // the entry names the new holder alone
   flow (other_agent(a, b), REQ_READ_UNIQUE, line, label);
@@ -537,6 +522,8 @@ task automatic test_ecc_window_overwrite();
       pattern = {pattern, by_read ? "r" : by_later ? "L" : "0"};
       if (by_read == 0 && by_later == 0) removed++;
       if (by_later) fail($sformatf("gap %0d: the fault outlived the ReadShared that rewrote its way", gap));
+      if (by_read == 0 && by_later == 0 && pattern.len() > 1 && pattern[pattern.len()-2] == "r")
+        fail($sformatf("gap %0d: the ReadShared was in the forwarding window, one cycle less was not", gap));
     end
     $display("ReadShared 0 to 11 cycles behind the Evict, event by the ReadShared (r), later (L) or none (0): %s",
              pattern);
