@@ -512,9 +512,12 @@ pipeline has five stages:
 - Issue (cycle 0) reads the row.
 - Load (1) picks the 128-bit lane of addr[4] and aligns the operand and the
   compare value.
-- Execute (2) runs the ALU. The 64-bit add and compare work in 16-bit
-  chunks, each adding with and without a carry in, so the carries and the
-  order only select.
+- Execute (2) runs the ALU. Add and compare work on each 64-bit half of the
+  lane in place, so no word is moved before or after the carries. A gap bit
+  between the two words of a half ends the carry of a 32-bit op and passes it
+  on for a 64-bit one, and in the difference the gap holds the low word's
+  borrow. MIN and MAX then take the borrow out of the op's word or double
+  word and compare the signs.
 - Commit (3) writes the op's *n* bytes and drives the result, so the result
   latency is 3 cycles. Beat reads take 2 cycles.
 - Retire (4) keeps the written lane one more cycle.

@@ -18,7 +18,6 @@ module mkh_amo_alu #(
     old_lane,
     operand_lane,
     compare_lane,
-    operand_value,
     new_lane,
     old_masked
 );
@@ -26,7 +25,6 @@ module mkh_amo_alu #(
   // verilator lint_on UNUSEDPARAM
 
   localparam LANE_BYTES = AMO_LANE_W / 8;
-  localparam VALUE_W = 64;
   localparam WORD_W = 32;
 
   input wire [AMO_OP_W-1:0] op;
@@ -37,7 +35,6 @@ module mkh_amo_alu #(
   input wire [AMO_LANE_W-1:0] old_lane;
   input wire [AMO_LANE_W-1:0] operand_lane;  // operand or swap value in place
   input wire [AMO_LANE_W-1:0] compare_lane;  // compare value moved onto the operand
-  input wire [VALUE_W:0] operand_value;  // operand at bit 0, extended by one bit
   output reg [AMO_LANE_W-1:0] new_lane;
   output wire [AMO_LANE_W-1:0] old_masked;
 
@@ -53,60 +50,52 @@ module mkh_amo_alu #(
 
   assign old_masked = old_lane & bit_mask;
 
-  // OLD VALUE AT BIT 0
-  // MIN and MAX sign-extend, the rest zero-extend, so one signed compare
-  // of 65 bits orders both kinds at either size.
+  // ARITHMETIC
+  // Add and compare work on the lane in place, one 64-bit half at a time, so
+  // no word is moved before or after the carries. A gap bit between the two
+  // words of a half ends the carry of a 32-bit op (0 + 0) or passes it on for
+  // a 64-bit one (1 + 0). In the difference a gap of 1 - 0 starts the high
+  // word of a 32-bit op afresh and leaves the low word's borrow in the gap,
+  // and 1 - 1 passes the borrow on for a 64-bit one.
+  localparam HALF_W = 2 * WORD_W;
+  localparam HALVES = AMO_LANE_W / HALF_W;
+  localparam GAP = WORD_W;
+
   wire signed_op = !cas && ((op == AMO_MIN) || (op == AMO_MAX));
   wire is_64 = (size == AMO_SIZE_64);
-  wire [WORD_W-1:0] old_word = old_lane[word*WORD_W+:WORD_W];
-  wire [VALUE_W-1:0] old_dword = old_lane[word[1]*VALUE_W+:VALUE_W];
-  wire [VALUE_W-1:0] old_value = is_64 ? old_dword :
-      {{WORD_W{signed_op & old_word[WORD_W-1]}}, old_word};
-  wire [VALUE_W:0] old_extended = {signed_op & old_value[VALUE_W-1], old_value};
 
-  // ARITHMETIC
-  // Add and compare in 16-bit chunks. Each chunk adds with and without a
-  // carry in and the carries only select, so no carry chain is longer than
-  // one chunk and the forwarded lane still fits the stage.
-  localparam CHUNK_W = 16;
-  localparam CHUNKS = VALUE_W / CHUNK_W;
-
-  reg [VALUE_W-1:0] sum;
-  reg [CHUNKS-1:0] carry;
-  reg [CHUNK_W:0] chunk_sum_plain;
-  reg [CHUNK_W:0] chunk_sum_carry;
-  reg [CHUNKS-1:0] chunk_less;
-  reg [CHUNKS-1:0] chunk_equal;
-  reg old_less;
-  reg decided;
-  integer chunk;
+  reg [AMO_LANE_W-1:0] sum_lane;
+  reg [HALVES-1:0] high_less;  // high word, or double word, below the operand
+  reg [HALVES-1:0] low_less;  // low word below the operand, 32-bit ops only
+  // The gap of the sum and most of the difference go unread.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [HALF_W:0] half_sum;
+  reg [HALF_W+1:0] half_difference;
+  // verilator lint_on UNUSEDSIGNAL
+  integer half;
 
   always @(*) begin
-    carry[0] = 1'b0;
-    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-      chunk_sum_plain = {1'b0, old_value[chunk*CHUNK_W+:CHUNK_W]}
-          + {1'b0, operand_value[chunk*CHUNK_W+:CHUNK_W]};
-      chunk_sum_carry = {1'b0, old_value[chunk*CHUNK_W+:CHUNK_W]}
-          + {1'b0, operand_value[chunk*CHUNK_W+:CHUNK_W]} + {{CHUNK_W{1'b0}}, 1'b1};
-      sum[chunk*CHUNK_W+:CHUNK_W] = carry[chunk] ? chunk_sum_carry[CHUNK_W-1:0] :
-          chunk_sum_plain[CHUNK_W-1:0];
-      if (chunk < CHUNKS - 1) begin
-        carry[chunk+1] = carry[chunk] ? chunk_sum_carry[CHUNK_W] : chunk_sum_plain[CHUNK_W];
-      end
-      chunk_less[chunk] = old_extended[chunk*CHUNK_W+:CHUNK_W] < operand_value[chunk*CHUNK_W+:CHUNK_W];
-      chunk_equal[chunk] = old_extended[chunk*CHUNK_W+:CHUNK_W] == operand_value[chunk*CHUNK_W+:CHUNK_W];
-    end
+    for (half = 0; half < HALVES; half = half + 1) begin
+      half_sum = {old_lane[half*HALF_W+WORD_W+:WORD_W], is_64, old_lane[half*HALF_W+:WORD_W]}
+          + {operand_lane[half*HALF_W+WORD_W+:WORD_W], 1'b0, operand_lane[half*HALF_W+:WORD_W]};
+      sum_lane[half*HALF_W+:HALF_W] = {half_sum[HALF_W:GAP+1], half_sum[GAP-1:0]};
 
-    // bit 64 carries the sign of signed ops, so it orders the other way
-    old_less = old_extended[VALUE_W] && !operand_value[VALUE_W];
-    decided = old_extended[VALUE_W] != operand_value[VALUE_W];
-    for (chunk = CHUNKS - 1; chunk >= 0; chunk = chunk - 1) begin
-      if (!decided && !chunk_equal[chunk]) begin
-        old_less = chunk_less[chunk];
-        decided = 1'b1;
-      end
+      half_difference = {1'b0, old_lane[half*HALF_W+WORD_W+:WORD_W], 1'b1,
+                         old_lane[half*HALF_W+:WORD_W]}
+          - {1'b0, operand_lane[half*HALF_W+WORD_W+:WORD_W], is_64,
+             operand_lane[half*HALF_W+:WORD_W]};
+      high_less[half] = half_difference[HALF_W+1];
+      low_less[half] = !half_difference[GAP];
     end
   end
+
+  wire [1:0] sign_word = is_64 ? {word[1], 1'b1} : word;
+  wire unsigned_less = (is_64 || word[0]) ? high_less[word[1]] : low_less[word[1]];
+
+  // Signs differ: the negative one is smaller. Else the unsigned order holds.
+  wire old_sign = old_lane[sign_word*WORD_W+WORD_W-1];
+  wire operand_sign = operand_lane[sign_word*WORD_W+WORD_W-1];
+  wire old_less = (signed_op && (old_sign != operand_sign)) ? old_sign : unsigned_less;
 
   wire compare_equal = ((old_lane ^ compare_lane) & bit_mask) == {AMO_LANE_W{1'b0}};
 
@@ -119,7 +108,7 @@ module mkh_amo_alu #(
     end else begin
       case (op)
         AMO_SWAP: candidate = operand_lane;
-        AMO_ADD: candidate = is_64 ? {2{sum}} : {4{sum[WORD_W-1:0]}};
+        AMO_ADD: candidate = sum_lane;
         AMO_AND: candidate = old_lane & operand_lane;
         AMO_OR: candidate = old_lane | operand_lane;
         AMO_XOR: candidate = old_lane ^ operand_lane;

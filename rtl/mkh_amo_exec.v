@@ -163,7 +163,6 @@ module mkh_amo_exec #(
   reg [AMO_LANE_W-1:0] exec_lane_reg;
   reg [AMO_LANE_W-1:0] exec_operand_reg;
   reg [AMO_LANE_W-1:0] exec_compare_reg;
-  reg [VALUE_W:0] exec_value_reg;
 
   // COMMIT STAGE
   reg commit_valid_reg;
@@ -268,11 +267,6 @@ module mkh_amo_exec #(
       load_is_64 ? dword_swapped : word_swapped;
 
   wire [1:0] load_word = load_pos_reg[1:0];
-  wire load_signed = !load_cas_reg && ((load_op_reg == AMO_MIN) || (load_op_reg == AMO_MAX));
-  wire [WORD_W-1:0] operand_word = load_operand_lane[load_word*WORD_W+:WORD_W];
-  wire [VALUE_W-1:0] operand_dword = load_operand_lane[load_word[1]*VALUE_W+:VALUE_W];
-  wire [VALUE_W-1:0] operand_value = load_is_64 ? operand_dword :
-      {{WORD_W{load_signed & operand_word[WORD_W-1]}}, operand_word};
 
   // BYTES OF THE OPERAND
   reg [LANE_BYTES-1:0] load_mask;
@@ -312,7 +306,6 @@ module mkh_amo_exec #(
       exec_lane_reg <= load_lane;
       exec_operand_reg <= load_operand_lane;
       exec_compare_reg <= load_compare_lane;
-      exec_value_reg <= {load_signed & operand_value[VALUE_W-1], operand_value};
     end
   end
 
@@ -346,7 +339,6 @@ module mkh_amo_exec #(
       .old_lane     (exec_old_lane),
       .operand_lane (exec_operand_reg),
       .compare_lane (exec_compare_reg),
-      .operand_value(exec_value_reg),
       .new_lane     (exec_new_lane),
       .old_masked   (exec_old_masked)
   );
