@@ -434,6 +434,17 @@ choice, because the used line is busy in the issue stage or still holds its
 filling tracker in that cycle. Admission probes the CAM beside the tracker
 CAM.
 
+The use counts are also updated one cycle late, from registered bind and
+issue events, so neither the admission decision nor the issue pick reaches a
+counter. The lag is covered in the replacement choice:
+
+- A line with a bind registered and not yet counted is not a candidate, so a
+  line that has just been bound is never chosen.
+- A late issue leaves the count one too high for a cycle, which only holds the
+  line back from replacement for that cycle.
+- A fill restarts the count and drops a late event of its slot in the same
+  cycle, which belongs to the line that left.
+
 Atomics use the tracker chain as their per-line queue. Every atomic gets
 DBIDResp at allocation, and its operand beat goes to a per-tracker operand
 row. A queued atomic (one that joined a resident line) issues once it heads
@@ -497,7 +508,9 @@ head, so the victim is placed ahead of the line's first waiting tracker and
 the line keeps one tail. Because the replacement clears the entry in D3 and
 creates the victim in D4 of the same op, a miss cannot pick the way in
 between, and D3's comparison with live victims and the one in D4 keeps a
-second victim of the line from being created.
+second victim of the line from being created. No atomic issues in the cycle
+after the creation either, in which the line is marked leaving, so the issue
+pick reads only registered leaving lines and not the victim's line compare.
 
 The flush hook is ``flush_req`` in and ``flush_done`` out. While
 ``flush_req`` is high the CAM reports no resident line to admission and the

@@ -191,6 +191,7 @@ module mkh_amo #(
   wire [LINE_W-1:0] cand_line;
   wire [AMO_LINES-1:0] slot_valid;
   wire [AMO_LINES-1:0] slot_leaving;
+  wire leave_start;
   wire [AMO_LINES-1:0] slot_drop;
   wire leaving_any;
   wire reserved_any;
@@ -272,10 +273,11 @@ module mkh_amo #(
 
   assign trk_drop = drop;
 
-  // A bound tracker whose line is closing may not issue. It is dropped next
-  // cycle and looks its line up again. No atomic issues in the cycle a victim of
-  // a home-owned entry is created, so the queue head is still there to be placed
-  // behind the victim.
+  // A bound tracker whose line is leaving may not issue. It is dropped and looks
+  // its line up again. No atomic issues in the cycle a victim of a home-owned
+  // entry is created, so the queue head is still there to be placed behind the
+  // victim. Nor does one issue in the next cycle, in which the victim's line
+  // starts to leave, so the pick reads only the registered leaving lines.
   wire [NUM_TRK-1:0] iss_open = iss_req & ~closing;
   assign iss_grant = pick_valid ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << pick_trk) : {NUM_TRK{1'b0}};
 
@@ -322,6 +324,7 @@ module mkh_amo #(
       .cand_line      (cand_line),
       .slot_valid     (slot_valid),
       .slot_leaving   (slot_leaving),
+      .leave_start    (leave_start),
       .slot_drop      (slot_drop),
       .leaving_any    (leaving_any),
       .reserved_any   (reserved_any)
@@ -443,7 +446,7 @@ module mkh_amo #(
       .rst          (rst),
       .iss_req      (iss_open),
       .iss_err      (iss_err),
-      .iss_block    (rd_want || (vc_valid && (vc_state == DIR_HOME))),
+      .iss_block    (rd_want || (vc_valid && (vc_state == DIR_HOME)) || leave_start),
       .pick_valid   (pick_valid),
       .pick_trk     (pick_trk),
       .trk_slot     (slot_reg[pick_trk]),

@@ -43,6 +43,7 @@ module mkh_amo_slots #(
     cand_line,
     slot_valid,
     slot_leaving,
+    leave_start,
     slot_drop,
     leaving_any,
     reserved_any
@@ -99,6 +100,7 @@ module mkh_amo_slots #(
   // state out
   output wire [AMO_LINES-1:0] slot_valid;
   output wire [AMO_LINES-1:0] slot_leaving;
+  output wire leave_start;  // a line may start to leave this cycle
   output reg [AMO_LINES-1:0] slot_drop;
   output wire leaving_any;
   output wire reserved_any;
@@ -217,15 +219,60 @@ module mkh_amo_slots #(
   // Trackers bound to a line and not yet issued. A fill starts the count again,
   // with the filling tracker bound in the same cycle. A line that leaves drops
   // its trackers, so a stale count ends with the next fill.
+  // Binds and issue picks reach the counts one cycle late, which keeps the
+  // admission decision and the pick off the counters. A line with a bind on its
+  // way is held out of the replacement choice, and a late issue only holds a
+  // line back for a cycle. A late event that meets a fill of its slot belongs
+  // to the line that left, and the fill drops it.
+  reg use_inc_a_valid_reg;
+  reg [AMO_SLOT_W-1:0] use_inc_a_slot_reg;
+  reg use_inc_b_valid_reg;
+  reg [AMO_SLOT_W-1:0] use_inc_b_slot_reg;
+  reg use_dec_valid_reg;
+  reg [AMO_SLOT_W-1:0] use_dec_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      use_inc_a_valid_reg <= 1'b0;
+      use_inc_b_valid_reg <= 1'b0;
+      use_dec_valid_reg <= 1'b0;
+    end else begin
+      use_inc_a_valid_reg <= use_inc_a_valid;
+      use_inc_b_valid_reg <= use_inc_b_valid;
+      use_dec_valid_reg <= use_dec_valid;
+    end
+    use_inc_a_slot_reg <= use_inc_a_slot;
+    use_inc_b_slot_reg <= use_inc_b_slot;
+    use_dec_slot_reg <= use_dec_slot;
+  end
+
+  reg [USE_W-1:0] use_next[0:AMO_LINES-1];
+  reg [AMO_LINES-1:0] use_coming;  // a bind on its way to the count
+  reg use_fill;
+  reg use_inc_a;
+  reg use_inc_b;
+  reg use_dec;
+
+  always @(*) begin
+    for (i = 0; i < AMO_LINES; i = i + 1) begin
+      use_fill = fill_valid && (fill_slot == i[AMO_SLOT_W-1:0]);
+      use_inc_a = use_inc_a_valid_reg && (use_inc_a_slot_reg == i[AMO_SLOT_W-1:0]);
+      use_inc_b = use_inc_b_valid_reg && (use_inc_b_slot_reg == i[AMO_SLOT_W-1:0]);
+      use_dec = use_dec_valid_reg && (use_dec_slot_reg == i[AMO_SLOT_W-1:0]);
+      use_coming[i] = use_inc_a || use_inc_b;
+      use_next[i] = use_fill ? {USE_W{1'b0}} : (use_reg[i]
+          + {{(USE_W - 1) {1'b0}}, use_inc_a}
+          + {{(USE_W - 1) {1'b0}}, use_inc_b}
+          - {{(USE_W - 1) {1'b0}}, use_dec});
+    end
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < AMO_LINES; i = i + 1) begin
       if (rst) begin
         use_reg[i] <= {USE_W{1'b0}};
       end else begin
-        use_reg[i] <= ((fill_valid && (fill_slot == i[AMO_SLOT_W-1:0])) ? {USE_W{1'b0}} : use_reg[i])
-            + {{(USE_W - 1) {1'b0}}, use_inc_a_valid && (use_inc_a_slot == i[AMO_SLOT_W-1:0])}
-            + {{(USE_W - 1) {1'b0}}, use_inc_b_valid && (use_inc_b_slot == i[AMO_SLOT_W-1:0])}
-            - {{(USE_W - 1) {1'b0}}, use_dec_valid && (use_dec_slot == i[AMO_SLOT_W-1:0])};
+        use_reg[i] <= use_next[i];
       end
     end
   end
@@ -268,7 +315,7 @@ module mkh_amo_slots #(
 
   always @(*) begin
     for (i = 0; i < AMO_LINES; i = i + 1) begin
-      eligible[i] = valid_reg[i] && !leaving_reg[i] && !slot_busy[i]
+      eligible[i] = valid_reg[i] && !leaving_reg[i] && !slot_busy[i] && !use_coming[i]
           && (flush_req || (use_reg[i] == {USE_W{1'b0}}));
     end
     for (i = 0; i < AMO_LINES; i = i + 1) begin
@@ -291,7 +338,8 @@ module mkh_amo_slots #(
 
   // STATE OUT
   assign slot_valid = valid_reg;
-  assign slot_leaving = closing;
+  assign slot_leaving = leaving_reg;
+  assign leave_start = vc_home_reg;
   assign leaving_any = |leaving_reg;
   assign reserved_any = |reserved_reg;
 

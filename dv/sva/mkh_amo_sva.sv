@@ -189,7 +189,7 @@ module mkh_amo_sva #(
       pick_valid && !iss_err[pick_trk] |-> bound_reg[pick_trk]);
   a_issue_not_leaving :
   assert property (@(posedge clk) disable iff (rst)
-      pick_valid && !iss_err[pick_trk] |-> !slot_leaving[u_issue.trk_slot]);
+      pick_valid && !iss_err[pick_trk] |-> !u_slots.closing[u_issue.trk_slot]);
   a_issue_once :
   assert property (@(posedge clk) disable iff (rst) (iss_grant & waiting_reg) == {NUM_TRK{1'b0}});
   a_res_alloc_resident :
