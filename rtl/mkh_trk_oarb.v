@@ -34,29 +34,39 @@ module mkh_trk_oarb #(
   wire slot_free = !valid_reg || m_ready;
   wire load = (any_hi || any_lo) && slot_free;
 
-  // PAYLOAD AND INDEX OF A ONE-HOT PICK
-  function [W-1:0] select;
-    input [N-1:0] onehot;
-    input [N*W-1:0] words;
-    integer k;
-    begin
-      select = {W{1'b0}};
-      for (k = 0; k < N; k = k + 1) begin
-        select = select | (words[k*W+:W] & {W{onehot[k]}});
-      end
-    end
-  endfunction
+  // PAYLOAD AND INDEX OF THE LOWEST REQUEST
+  // A tree of two-way choices, each steered by the OR of the requests on its
+  // lower side. The requests reach the payload through one choice per level,
+  // and the selects of the upper levels settle while the payload climbs, so
+  // the wide select does not wait for the grant vector.
+  localparam LEVELS = (N > 1) ? $clog2(N) : 1;
+  localparam LEAVES = 1 << LEVELS;
+  localparam LEAF_W = IDX_W + W;
 
-  function [IDX_W-1:0] encode;
-    input [N-1:0] onehot;
+  function [LEAF_W-1:0] lowest;
+    input [N-1:0] requests;
+    input [N*W-1:0] words;
+    reg [LEAVES-1:0] found;
+    reg [LEAVES*LEAF_W-1:0] leaf;
+    integer level;
     integer k;
     begin
-      encode = {IDX_W{1'b0}};
       for (k = 0; k < N; k = k + 1) begin
-        if (onehot[k]) begin
-          encode = encode | k[IDX_W-1:0];
+        found[k] = requests[k];
+        leaf[k*LEAF_W+:LEAF_W] = {k[IDX_W-1:0], words[k*W+:W]};
+      end
+      for (k = N; k < LEAVES; k = k + 1) begin
+        found[k] = 1'b0;
+        leaf[k*LEAF_W+:LEAF_W] = {LEAF_W{1'b0}};
+      end
+      for (level = 1; level <= LEVELS; level = level + 1) begin
+        for (k = 0; k < (LEAVES >> level); k = k + 1) begin
+          leaf[k*LEAF_W+:LEAF_W] = found[2*k] ? leaf[(2*k)*LEAF_W+:LEAF_W]
+              : leaf[(2*k+1)*LEAF_W+:LEAF_W];
+          found[k] = found[2*k] | found[2*k+1];
         end
       end
+      lowest = leaf[LEAF_W-1:0];
     end
   endfunction
 
@@ -125,13 +135,11 @@ module mkh_trk_oarb #(
       wire [N-1:0] grant_masked = masked_req & ~masked_below;
       wire [N-1:0] grant_plain = req & ~plain_below;
 
+      wire [LEAF_W-1:0] pick_masked = lowest(masked_req, payload);
+      wire [LEAF_W-1:0] pick_plain = lowest(req, payload);
+
       assign class_grant[c*N+:N] = any_masked ? grant_masked : grant_plain;
-      assign class_idx[c*IDX_W+:IDX_W] = any_masked ? encode(grant_masked) : encode(grant_plain);
-      assign class_data[c*W+:W] = any_masked ? select(
-          grant_masked, payload
-      ) : select(
-          grant_plain, payload
-      );
+      assign {class_idx[c*IDX_W+:IDX_W], class_data[c*W+:W]} = any_masked ? pick_masked : pick_plain;
 
       // POINTER
       // A grant moves the pointer past the winner one cycle late, and the
