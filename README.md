@@ -107,11 +107,11 @@ a goal of 90 %. The bin not hit is listed below; the exclusions and their
 reasons are in `dv/coverage_exclusions.tsv`.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
-clock, constraints in `syn/mkh_home.sdc`): 290,695 cells, 42,603 registers
-and 1,106 register-file macros in 293,492 square microns. Worst setup slack
-is -188.9 ps with 144 failing endpoints (total -11,782 ps), so the 400 MHz
+clock, constraints in `syn/mkh_home.sdc`): 287,017 cells, 42,556 registers
+and 1,106 register-file macros in 293,186 square microns. Worst setup slack
+is -112.5 ps with 76 failing endpoints (total -1,746 ps), so the 400 MHz
 target is missed; see the known issues. The layout estimate of the same run
-is +12.6 ps.
+is +15.1 ps.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the RTL before
 the RAS unit and the far-atomic engine joined): every net routed with no
@@ -124,11 +124,15 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
 
 ## Known issues
 
-- Full-size synthesis misses the 2.5 ns clock by 188.9 ps (144 endpoints,
-  `make synth`) after two rounds of RTL fixes. The failing paths are the
-  far-atomic ALU's forwarded lane into its commit register, the home buffer
-  slots' use counts from the tracker and victim states, and the trackers'
-  memory request stage.
+- Full-size synthesis misses the 2.5 ns clock by 112.5 ps (76 endpoints,
+  `make synth`) after three rounds of RTL fixes. The failing paths are the
+  far-atomic ALU's forwarded lane into its commit register, where synthesis
+  builds the 64-bit sum as a ripple chain because its own layout estimate
+  shows the time (`make synth-unit UNIT=mkh_amo_exec` meets with 71.3 ps),
+  the trackers' line locks through the chain head into the atomic issue pick
+  and into the directory op grant, and one memory port error register. For
+  the same reason, small RTL changes elsewhere move the worst slack and the
+  failing set from run to run.
 - The layout, its equivalence check and the gate-level runs were made on the
   RTL before the RAS unit and the far-atomic engine, and have not been
   repeated on the current RTL.
