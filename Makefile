@@ -92,10 +92,15 @@ MODELS := protocol pipeline
 
 model: $(addprefix model-,$(MODELS))
 
+# Four verifier threads, states kept unpacked and no scalarset schedules in the
+# traces, which trades memory and trace readability for speed.
+MODEL_THREADS ?= 4
+RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules off
+
 model-%:
 	@command -v rumur >/dev/null || { echo "FAIL model-$*: rumur is not installed (Debian package rumur)"; exit 1; }
 	@mkdir -p $(BUILD)/model
-	rumur --output $(BUILD)/model/$*.c model/$*.m
+	rumur $(RUMUR_FLAGS) --output $(BUILD)/model/$*.c model/$*.m
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	$(call step,model-$*,timeout 300 $(BUILD)/model/$*)
 

@@ -5,9 +5,10 @@ const
   PTR_COUNT: 2;
   LINE_COUNT: 1;       -- lines modelled in full, a second line only takes and frees ways
   WAY_COUNT: 1;
-  QUEUE_LEN: 1;        -- atomics come from the one I/O agent
-  READ_ONCE: false;    -- off to keep the run under five minutes
-  WRITE_PARTIAL: false;
+  CHAIN_LEN: 4;        -- one request per agent and line
+  CA_ATOMICS: true;
+  READ_ONCE: true;
+  WRITE_PARTIAL: true;
 
 type
   Ca: scalarset(CA_COUNT);
@@ -16,15 +17,18 @@ type
   WaySel: -1 .. WAY_COUNT - 1;
   Slot: 0 .. PTR_COUNT - 1;
   Count: 0 .. CA_COUNT;
-  Bit: 0 .. 1;
-  QueuePos: 0 .. QUEUE_LEN - 1;
-  QueueLen: 0 .. QUEUE_LEN;
+  ChainPos: 0 .. CHAIN_LEN - 1;
+  ChainLen: 0 .. CHAIN_LEN;
 
-  -- A line has two lanes. Caching agents store into the high lane and the I/O
-  -- agent writes the low lane, so every partial-write merge is visible.
+  -- A line has two lanes of one bit. Caching agents and atomics write the
+  -- high lane and the I/O agent writes the low lane, so every partial-write
+  -- merge is visible. The values are scalarsets because only their equality
+  -- matters, so symmetry reduction merges states that differ by a flip.
+  LoBit: scalarset(2);
+  HiBit: scalarset(2);
   Data: record
-    lo: Bit;
-    hi: Bit;
+    lo: LoBit;
+    hi: HiBit;
   end;
 
   CaState: enum {
@@ -37,7 +41,8 @@ type
     CA_EEV,            -- Evict outstanding from E
     CA_EVF,            -- Evict outstanding, forwarded, response held
     CA_MWB,            -- WriteBack outstanding, buffer not yet snooped
-    CA_WBI             -- WriteBack outstanding, snooped to I
+    CA_WBI,            -- WriteBack outstanding, snooped to I
+    CA_AMO             -- atomic outstanding, no copy
   };
   IoState: enum { IO_IDLE, IO_RO, IO_WP, IO_WPD, IO_AMO };
   Grant: enum { G_I, G_S, G_E, G_M };
@@ -50,14 +55,9 @@ type
     T_SNOOP,           -- snoops, memory read or fill outstanding
     T_ACK,
     T_DATA,
-    T_DRAIN,           -- on a home-owned line, waiting for the queued atomics
-    T_EXEC             -- fill done, own atomic queued in the engine
+    T_RECALL           -- on a home-owned line, copy and release still to run
   };
   HbState: enum { HB_NONE, HB_FILL, HB_VALID };
-  VicHome: enum {
-    VH_NONE,
-    VH_DRAIN           -- writes the home buffer line back once no atomic is queued
-  };
 
   Pointer: record
     valid: boolean;
@@ -130,7 +130,6 @@ type
     pending: Count;
     dirty: boolean;
     buf: Data;
-    home: VicHome;
   end;
 
   HomeLine: record
@@ -138,10 +137,17 @@ type
     data: Data;
   end;
 
-  -- atomics queued in the engine on a resident line, oldest at 0
-  AmoQueue: record
-    len: QueueLen;
-    ent: array [QueuePos] of Requester;
+  -- The line's wait chain in arrival order, head at 0. A queued atomic is
+  -- bound to the resident line and issues from the head without a lookup.
+  Waiter: record
+    r: Requester;
+    op: Op;
+    queued: boolean;
+  end;
+
+  Chain: record
+    len: ChainLen;
+    ent: array [ChainPos] of Waiter;
   end;
 
 var
@@ -151,19 +157,18 @@ var
   mem: array [Line] of Data;
   latest: array [Line] of Data;
   hb: array [Line] of HomeLine;
-  amoq: array [Line] of AmoQueue;
+  chain: array [Line] of Chain;
 
   ca: array [Ca] of array [Line] of CaLine;
   io: array [Line] of IoState;
 
   -- channels, one slot per agent and line
-  req: array [Ca] of array [Line] of Op;
+  evict: array [Ca] of array [Line] of boolean;
   snp: array [Ca] of array [Line] of Snoop;
   srsp: array [Ca] of array [Line] of SnoopResp;
   ack: array [Ca] of array [Line] of boolean;
   dhome: array [Ca] of array [Line] of ToHome;
   toag: array [Ca] of array [Line] of ToAgent;
-  io_req: array [Line] of Op;
   io_dhome: array [Line] of ToHome;
   io_toag: array [Line] of ToAgent;
 
@@ -333,20 +338,54 @@ begin
   toag[a][l].grant := grant;
 end;
 
+-- A final response to the I/O agent is taken at once, because the agent
+-- only goes idle on it and may then issue at any later time. DBIDResp waits
+-- in the channel, since the WriteData that answers it can come late.
 procedure send_io(l: Line; msg: HomeMsg);
 begin
-  if io_toag[l].msg != H_NONE then
-    error "second response to the I/O agent on one line";
+  if msg = H_DBID then
+    if io_toag[l].msg != H_NONE then
+      error "second response to the I/O agent on one line";
+    end;
+    io_toag[l].msg := msg;
+    io_toag[l].grant := G_I;
+    return;
   end;
-  io_toag[l].msg := msg;
-  io_toag[l].grant := G_I;
+  switch io[l]
+  case IO_RO:
+    if msg != H_COMPDATA & msg != H_FWDDATA then
+      error "ReadOnce got an unexpected response";
+    end;
+  case IO_WPD:
+    if msg != H_COMP then
+      error "WritePartial got an unexpected response after its data";
+    end;
+  case IO_AMO:
+    if msg != H_COMPDATA then
+      error "atomic got an unexpected response";
+    end;
+  else
+    error "I/O agent got a response with no request";
+  end;
+  io[l] := IO_IDLE;
 end;
 
+procedure drop(a: Ca; l: Line; state: CaState);
+begin
+  undefine ca[a][l].data;
+  ca[a][l].state := state;
+end;
+
+-- An atomic's result to a caching agent is taken at once too.
 procedure send_data(r: Requester; l: Line; msg: HomeMsg; grant: Grant; data: Data);
 begin
   if r.io then
     send_io(l, msg);
-    io_toag[l].data := data;
+  elsif ca[r.id][l].state = CA_AMO then
+    if msg != H_COMPDATA then
+      error "atomic got an unexpected response";
+    end;
+    drop(r.id, l, CA_I);
   else
     send_ca(r.id, l, msg, grant);
     toag[r.id][l].data := data;
@@ -416,6 +455,58 @@ begin
   end;
 end;
 
+-- ATOMIC ENGINE
+
+function other_hi(x: HiBit): HiBit;
+begin
+  for y: HiBit do
+    if y != x then
+      return y;
+    end;
+  end;
+  return x;
+end;
+
+function other_lo(x: LoBit): LoBit;
+begin
+  for y: LoBit do
+    if y != x then
+      return y;
+    end;
+  end;
+  return x;
+end;
+
+-- The engine executes an atomic on the home buffer line, flips the high lane
+-- and returns the old value.
+procedure execute(l: Line; r: Requester);
+var
+  old: Data;
+begin
+  if hb[l].state != HB_VALID then
+    error "atomic executes on a line not in the home buffer";
+  end;
+  old := hb[l].data;
+  hb[l].data.hi := other_hi(old.hi);
+  latest[l].hi := hb[l].data.hi;
+  send_data(r, l, H_COMPDATA, G_I, old);
+end;
+
+-- A line that leaves the home buffer drops its queued atomics back to
+-- lookups, in their places in the chain.
+procedure release_home_line(l: Line);
+begin
+  undefine hb[l];
+  hb[l].state := HB_NONE;
+  for i: ChainPos do
+    if i < chain[l].len then
+      chain[l].ent[i].queued := false;
+    end;
+  end;
+end;
+
+-- The copy and the write-back of a home-owned victim run at once, because no
+-- atomic of the model is ever in flight in the engine.
 procedure create_victim(w: Way);
 var
   old: Line;
@@ -425,10 +516,18 @@ begin
   if vic[old].active then
     error "victim created on a line with a live victim";
   end;
+  if dir[w].state = D_HOME then
+    if hb[old].state != HB_VALID then
+      error "write-back of a line not in the home buffer";
+    end;
+    mem[old] := hb[old].data;
+    release_home_line(old);
+    clear_entry(w);
+    return;
+  end;
   vic[old].active := true;
   vic[old].pending := 0;
   vic[old].dirty := false;
-  vic[old].home := VH_NONE;
   switch dir[w].state
   case D_PTR, D_CNT:
     nobody.io := true;
@@ -436,70 +535,66 @@ begin
   case D_OWN:
     send_snoop(dir[w].owner, old, SNP_INVD);
     vic[old].pending := 1;
-  case D_HOME:
-    vic[old].home := VH_DRAIN;
   else
   end;
   clear_entry(w);
 end;
 
--- ATOMIC ENGINE
+-- WAIT CHAIN
 
-function same_requester(x: Requester; y: Requester): boolean;
+procedure chain_push(l: Line; r: Requester; op: Op; queued: boolean);
 begin
-  if x.io | y.io then
-    return x.io = y.io;
+  if chain[l].len = CHAIN_LEN then
+    error "wait chain overflow";
   end;
-  return x.id = y.id;
+  chain[l].ent[chain[l].len].r := r;
+  chain[l].ent[chain[l].len].op := op;
+  chain[l].ent[chain[l].len].queued := queued;
+  chain[l].len := chain[l].len + 1;
 end;
 
-
-procedure amo_push(l: Line; r: Requester);
+procedure chain_pop(l: Line);
 begin
-  if amoq[l].len = QUEUE_LEN then
-    error "atomic queue overflow";
-  end;
-  amoq[l].ent[amoq[l].len] := r;
-  amoq[l].len := amoq[l].len + 1;
-end;
-
-procedure amo_pop(l: Line);
-begin
-  for i: QueuePos do
-    if i + 1 < amoq[l].len then
-      amoq[l].ent[i] := amoq[l].ent[i + 1];
+  for i: ChainPos do
+    if i + 1 < chain[l].len then
+      chain[l].ent[i] := chain[l].ent[i + 1];
     end;
   end;
-  amoq[l].len := amoq[l].len - 1;
-  undefine amoq[l].ent[amoq[l].len];
+  chain[l].len := chain[l].len - 1;
+  undefine chain[l].ent[chain[l].len];
 end;
 
-function chain_waiting(l: Line): boolean;
+function queued_on(l: Line): boolean;
 begin
-  if io_req[l] != OP_NONE then
-    return true;
-  end;
-  for c: Ca do
-    if req[c][l] != OP_NONE & req[c][l] != OP_EVICT then
-      return true;
+  for i: ChainPos do
+    if i < chain[l].len then
+      if chain[l].ent[i].queued then
+        return true;
+      end;
     end;
   end;
   return false;
 end;
 
--- Admission. An atomic on a resident line joins the engine queue at once
--- when no tracker holds the line and nothing waits in its chain. Any other
--- atomic takes a tracker and waits in the chain. DBIDResp and the operand
--- are folded into the request.
+-- Admission. An atomic whose line is resident, and whose line has no tracker
+-- or an atomic at the tail, joins the queue and sends no lookup. A live
+-- victim is a tracker here. DBIDResp and the operand are folded into the
+-- request.
 procedure amo_admit(r: Requester; l: Line);
+var
+  join: boolean;
 begin
-  if hb[l].state = HB_VALID & !trk[l].active & !vic[l].active & !chain_waiting(l) then
-    amo_push(l, r);
-  elsif r.io then
-    io_req[l] := OP_AMO;
-  else
-    req[r.id][l] := OP_AMO;
+  join := false;
+  if hb[l].state = HB_VALID & !vic[l].active then
+    if chain[l].len > 0 then
+      join := chain[l].ent[chain[l].len - 1].op = OP_AMO;
+    elsif trk[l].active then
+      join := trk[l].op = OP_AMO;
+    else
+      join := true;
+    end;
   end;
+  chain_push(l, r, OP_AMO, join);
 end;
 
 -- TRACKER COMPLETION
@@ -510,14 +605,32 @@ begin
          & (trk[l].op != OP_WP | io_dhome[l].valid);
 end;
 
-function drained(l: Line): boolean;
+-- After the reply only the CompAck is awaited, so the rest of the tracker is
+-- dropped.
+procedure await_ack(l: Line);
+var
+  r: Requester;
+  op: Op;
+  acked: boolean;
 begin
-  return trk[l].active & trk[l].phase = T_DRAIN & amoq[l].len = 0
-         & (trk[l].op != OP_WP | io_dhome[l].valid);
+  r := trk[l].requester;
+  op := trk[l].op;
+  acked := trk[l].acked;
+  if acked then
+    release(l);
+  else
+    undefine trk[l];
+    trk[l].active := true;
+    trk[l].requester := r;
+    trk[l].op := op;
+    trk[l].acked := false;
+    trk[l].phase := T_ACK;
+  end;
 end;
 
--- A request on a home-owned line runs once the engine has no atomic queued
--- on it. Reads and upgrades take the line out of the home buffer.
+-- A request on a home-owned line runs once it heads the chain, so every
+-- atomic queued ahead of it has executed. Reads and upgrades take the line
+-- out of the home buffer, and a WritePartial merges into it.
 procedure recall(l: Line);
 var
   w: WaySel;
@@ -537,20 +650,14 @@ begin
     send_ca(trk[l].requester.id, l, H_COMPDATA, G_E);
     toag[trk[l].requester.id][l].data := data;
     set_owner(w, l, trk[l].requester.id);
-    undefine hb[l];
-    hb[l].state := HB_NONE;
-    trk[l].phase := T_ACK;
+    release_home_line(l);
+    await_ack(l);
   case OP_RU, OP_UPG:
     send_ca(trk[l].requester.id, l, H_COMPDATA, G_M);
     toag[trk[l].requester.id][l].data := data;
     set_owner(w, l, trk[l].requester.id);
-    undefine hb[l];
-    hb[l].state := HB_NONE;
-    trk[l].phase := T_ACK;
-  case OP_RO:
-    send_io(l, H_COMPDATA);
-    io_toag[l].data := data;
-    release(l);
+    release_home_line(l);
+    await_ack(l);
   case OP_WP:
     hb[l].data.lo := io_dhome[l].data.lo;
     latest[l].lo := io_dhome[l].data.lo;
@@ -585,10 +692,7 @@ begin
     else
       send_ca(trk[l].requester.id, l, H_COMP, G_E);
     end;
-    trk[l].phase := T_ACK;
-    if trk[l].acked then
-      release(l);
-    end;
+    await_ack(l);
 
   case OP_RO:
     if !(trk[l].fwd & !trk[l].not_fwd) then
@@ -597,7 +701,8 @@ begin
     release(l);
 
   -- The fill installs the owner's data, or memory's when the owner sent
-  -- none, and queues the tracker's own atomic first in the engine.
+  -- none, and the tracker's own atomic issues. Fill and issue are one step,
+  -- because the tracker holds the line between them.
   case OP_AMO:
     if trk[l].dirty then
       hb[l].data := trk[l].buf;
@@ -608,8 +713,8 @@ begin
       hb[l].data := mem[l];
     end;
     hb[l].state := HB_VALID;
-    amo_push(l, trk[l].requester);
-    trk[l].phase := T_EXEC;
+    execute(l, trk[l].requester);
+    release(l);
 
   case OP_WP:
     if trk[l].dirty then
@@ -684,11 +789,18 @@ begin
 
   if w >= 0 then
     if dir[w].state = D_HOME & op != OP_WB then
-      if op = OP_AMO then
-        amo_push(l, r);
+      if hb[l].state != HB_VALID then
+        error "home-owned lookup without a resident line";
+      end;
+      switch op
+      case OP_AMO:
+        execute(l, r);
+        release(l);
+      case OP_RO:
+        send_io(l, H_COMPDATA);
         release(l);
       else
-        trk[l].phase := T_DRAIN;
+        trk[l].phase := T_RECALL;
       end;
       return;
     end;
@@ -813,40 +925,11 @@ begin
          & (find_way(l) >= 0 | !needs_way(op) | place_way(l) >= 0);
 end;
 
--- Atomic dispatch after a lookup or a pop, in the order the engine sees them
 procedure after_step(l: Line);
 begin
   if ready(l) then
     finish(l);
   end;
-  if drained(l) then
-    recall(l);
-  end;
-end;
-
-procedure ca_lookup(a: Ca; l: Line);
-var
-  r: Requester;
-  op: Op;
-begin
-  r.io := false;
-  r.id := a;
-  op := req[a][l];
-  req[a][l] := OP_NONE;
-  lookup(r, op, l);
-  after_step(l);
-end;
-
-procedure io_lookup(l: Line);
-var
-  r: Requester;
-  op: Op;
-begin
-  r.io := true;
-  op := io_req[l];
-  io_req[l] := OP_NONE;
-  lookup(r, op, l);
-  after_step(l);
 end;
 
 -- Evicts take no tracker. They act on the current entry, locked or not.
@@ -854,7 +937,7 @@ procedure apply_evict(a: Ca; l: Line);
 var
   w: WaySel;
 begin
-  req[a][l] := OP_NONE;
+  evict[a][l] := false;
   w := find_way(l);
   if w >= 0 & !vic[l].active then
     remove_sharer(w, a);
@@ -889,27 +972,45 @@ end;
 
 -- CACHING AGENT REQUESTS
 
+function ca_requester(a: Ca): Requester;
+var
+  r: Requester;
+begin
+  r.io := false;
+  r.id := a;
+  return r;
+end;
+
+function io_requester(): Requester;
+var
+  r: Requester;
+begin
+  undefine r;
+  r.io := true;
+  return r;
+end;
+
 ruleset a: Ca; l: Line do
 
   rule "read shared"
     ca[a][l].state = CA_I
   ==>
     ca[a][l].state := CA_ISD;
-    req[a][l] := OP_RS;
+    chain_push(l, ca_requester(a), OP_RS, false);
   end;
 
   rule "read unique"
     ca[a][l].state = CA_I
   ==>
     ca[a][l].state := CA_IMD;
-    req[a][l] := OP_RU;
+    chain_push(l, ca_requester(a), OP_RU, false);
   end;
 
   rule "upgrade"
     ca[a][l].state = CA_S
   ==>
     ca[a][l].state := CA_SMA;
-    req[a][l] := OP_UPG;
+    chain_push(l, ca_requester(a), OP_UPG, false);
   end;
 
   rule "evict"
@@ -920,14 +1021,14 @@ ruleset a: Ca; l: Line do
     else
       ca[a][l].state := CA_EEV;
     end;
-    req[a][l] := OP_EVICT;
+    evict[a][l] := true;
   end;
 
   rule "store"
     ca[a][l].state = CA_E | ca[a][l].state = CA_M
   ==>
     ca[a][l].state := CA_M;
-    ca[a][l].data.hi := 1 - ca[a][l].data.hi;
+    ca[a][l].data.hi := other_hi(ca[a][l].data.hi);
     latest[l].hi := ca[a][l].data.hi;
   end;
 
@@ -935,7 +1036,14 @@ ruleset a: Ca; l: Line do
     ca[a][l].state = CA_M
   ==>
     ca[a][l].state := CA_MWB;
-    req[a][l] := OP_WB;
+    chain_push(l, ca_requester(a), OP_WB, false);
+  end;
+
+  rule "atomic"
+    CA_ATOMICS & ca[a][l].state = CA_I
+  ==>
+    ca[a][l].state := CA_AMO;
+    amo_admit(ca_requester(a), l);
   end;
 
 end;
@@ -950,87 +1058,102 @@ ruleset l: Line do
     READ_ONCE & io[l] = IO_IDLE
   ==>
     io[l] := IO_RO;
-    io_req[l] := OP_RO;
+    chain_push(l, io_requester(), OP_RO, false);
   end;
 
   rule "write partial"
     WRITE_PARTIAL & io[l] = IO_IDLE
   ==>
     io[l] := IO_WP;
-    io_req[l] := OP_WP;
+    chain_push(l, io_requester(), OP_WP, false);
     send_io(l, H_DBID);
-  end;
-
-  rule "I/O agent receives"
-    io_toag[l].msg != H_NONE
-  ==>
-  var
-    msg: HomeMsg;
-  begin
-    msg := io_toag[l].msg;
-    undefine io_toag[l];
-    io_toag[l].msg := H_NONE;
-    switch io[l]
-    case IO_RO:
-      if msg != H_COMPDATA & msg != H_FWDDATA then
-        error "ReadOnce got an unexpected response";
-      end;
-      io[l] := IO_IDLE;
-    case IO_WP:
-      if msg != H_DBID then
-        error "WritePartial got an unexpected response before DBIDResp";
-      end;
-      io[l] := IO_WPD;
-      io_dhome[l].valid := true;
-      io_dhome[l].data.lo := 1 - latest[l].lo;
-      after_step(l);
-    case IO_WPD:
-      if msg != H_COMP then
-        error "WritePartial got an unexpected response after its data";
-      end;
-      io[l] := IO_IDLE;
-    case IO_AMO:
-      if msg != H_COMPDATA then
-        error "atomic got an unexpected response";
-      end;
-      io[l] := IO_IDLE;
-    else
-      error "I/O agent got a response with no request";
-    end;
   end;
 
   rule "I/O atomic"
     io[l] = IO_IDLE
   ==>
-  var
-    r: Requester;
-  begin
     io[l] := IO_AMO;
-    undefine r;
-    r.io := true;
-    amo_admit(r, l);
+    amo_admit(io_requester(), l);
   end;
 
-  rule "I/O lookup"
-    io_req[l] != OP_NONE & can_look_up(io_req[l], l)
+  rule "I/O agent takes DBIDResp"
+    io_toag[l].msg != H_NONE
   ==>
-    io_lookup(l);
+    if io[l] != IO_WP | io_toag[l].msg != H_DBID then
+      error "I/O agent got an unexpected response";
+    end;
+    undefine io_toag[l];
+    io_toag[l].msg := H_NONE;
+    io[l] := IO_WPD;
+    io_dhome[l].valid := true;
+    io_dhome[l].data.lo := other_lo(latest[l].lo);
+    after_step(l);
   end;
 
 end;
 
 -- HOME
 
-ruleset a: Ca; l: Line do
+ruleset l: Line do
 
+  -- The chain head looks the line up once the line is free. A queued atomic
+  -- at the head issues without a lookup.
   rule "lookup"
-    req[a][l] != OP_NONE & req[a][l] != OP_EVICT & can_look_up(req[a][l], l)
+    chain[l].len > 0 & !chain[l].ent[0].queued
+    & can_look_up(chain[l].ent[0].op, l)
   ==>
-    ca_lookup(a, l);
+  var
+    head: Waiter;
+  begin
+    head := chain[l].ent[0];
+    chain_pop(l);
+    lookup(head.r, head.op, l);
+    after_step(l);
   end;
 
+  rule "engine issues a queued atomic"
+    chain[l].len > 0 & chain[l].ent[0].queued & !trk[l].active & !vic[l].active
+  ==>
+  var
+    head: Requester;
+  begin
+    head := chain[l].ent[0].r;
+    chain_pop(l);
+    execute(l, head);
+  end;
+
+  rule "copy and release"
+    trk[l].active & trk[l].phase = T_RECALL
+    & (trk[l].op != OP_WP | io_dhome[l].valid)
+  ==>
+    recall(l);
+  end;
+
+  -- The engine replaces a resident line with no atomic queued and no tracker
+  -- on it, for the second line's fill. The clear pass and the write-back are
+  -- one step here. The window between them is in the pipeline model.
+  rule "home buffer replacement"
+    hb[l].state = HB_VALID & !queued_on(l) & !trk[l].active & !vic[l].active
+  ==>
+  var
+    w: WaySel;
+  begin
+    w := find_way(l);
+    if w < 0 then
+      error "clear pass finds no entry";
+    end;
+    if dir[w].state != D_HOME then
+      error "clear pass finds an entry that is not home owned";
+    end;
+    create_victim(w);
+  end;
+
+end;
+
+ruleset a: Ca; l: Line do
+
   rule "evict applied"
-    req[a][l] = OP_EVICT
+    evict[a][l]
   ==>
     apply_evict(a, l);
   end;
@@ -1118,72 +1241,6 @@ ruleset a: Ca; l: Line do
 
 end;
 
--- ENGINE, HOME BUFFER REPLACEMENT AND WRITE-BACK
-
-ruleset l: Line do
-
-  rule "engine executes an atomic"
-    amoq[l].len > 0
-  ==>
-  var
-    head: Requester;
-    old: Data;
-  begin
-    if hb[l].state != HB_VALID then
-      error "atomic executes on a line not in the home buffer";
-    end;
-    head := amoq[l].ent[0];
-    old := hb[l].data;
-    hb[l].data.hi := 1 - old.hi;
-    latest[l].hi := hb[l].data.hi;
-    amo_pop(l);
-    send_data(head, l, H_COMPDATA, G_I, old);
-    if trk[l].active & trk[l].phase = T_EXEC then
-      if same_requester(trk[l].requester, head) then
-        release(l);
-      end;
-    end;
-    after_step(l);
-  end;
-
-  -- The second line's fill takes the slot from a resident line that has no
-  -- atomic queued and no transaction. The engine's choice and the clear pass
-  -- are one step here. The window between them is in the pipeline model.
-  rule "home buffer replacement"
-    hb[l].state = HB_VALID & amoq[l].len = 0 & !trk[l].active & !vic[l].active
-  ==>
-  var
-    w: WaySel;
-  begin
-    w := find_way(l);
-    if w < 0 then
-      error "clear pass finds no entry";
-    end;
-    if dir[w].state != D_HOME then
-      error "clear pass finds an entry that is not home owned";
-    end;
-    clear_entry(w);
-    undefine vic[l];
-    vic[l].active := true;
-    vic[l].pending := 0;
-    vic[l].dirty := false;
-    vic[l].home := VH_DRAIN;
-  end;
-
-  rule "home buffer write-back"
-    vic[l].active & vic[l].home = VH_DRAIN & amoq[l].len = 0
-  ==>
-    if hb[l].state != HB_VALID then
-      error "write-back of a line not in the home buffer";
-    end;
-    mem[l] := hb[l].data;
-    undefine hb[l];
-    hb[l].state := HB_NONE;
-    undefine vic[l];
-    vic[l].active := false;
-  end;
-
-end;
 
 -- CACHING AGENT SNOOPS AND RESPONSES
 
@@ -1200,12 +1257,6 @@ begin
   send_data(r, l, H_FWDDATA, grant, ca[a][l].data);
 end;
 
-procedure drop(a: Ca; l: Line; state: CaState);
-begin
-  undefine ca[a][l].data;
-  ca[a][l].state := state;
-end;
-
 ruleset a: Ca; l: Line do
 
   -- An agent with an Evict outstanding holds the snoop until the Evict's
@@ -1215,7 +1266,7 @@ ruleset a: Ca; l: Line do
     & ca[a][l].state != CA_SEV & ca[a][l].state != CA_EEV & ca[a][l].state != CA_EVF
   ==>
     switch ca[a][l].state
-    case CA_I, CA_ISD, CA_IMD, CA_IMA:
+    case CA_I, CA_ISD, CA_IMD, CA_IMA, CA_AMO:
       send_resp(a, l, false, false);
 
     case CA_S:
@@ -1396,6 +1447,8 @@ end;
 
 -- START
 
+-- Memory starts with any value. Every choice is the same up to symmetry.
+ruleset lo: LoBit; hi: HiBit do
 startstate
   for w: Way do
     clear_entry(w);
@@ -1405,15 +1458,14 @@ startstate
     trk[l].active := false;
     undefine vic[l];
     vic[l].active := false;
-    mem[l].lo := 0;
-    mem[l].hi := 0;
+    mem[l].lo := lo;
+    mem[l].hi := hi;
     latest[l] := mem[l];
     undefine hb[l];
     hb[l].state := HB_NONE;
-    undefine amoq[l];
-    amoq[l].len := 0;
+    undefine chain[l];
+    chain[l].len := 0;
     io[l] := IO_IDLE;
-    io_req[l] := OP_NONE;
     undefine io_dhome[l];
     io_dhome[l].valid := false;
     undefine io_toag[l];
@@ -1421,7 +1473,7 @@ startstate
     for c: Ca do
       undefine ca[c][l];
       ca[c][l].state := CA_I;
-      req[c][l] := OP_NONE;
+      evict[c][l] := false;
       undefine snp[c][l];
       snp[c][l].op := SNP_NONE;
       undefine srsp[c][l];
@@ -1433,6 +1485,7 @@ startstate
       toag[c][l].msg := H_NONE;
     end;
   end;
+end;
 end;
 
 -- INVARIANTS
@@ -1577,14 +1630,14 @@ invariant "a home-owned entry has its home buffer line"
     home_entry(l) -> hb[l].state != HB_NONE
   end;
 
-invariant "a home buffer line has its entry or a victim"
+invariant "a home buffer line has its entry"
   forall l: Line do
-    hb[l].state != HB_NONE -> (home_entry(l) | vic[l].active)
+    hb[l].state != HB_NONE -> home_entry(l)
   end;
 
 invariant "atomics queue only on a resident line"
   forall l: Line do
-    amoq[l].len > 0 -> hb[l].state = HB_VALID
+    queued_on(l) -> hb[l].state = HB_VALID
   end;
 
 invariant "counted entry never empty"
@@ -1594,8 +1647,87 @@ invariant "counted entry never empty"
 
 liveness "every line drains"
   forall l: Line do
-    !trk[l].active & !vic[l].active & io_req[l] = OP_NONE & amoq[l].len = 0
+    !trk[l].active & !vic[l].active & chain[l].len = 0
     & forall a: Ca do
-        req[a][l] = OP_NONE
+        !evict[a][l]
       end
+  end;
+
+-- COVERS
+
+function chain_has(l: Line; op: Op): boolean;
+begin
+  for i: ChainPos do
+    if i < chain[l].len then
+      if chain[l].ent[i].op = op then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- an atomic queued behind a chained atomic, both behind a recall
+function queued_behind_recall(l: Line): boolean;
+begin
+  if !trk[l].active then
+    return false;
+  end;
+  if trk[l].phase != T_RECALL | trk[l].op = OP_WP then
+    return false;
+  end;
+  for i: ChainPos do
+    for j: ChainPos do
+      if i < j & j < chain[l].len then
+        if chain[l].ent[i].op = OP_AMO & !chain[l].ent[i].queued
+           & chain[l].ent[j].queued then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function queued_count(l: Line): ChainLen;
+var
+  n: ChainLen;
+begin
+  n := 0;
+  for i: ChainPos do
+    if i < chain[l].len then
+      if chain[l].ent[i].queued then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+cover "atomic queued behind a chained atomic and a recall"
+  exists l: Line do queued_behind_recall(l) end;
+
+cover "three atomics queued on a resident line"
+  exists l: Line do queued_count(l) = 3 end;
+
+cover "atomic fill with the dirty owner's data on its way"
+  exists l: Line do
+    trk[l].active & trk[l].op = OP_AMO
+    & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
+  end;
+
+cover "broadcast victim with an atomic waiting"
+  exists l: Line do
+    vic[l].active & vic[l].pending = CA_COUNT & chain_has(l, OP_AMO)
+  end;
+
+cover "WritePartial waiting to merge into the home buffer line"
+  exists l: Line do
+    trk[l].active & trk[l].phase = T_RECALL & trk[l].op = OP_WP & !io_dhome[l].valid
+  end;
+
+cover "WritePartial and a dirty owner's data both on their way"
+  exists l: Line do
+    trk[l].active & trk[l].op = OP_WP & !io_dhome[l].valid
+    & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
   end;
