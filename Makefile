@@ -95,6 +95,7 @@ model: $(addprefix model-,$(MODELS))
 # Four verifier threads, states kept unpacked and no scalarset schedules in the
 # traces, which trades memory and trace readability for speed.
 MODEL_THREADS ?= 4
+MODEL_TIMEOUT ?= 300
 RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules off
 
 model-%:
@@ -102,7 +103,7 @@ model-%:
 	@mkdir -p $(BUILD)/model
 	rumur $(RUMUR_FLAGS) --output $(BUILD)/model/$*.c model/$*.m
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
-	$(call step,model-$*,timeout 300 $(BUILD)/model/$*)
+	$(call step,model-$*,timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*)
 
 # FORMAL
 formal:

@@ -6,6 +6,8 @@ const
   WAY_COUNT: 2;
   REQ_TRK_COUNT: 2;
   VIC_TRK_COUNT: 2;
+  ONE_REQUEST: true;   -- an agent has one request outstanding at a time
+  ONE_ATOMIC: true;    -- one atomic request outstanding at a time
 
 type
   Agent: scalarset(AGENT_COUNT);
@@ -48,7 +50,7 @@ type
   end;
 
   Bounce: enum { B_NONE, B_NO_VICTIM, B_SET_BUSY, B_VICTIM_MATCH };
-  OpKind: enum { K_LOOKUP, K_EVICT, K_CLEAR };
+  OpKind: enum { K_LOOKUP, K_EVICT, K_REPLACE };
 
   NewVictim: record
     valid: boolean;
@@ -62,7 +64,6 @@ type
     valid: boolean;
     kind: OpKind;
     trk: ReqTrk;         -- lookup
-    vic: VicTrk;         -- clear pass
     atomic: boolean;
     line: Line;
     agent: Agent;
@@ -72,6 +73,7 @@ type
     bounce: Bounce;      -- D4
     victim: NewVictim;   -- D4
     dropped: Sharers;    -- D4, sharers an atomic invalidates
+    fill: boolean;       -- D4, the atomic must fill the home buffer
   end;
 
   TrkState: enum { T_FREE, T_WAIT, T_PEND, T_PIPE, T_LOCK };
@@ -83,17 +85,14 @@ type
     way: Way;
     pred: TrkId;         -- waits for this tracker or victim to release the line
     sharers: Sharers;    -- invalidated by an atomic
+    fill: boolean;       -- an atomic that still has to fill its line
   end;
 
-  -- A home buffer replacement holds its victim tracker from the engine's
-  -- choice. Its clear pass then removes the entry.
-  ClearState: enum { C_NONE, C_PEND, C_PIPE, C_DONE };
   Victim: record
     live: boolean;
     line: Line;
     sharers: Sharers;
     home: boolean;       -- writes a home buffer line back
-    pass: ClearState;
   end;
 
   AgentState: enum { A_NONE, A_REQ, A_HELD, A_EVICT };
@@ -115,7 +114,7 @@ var
   vic: array [VicTrk] of Victim;
   agent: array [Line] of array [Agent] of AgentState;
   truth: array [Line] of Truth;
-  resident: array [Line] of boolean;    -- line in the home buffer
+  resident: array [Line] of boolean;    -- line in the home buffer, which holds one
 
 -- ENTRY HELPERS
 
@@ -338,16 +337,30 @@ begin
   out.victim.valid := false;
   w := find_way(row, l);
 
-  -- The clear pass owns the line through its victim, so the entry must
-  -- still be the home-owned one that the engine chose.
-  if d3.kind = K_CLEAR then
-    out.vic := d3.vic;
-    if w < 0 then
-      error "clear pass finds no entry";
+  -- A replacement takes the line out through a victim tracker. A line that
+  -- is no longer home owned, is held, or finds no victim tracker stays, and
+  -- the engine tries again.
+  if d3.kind = K_REPLACE then
+    if w < 0 | victim_match(l) then
+      out.bounce := B_VICTIM_MATCH;
+      return;
     end;
-    if row[w].state != E_HOME then
-      error "clear pass finds an entry that is not home owned";
+    if row[w].state != E_HOME | mask[w] then
+      out.bounce := B_SET_BUSY;
+      return;
     end;
+    v := free_victim();
+    if !v.valid then
+      out.bounce := B_NO_VICTIM;
+      return;
+    end;
+    out.victim.valid := true;
+    out.victim.vic := v.vic;
+    out.victim.line := l;
+    for b: Agent do
+      out.victim.sharers[b] := false;
+    end;
+    out.victim.home := true;
     clear_entry(row[w]);
     out.write.valid := true;
     out.write.way := w;
@@ -364,6 +377,7 @@ begin
   if d3.kind = K_LOOKUP then
     out.trk := d3.trk;
     out.atomic := d3.atomic;
+    out.fill := false;
     for b: Agent do
       out.dropped[b] := false;
     end;
@@ -393,11 +407,12 @@ begin
 
   if w >= 0 then
     if d3.atomic then
-      if row[w].state != E_HOME then
-        if resident[l] then
-          error "line enters the home buffer twice";
+      if row[w].state = E_HOME then
+        if !resident[l] then
+          error "atomic binds to a line not in the home buffer";
         end;
-        resident[l] := true;
+      else
+        out.fill := true;
         out.dropped := truth[l].sharers;
         undefine row[w];
         row[w].state := E_HOME;
@@ -409,6 +424,9 @@ begin
       end;
     elsif row[w].state = E_HOME then
       -- recall
+      if !resident[l] then
+        error "recall of a line not in the home buffer";
+      end;
       resident[l] := false;
       undefine row[w];
       row[w].state := E_PTR;
@@ -451,10 +469,7 @@ begin
     undefine row[w];
     row[w].tag := l;
     if d3.atomic then
-      if resident[l] then
-        error "line enters the home buffer twice";
-      end;
-      resident[l] := true;
+      out.fill := true;
       row[w].state := E_HOME;
     else
       row[w].state := E_PTR;
@@ -546,8 +561,8 @@ begin
     ram[d4.write.way] := d4.write.entry;
   end;
 
-  if d4.kind = K_CLEAR then
-    vic[d4.vic].pass := C_DONE;
+  if d4.kind = K_REPLACE then
+    -- a refused replacement is tried again by the engine
   elsif d4.kind = K_EVICT then
     if agent[d4.line][d4.agent] != A_EVICT then
       error "Comp for an Evict that is not outstanding";
@@ -562,6 +577,7 @@ begin
       trk[t].state := T_LOCK;
       trk[t].way := d4.write.way;
       trk[t].sharers := d4.dropped;
+      trk[t].fill := d4.fill;
     else
       v := live_victim_on(d4.line);
       if d4.bounce = B_VICTIM_MATCH & v.valid then
@@ -579,7 +595,6 @@ begin
       vic[nv.vic].line := nv.line;
       vic[nv.vic].sharers := nv.sharers;
       vic[nv.vic].home := nv.home;
-      vic[nv.vic].pass := C_NONE;
       for u: ReqTrk do
         if trk[u].state = T_PEND then
           if trk[u].line = nv.line then
@@ -595,7 +610,7 @@ end;
 
 -- Issue is a D0 choice: a bubble, a tracker lookup or an Evict from
 -- admission. Stages are evaluated from the registers of the cycle.
-procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; v: VicTrk; l: Line; a: Agent);
+procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; l: Line; a: Agent);
 var
   n1: Stage;
   n2: Stage;
@@ -614,18 +629,23 @@ begin
     if d4.valid then
       patch(n3.row, n3.mask, d4.write);
     end;
+    if n3.kind = K_EVICT then
+      undefine n3.mask;
+    end;
   end;
 
   -- D1 data out and busy-way mask from the tracker registers
   clear_stage(n2);
   if d1.valid then
     n2 := d1;
-    for w: Way do
-      n2.mask[w] := false;
-    end;
-    for u: ReqTrk do
-      if trk[u].state = T_LOCK then
-        n2.mask[trk[u].way] := true;
+    if n2.kind != K_EVICT then
+      for w: Way do
+        n2.mask[w] := false;
+      end;
+      for u: ReqTrk do
+        if trk[u].state = T_LOCK then
+          n2.mask[trk[u].way] := true;
+        end;
       end;
     end;
   end;
@@ -641,10 +661,8 @@ begin
       n1.line := trk[t].line;
       n1.agent := trk[t].agent;
       trk[t].state := T_PIPE;
-    elsif kind = K_CLEAR then
-      n1.vic := v;
-      n1.line := vic[v].line;
-      vic[v].pass := C_PIPE;
+    elsif kind = K_REPLACE then
+      n1.line := l;
     else
       n1.line := l;
       n1.agent := a;
@@ -666,6 +684,15 @@ begin
   d3 := n3;
   d2 := n2;
   d1 := n1;
+
+  -- Drop window entries that no op in D1 or D2 will patch with, so that
+  -- states differing only in dead history merge.
+  if !d2.valid then
+    clear_write(hist[2]);
+    if !d1.valid then
+      clear_write(hist[1]);
+    end;
+  end;
 end;
 
 rule "clock, bubble"
@@ -673,11 +700,10 @@ rule "clock, bubble"
 ==>
 var
   t: ReqTrk;
-  v: VicTrk;
   l: Line;
   a: Agent;
 begin
-  clock(K_LOOKUP, false, t, v, l, a);
+  clock(K_LOOKUP, false, t, l, a);
 end;
 
 ruleset t: ReqTrk do
@@ -685,29 +711,42 @@ ruleset t: ReqTrk do
     trk[t].state = T_PEND
   ==>
   var
-    v: VicTrk;
     l: Line;
     a: Agent;
   begin
-    clock(K_LOOKUP, true, t, v, l, a);
+    clock(K_LOOKUP, true, t, l, a);
   end;
 end;
 
-ruleset v: VicTrk do
-  rule "clock, clear pass"
-    vic[v].live & vic[v].pass = C_PEND
-  ==>
-  var
-    t: ReqTrk;
-    l: Line;
-    a: Agent;
-  begin
-    clock(K_CLEAR, true, t, v, l, a);
-  end;
+function replace_in_flight(): boolean;
+begin
+  return (d1.valid & d1.kind = K_REPLACE) | (d2.valid & d2.kind = K_REPLACE)
+         | (d3.valid & d3.kind = K_REPLACE) | (d4.valid & d4.kind = K_REPLACE);
 end;
 
--- Evicts wait while a line is in the home buffer, also to bound the run.
-function none_resident(): boolean;
+function line_leaving(): boolean;
+begin
+  for v: VicTrk do
+    if vic[v].live & vic[v].home then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function fill_waiting(): boolean;
+begin
+  for t: ReqTrk do
+    if trk[t].state = T_LOCK & trk[t].atomic then
+      if trk[t].fill then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function slot_free(): boolean;
 begin
   for x: Line do
     if resident[x] then
@@ -717,15 +756,29 @@ begin
   return true;
 end;
 
-ruleset l: Line; a: Agent do
-  rule "clock, Evict"
-    agent[l][a] = A_HELD & none_resident()
+-- A fill that finds the home buffer full makes the engine send its line to
+-- the directory, one replacement at a time and none while a line is still
+-- leaving.
+ruleset l: Line do
+  rule "clock, replacement"
+    resident[l] & fill_waiting() & !replace_in_flight() & !line_leaving()
   ==>
   var
     t: ReqTrk;
-    v: VicTrk;
+    a: Agent;
   begin
-    clock(K_EVICT, true, t, v, l, a);
+    clock(K_REPLACE, true, t, l, a);
+  end;
+end;
+
+ruleset l: Line; a: Agent do
+  rule "clock, Evict"
+    agent[l][a] = A_HELD
+  ==>
+  var
+    t: ReqTrk;
+  begin
+    clock(K_EVICT, true, t, l, a);
   end;
 end;
 
@@ -733,18 +786,25 @@ end;
 
 -- A new request joins the tail of its line's chain, which is the other
 -- request tracker on the line if there is one, else a live victim.
--- To bound the run, an atomic is admitted only while no other request
--- tracker is busy, and only on the resident line if there is one.
-function atomic_allowed(l: Line): boolean;
+function request_allowed(a: Agent): boolean;
 begin
-  for u: ReqTrk do
-    if trk[u].state != T_FREE then
-      return false;
+  if ONE_REQUEST then
+    for x: Line do
+      if agent[x][a] = A_REQ then
+        return false;
+      end;
     end;
   end;
-  for x: Line do
-    if x != l & resident[x] then
-      return false;
+  return true;
+end;
+
+function atomic_allowed(): boolean;
+begin
+  if ONE_ATOMIC then
+    for u: ReqTrk do
+      if trk[u].state != T_FREE & trk[u].atomic then
+        return false;
+      end;
     end;
   end;
   return true;
@@ -752,7 +812,8 @@ end;
 
 ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
   rule "request admitted"
-    trk[t].state = T_FREE & agent[l][a] = A_NONE & (!atomic | atomic_allowed(l))
+    trk[t].state = T_FREE & agent[l][a] = A_NONE & request_allowed(a)
+    & (!atomic | atomic_allowed())
   ==>
   var
     v: VicSel;
@@ -778,18 +839,26 @@ ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
 end;
 
 -- An atomic that invalidated sharers waits for their answers, which an
--- evicting sharer holds until its Evict's Comp.
+-- evicting sharer holds until its Evict's Comp. Its fill then needs the one
+-- home buffer line to be free, and its own atomic issues with the fill.
 ruleset t: ReqTrk do
   rule "tracker completes"
     trk[t].state = T_LOCK
     & (!trk[t].atomic
-       | forall a: Agent do
-           !(trk[t].sharers[a] & agent[trk[t].line][a] = A_EVICT)
-         end)
+       | ((!trk[t].fill | slot_free())
+          & forall a: Agent do
+              !(trk[t].sharers[a] & agent[trk[t].line][a] = A_EVICT)
+            end))
   ==>
   var
     me: TrkId;
   begin
+    if trk[t].atomic & trk[t].fill then
+      if resident[trk[t].line] then
+        error "line enters the home buffer twice";
+      end;
+      resident[trk[t].line] := true;
+    end;
     if trk[t].atomic then
       for a: Agent do
         if trk[t].sharers[a] & agent[trk[t].line][a] = A_HELD then
@@ -814,7 +883,6 @@ end;
 ruleset v: VicTrk do
   rule "victim completes"
     vic[v].live
-    & (vic[v].pass = C_NONE | vic[v].pass = C_DONE)
     & forall a: Agent do
         !(vic[v].sharers[a] & agent[vic[v].line][a] = A_EVICT)
       end
@@ -839,26 +907,6 @@ ruleset v: VicTrk do
     wake(me, vic[v].line);
     undefine vic[v];
     vic[v].live := false;
-  end;
-end;
-
--- The engine replaces a resident line with no transaction on it. Its victim
--- tracker goes into the CAM at once, so later requests queue behind it.
-ruleset v: VicTrk; l: Line do
-  rule "home buffer replacement"
-    resident[l] & victim_usable(v) & !victim_match(l)
-    & forall t: ReqTrk do
-        trk[t].state = T_FREE | trk[t].line != l
-      end
-  ==>
-    undefine vic[v];
-    vic[v].live := true;
-    vic[v].line := l;
-    for a: Agent do
-      vic[v].sharers[a] := false;
-    end;
-    vic[v].home := true;
-    vic[v].pass := C_PEND;
   end;
 end;
 
@@ -909,9 +957,14 @@ invariant "victim line never matches a locked tracker"
     end
   end;
 
-invariant "a home-owned entry is in the home buffer"
+invariant "a home-owned entry is in the home buffer or its fill is held"
   forall l: Line do
-    truth[l].home -> resident[l]
+    truth[l].home ->
+      (resident[l]
+       | (d4.valid & d4.kind = K_LOOKUP & d4.line = l & d4.bounce = B_NONE & d4.fill)
+       | exists t: ReqTrk do
+           trk[t].state = T_LOCK & trk[t].atomic & trk[t].line = l & trk[t].fill
+         end)
   end;
 
 invariant "a locked line keeps its entry"
@@ -951,4 +1004,29 @@ liveness "requests and Evicts drain"
     forall a: Agent do
       agent[l][a] != A_REQ & agent[l][a] != A_EVICT
     end
+  end;
+
+-- COVERS
+
+cover "replacement takes its line out"
+  d4.valid & d4.kind = K_REPLACE & d4.victim.valid;
+
+cover "replacement refused on a busy way"
+  d4.valid & d4.kind = K_REPLACE & d4.bounce = B_SET_BUSY;
+
+cover "lookup in D3 behind the replacement of its line in D4"
+  d4.valid & d4.kind = K_REPLACE & d4.victim.valid
+  & d3.valid & d3.kind = K_LOOKUP & d3.line = d4.line;
+
+cover "miss in D3 behind a replacement in D4"
+  d4.valid & d4.kind = K_REPLACE & d4.victim.valid
+  & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line
+  & find_way(d3.row, d3.line) < 0;
+
+cover "fill waiting for the home buffer"
+  fill_waiting();
+
+cover "atomic bound to a resident line"
+  exists t: ReqTrk do
+    trk[t].state = T_LOCK & trk[t].atomic & !trk[t].fill
   end;
