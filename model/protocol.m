@@ -3,7 +3,7 @@
 const
   CA_COUNT: 3;
   PTR_COUNT: 2;
-  LINE_COUNT: 1;       -- lines modelled in full, a second line only takes and frees ways
+  LINE_COUNT: 1;       -- lines modelled in full, a second line only takes ways and the home buffer slot
   WAY_COUNT: 1;
   CHAIN_LEN: 4;        -- one request per agent and line
   CA_ATOMICS: true;
