@@ -5,68 +5,95 @@ We model-check the coherence protocol and the directory pipeline with Rumur
 before their RTL is written. There are two Murphi models, both in ``model/``:
 
 - ``protocol.m`` holds the messages. Every agent is a state machine, the home
-  is the directory plus one tracker per line, and a message that a state does
-  not expect stops the run with an error.
+  is the directory plus one tracker and one wait chain per line, and a
+  message that a state does not expect stops the run with an error.
 - ``pipeline.m`` holds the directory pipeline cycle by cycle, with the RAM
   row, stages D0 to D4, the forwarding window, busy-way claims, the tracker
-  CAM, the victim trackers, home-owned entries and the clear pass.
+  CAM, the victim trackers, home-owned entries and home buffer replacements.
 
-Both models pass at the sizes below, but the pipeline model takes longer
-than the five minutes that ``make model`` allows, so ``make model-pipeline``
-fails on its time limit. Before the far atomics were added,
-neither found a counterexample against the architecture. With the atomics,
-the models showed four gaps in the atomic text of the architecture, which are
-listed under Findings with the rule that closes each. Where the architecture
-was silent we had to choose, and those choices are listed per model. The
-choices marked as rules must go into the specification.
+Before the far atomics were added, neither model found a counterexample
+against the architecture. With the atomics, the models showed four gaps in the
+atomic text of the architecture, which are listed under Findings. The
+architecture has since closed each of them, partly with other rules than the
+ones we first modelled, and both models now follow its current text. Where the
+architecture was silent we had to choose, and those choices are listed per
+model.
 
 Running the models
 ------------------
 
 ``make model`` runs both. It is not part of CI. Each model is translated to C,
 compiled and run, and a run that reports an error, a failed liveness property,
-a deadlock or that passes five minutes fails::
+an unreached cover, a deadlock or that passes five minutes fails. The limit
+is ``MODEL_TIMEOUT`` (300 seconds), and the steps are::
 
    mkdir -p build/model
-   rumur --output build/model/protocol.c model/protocol.m
+   rumur --threads 4 --pack-state off --scalarset-schedules off \
+         --output build/model/protocol.c model/protocol.m
    cc -O2 -mcx16 -o build/model/protocol build/model/protocol.c -lpthread
    timeout 300 build/model/protocol
-   rumur --output build/model/pipeline.c model/pipeline.m
-   cc -O2 -mcx16 -o build/model/pipeline build/model/pipeline.c -lpthread
-   timeout 300 build/model/pipeline
 
-Rumur comes from the Debian package ``rumur``. The verifier uses every core
-of the machine. Deadlock detection is Rumur's default (a state whose every
-enabled rule leads back to itself is a deadlock). Both models use scalarsets,
-so the counts below are after symmetry reduction.
+and the same for ``pipeline``. Rumur comes from the Debian package
+``rumur``. The settings trade memory and the readability of traces for
+speed, as Rumur describes them. We did not time them against the defaults.
 
-.. list-table:: Results on the 8-core build machine
+- The verifier runs four threads (``MODEL_THREADS`` in the Makefile).
+- States are stored unpacked, which takes more memory and saves the bit
+  extraction on every access.
+- Scalarset schedules are off. A counterexample trace then prints scalarset
+  values as the verifier stored them after symmetry reduction, so an agent or
+  a line can seem to change its name between two steps. To read a trace,
+  rerun with ``--scalarset-schedules on``.
+- Symmetry reduction is Rumur's heuristic one, over every scalarset. It can
+  keep more than one state of a symmetry class, which costs time and never
+  coverage.
+
+Rumur keeps every state in full. It has no hash compaction and no bit-state
+search, so no state can be lost to a hash collision, and the counts below are
+the states that the verifier stored. Deadlock detection is Rumur's default (a
+state whose every enabled rule leads back to itself is a deadlock).
+
+Rumur proves liveness after the search, in one thread, by expanding every
+state that has not yet been seen to reach the goal. That pass takes more than
+half of each run, so the run time grows faster with the state count than the
+thread count suggests.
+
+.. list-table:: Results of ``make model-protocol`` and ``make model-pipeline``
    :header-rows: 1
+   :widths: 10 40 12 12 14 12
 
    * - Model
      - Size
      - States
      - Rules fired
-     - Time
+     - Verifier time (search)
      - Result
    * - protocol
-     - 3 caching agents, 1 I/O agent sending atomics, 2 pointers, 1 way, 1 home buffer slot, 1 full line and a second line that takes and frees the way and the slot
-     - 288,638
-     - 1,332,396
-     - 79 s
-     - no error, liveness proved
+     - 3 caching agents and 1 I/O agent, every one sending atomics, ReadOnce
+       and WritePartial, 2 pointers, 1 way, 1 home buffer slot, 1 full line
+       and a second line that takes and frees the way and the slot
+     - 1,525,927
+     - 6,051,889
+     - 248 s (115 s)
+     - no error, every cover reached, liveness proved
    * - pipeline
-     - 2 ways, 3 lines in the set, 2 agents, 1 pointer, 2 request and 2 victim trackers, home-owned entries and clear passes
-     - 6,453,920
-     - 24,757,044
-     - 739 s
-     - no error, liveness proved
+     - 2 ways, 3 lines in the set, 2 agents with one request outstanding
+       each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
+       time, a home buffer of one line
+     - 3,487,179
+     - 12,882,927
+     - 613 s (138 s)
+     - no error, every cover reached, liveness proved
 
-The times were taken while other jobs shared the machine (load average
-60 to 110 on 8 cores), and they vary with that load by a factor of ten. The
-pipeline run was started by hand without the time limit. Before the atomics
-were added, the protocol model had 2,466,532 states and the pipeline model
-2,868,759, and both ran within about three minutes on an idle machine.
+Both runs used four threads on the 8-core build machine while other jobs
+loaded it, with a load average between 39 and 47 from ``uptime`` before and
+after each run, so each thread had a small share of a core. We raised
+``MODEL_TIMEOUT`` to let the pipeline run finish. At that load the protocol
+verifier finishes within the five minutes and the pipeline verifier does
+not: its search ends after 138 s, and the liveness pass in one thread takes
+the remaining 475 s. Counting translation and compilation, the whole target
+used 110 s of processor time for the protocol model and 314 s for the
+pipeline model, from ``time``. We had no quiet machine to measure on.
 
 Protocol model
 --------------
@@ -77,12 +104,15 @@ Contents
 Each caching agent keeps its own MESI state per line and the transient states
 of its one outstanding request: ReadShared, ReadUnique, Upgrade (with the copy
 still held or already lost to a SnpInv), Evict from S or E, Evict after an
-early forward, and WriteBack before and after its buffer has been snooped. A
-store moves E to M silently. The I/O agent issues ReadOnce and WritePartial.
+early forward, WriteBack before and after its buffer has been snooped, and an
+atomic. A store moves E to M silently. The I/O agent issues ReadOnce,
+WritePartial and atomics.
 
-The home applies each request as one atomic pass through the directory, which
-writes the final entry at once as D4 does, and starts the snoops and memory
-read. The tracker then collects snoop responses, replies, waits for CompAck on
+Every request but an Evict joins the wait chain of its line in arrival order,
+and the head of the chain looks the line up once no tracker or victim holds
+it. The lookup is one atomic pass through the directory, which writes the
+final entry at once as D4 does, and starts the snoops and memory read. The
+tracker then collects snoop responses, replies, waits for CompAck on
 ReadShared, ReadUnique and Upgrade, and takes write data. Every row of the
 directory action table is modelled, with these rules:
 
@@ -109,10 +139,11 @@ data to memory and frees. A request on the victim's line waits until the
 victim is done, which is the victim-match bounce and replay. With two
 pointers, a third sharer turns the entry to counted mode.
 
-Line data has two lanes of one bit. Caching agents store into the high lane
-and the I/O agent writes the low lane, so a partial write always has to be
-merged with the rest of the line. A ghost copy holds the latest value of each
-line.
+Line data has two lanes of one bit. Caching agents and atomics write the high
+lane and the I/O agent writes the low lane, so a partial write always has to
+be merged with the rest of the line. A ghost copy holds the latest value of
+each line. The bit values are scalarsets, because the checks only compare
+them, so states that differ by flipping every copy of a lane are one state.
 
 Checks:
 
@@ -126,74 +157,85 @@ Checks:
 - no line has a live victim and an active tracker, and a victim's line has no
   entry,
 - a counted entry is never at zero,
-- every line can always drain to no tracker, no victim and no queued request
+- every line can always drain to no tracker, no victim and an empty chain
   (Rumur liveness), and no deadlock.
 
 Sending a second message into an occupied slot is an error too, which makes
 the one-request-per-line rule and the one-snoop-per-line rule checked
 assumptions instead of silent ones.
 
-The I/O agent sends atomics. Admission, DBIDResp and the operand are one
-step. An atomic joins the engine queue of a resident line at once when no
-tracker holds the line and nothing waits in its chain. Otherwise it waits in
-the chain and looks up like any other request. A lookup that finds the line
-home owned puts the atomic into the engine queue and releases the line. Any
-other lookup makes the entry home owned, sends SnpInv to the sharers or
-SnpInvData to the owner, claims the home buffer slot and fills it with the
-owner's data, or with memory when the owner sent none. That tracker holds
-the line until its own atomic has executed. The engine executes the head of
-the queue on the home buffer line, flips the high lane and returns the old
-value.
+Far atomics
+~~~~~~~~~~~
+
+Every agent sends atomics. Admission, DBIDResp and the operand are one step.
+An atomic joins the chain as a queued atomic, bound to the resident line, when
+the line is in the home buffer, no victim is live on it, and the line has no
+tracker or an atomic at the tail of its chain. Any other atomic joins as a
+request that looks the line up. A queued atomic at the head of the chain
+issues without a lookup once no tracker or victim holds the line, and the
+engine executes it on the home buffer line, flips the high lane and returns
+the old value. Atomics of one line therefore execute in arrival order.
+
+An atomic that looks the line up and finds it home owned binds and issues at
+once. Any other lookup makes the entry home owned, sends SnpInv to the sharers
+or SnpInvData to the owner, claims the home buffer slot, and fills it with the
+owner's data or, when the owner sent none, with memory. The fill and the
+tracker's own atomic are one step, because the tracker holds the line between
+them.
 
 A ReadShared, ReadUnique or Upgrade that finds the line home owned holds the
-line and waits until no atomic is queued. The ReadShared then writes the line
-to memory and gets CompData E, and ReadUnique and Upgrade get CompData M. A
-line leaves the home buffer in one of three ways:
+line until its copy and release, a separate step. The ReadShared writes the
+line to memory and gets CompData E, and ReadUnique and Upgrade get CompData M.
+A ReadOnce on a home-owned line gets the home buffer line at its lookup, and a
+WritePartial waits for its data and merges it into the home buffer line.
 
-- recall by one of these requests,
+A line leaves the home buffer in one of three ways:
+
+- recall by a ReadShared, ReadUnique or Upgrade,
 - replacement, when the second line needs the slot. The engine takes a
-  resident line with no atomic queued and no tracker on it, a clear pass
-  removes the entry, and a victim holds the line until the write-back,
-- directory victimization by a miss of the second line. The victim writes
-  the line back once no atomic is queued on it.
+  resident line with no atomic queued and no tracker on it, and the clear,
+  the copy and the write-back are one step,
+- directory victimization by a miss of the second line. The copy and the
+  write-back are one step with the victim's creation.
 
-Added checks:
+Atomics still queued on a line that leaves drop back to requests that look
+the line up, in their places in the chain.
+
+Added checks and covers:
 
 - no caching agent holds a copy while the line is in the home buffer,
 - the home buffer line holds the latest value, and a fill from memory reads
   the latest value,
-- a home-owned entry has its home buffer line, and a home buffer line has
-  its entry or a victim,
-- atomics queue only on a resident line,
-- every line drains to an empty engine queue as well.
+- a home-owned entry has its home buffer line, and a home buffer line has its
+  entry,
+- atomics queue only on a resident line, and an atomic executes only on a
+  line in the home buffer,
+- covers, each of which must be reached: an atomic queued behind a chained
+  atomic, both behind a recall (the case of review finding TR-2), three
+  atomics queued on a resident line, an atomic fill with a dirty owner's data
+  on its way, a broadcast victim with an atomic waiting, a WritePartial
+  waiting to merge into the home buffer line, and a WritePartial with a dirty
+  owner's data on its way.
 
 Left out
 ~~~~~~~~
 
-- Atomics from the caching agents, and more than one atomic queued on a
-  line. With atomics from every agent the run passed 11 million states in
-  five minutes without finishing, so only the I/O agent sends them. The order
-  of two atomics is checked by a separate run (see Findings).
-- ReadOnce and WritePartial of the I/O agent (``READ_ONCE`` and
-  ``WRITE_PARTIAL`` are false), in the ``make model`` run. With both set to
-  true, the model has 5,346,220 states (25,866,760 rules fired) and took 34
-  minutes on two threads of the shared machine, with no error and liveness
-  proved. That run covers ReadOnce and WritePartial against a home-owned
-  line, including the merge into the home buffer line.
-- The window between the engine's choice of a line to replace and its clear
-  pass. They are one step here, and the window is in the pipeline model.
-- Fill read errors, and flush.
-- Protocol retry and credit grants. Admission always finds a tracker.
-- Memory errors and the removal pass after a failed read.
-- ECC, scrub, flush and init.
-- The second line in full. With both lines in full the run reached 27
-  million states in five minutes without finishing, so the second line only
-  takes the way
-  (replacing an unlocked entry of the first line exactly as a real miss does)
-  and frees it again. Its own victims and trackers touch nothing that the
+- The second line in full. With both lines in full, an earlier version of
+  the model passed 27 million states in five minutes without finishing, so
+  the second line only takes the way (replacing an unlocked entry of the
+  first line exactly as a real miss does), frees it again, and takes the
+  home buffer slot. Its own victims and trackers touch nothing that the
   first line sees.
-- Arrival order in the wait chains. A queued request may look up in any
-  order once the line is free, which covers every chain order.
+- The ALU operations. Every atomic flips the high lane, so the model checks
+  where and in which order atomics execute, not what they compute.
+- The engine's issue pipeline. An atomic executes in the step that issues it,
+  so no atomic is ever in flight when a copy or a write-back runs.
+- The window between a replacement's choice and its clear pass, and between
+  the creation of a home-owned victim and its write-back. They are one step
+  here, and the replacement window is in the pipeline model.
+- Fill read errors, memory errors and the removal pass after a failed read.
+- Protocol retry and credit grants. Admission always finds a tracker.
+- ECC, scrub, flush and init.
 - The I/O agent's full-line write (a WritePartial with every byte enabled).
 
 Decisions
@@ -228,16 +270,16 @@ The remaining choices follow the architecture and do not change it:
 - A pointer-mode entry whose last pointer is removed frees itself, as a
   counted entry does at zero.
 - Victim choice takes an invalid way first, else a way whose line is not
-  locked.
+  locked. A resident line with atomics queued but no tracker can be
+  victimized.
 - The tracker's summary, its fix-up pass and its reply form one step. Evicts
   of other agents can still pass between the lookup and that step.
-- An atomic gets DBIDResp with its tracker, also when it has to wait in the
-  chain, so the operand waits in the tracker's operand row.
-- A fill claims its home buffer slot at lookup, and its tracker holds the
-  line until its own atomic has executed.
-- Victim choice skips a line held by a tracker. A resident line with atomics
-  queued but no tracker can be victimized, and its victim then waits for
-  them.
+- An atomic gets DBIDResp with its tracker, also when it waits in the chain.
+- The response that ends a request of the I/O agent, and an atomic's result to
+  a caching agent, are taken in the step that sends them. The agent only goes
+  idle on them and may issue again at any later step. DBIDResp stays in its
+  channel until the I/O agent answers it, so a WritePartial's data can come
+  late.
 
 Pipeline model
 --------------
@@ -248,8 +290,8 @@ Contents
 One set with two ways and three lines, so any two lines fill the set and the
 third replaces one of them. An entry has one pointer slot, so the second
 sharer turns it to counted mode with a count of 2. Two agents issue
-ReadShared-type lookups through two request trackers and Evicts through
-admission. Two victim trackers take the replaced entries.
+ReadShared-type lookups and atomics through two request trackers and Evicts
+through admission. Two victim trackers take the replaced entries.
 
 Every clock step moves every stage at once, from the registers of that cycle:
 
@@ -260,9 +302,9 @@ Every clock step moves every stage at once, from the registers of that cycle:
      - Modelled work
    * - D0
      - One op from a nondeterministic source: a bubble, a pending tracker's
-       lookup, or an Evict from an agent that holds a line. The RAM row is
-       read at the end of D0 and shows the contents before the write made in
-       the same cycle.
+       lookup, a home buffer replacement, or an Evict from an agent that holds
+       a line. The RAM row is read at the end of D0 and shows the contents
+       before the write made in the same cycle.
    * - D1
      - Row out. The busy-way mask is read from the tracker registers.
    * - D2
@@ -272,7 +314,8 @@ Every clock step moves every stage at once, from the registers of that cycle:
    * - D3
      - Patches the way written by the op now in D4, with its claim. Victim
        match against the live victims and the one being created in D4, tag
-       compare, sharer add or remove, way choice, bounce, victim creation.
+       compare, sharer add or remove, way choice, bounce, victim creation,
+       and the replacement's decision.
    * - D4
      - RAM write, result to the tracker (lock with the way, or bounce), victim
        creation, Comp for an Evict.
@@ -290,16 +333,20 @@ complete at any time, and completion wakes the next tracker in the chain.
 Requests are ReadShared-type lookups or atomics. An atomic that hits a
 pointer or counted entry makes it home owned and drops the sharers, and its
 tracker completes only after their Evicts have passed D4, as a victim does.
-An atomic miss allocates a home-owned entry. A ReadShared-type lookup that
-hits a home-owned entry is a recall and writes a pointer entry. An Evict that
-finds a home-owned entry writes nothing.
+An atomic miss allocates a home-owned entry. Either way the atomic must then
+fill the home buffer, which holds one line here, and its tracker completes
+with the fill once the buffer is free. An atomic that hits a home-owned entry
+binds to the resident line. A ReadShared-type lookup that hits a home-owned
+entry is a recall and writes a pointer entry. An Evict that finds a
+home-owned entry writes nothing.
 
-The engine may choose a resident line for replacement when a victim tracker
-is usable and no request tracker is on the line. The victim tracker enters
-the CAM at once, so later requests queue behind it, and it issues a clear
-pass through D0. In D3 the clear pass must find the home-owned entry, and it
-writes the way invalid without a claim. The victim completes after its clear
-pass. A ghost bit per line records whether the line is in the home buffer.
+While a fill waits for the home buffer, the engine sends the resident line to
+D0 as a replacement, one at a time and none while a line is still leaving. D3
+takes the line out when its entry is home owned, its way is not busy, it
+matches no victim and a victim tracker is usable: it writes the way invalid
+without a claim, and D4 creates a victim that writes the line back. Otherwise
+the replacement is refused, and the engine sends it again later. A ghost bit
+per line records whether the line is in the home buffer.
 
 A ghost copy of the directory (entry present, home owned, set of sharers)
 advances at D3 in issue order. Checks:
@@ -313,100 +360,47 @@ advances at D3 in issue order. Checks:
 - no two live victims share a line,
 - every Evict gets exactly one Comp: an outstanding Evict is always in a
   stage, and a Comp for an Evict that is not outstanding is an error,
-- a home-owned entry is in the home buffer, a line enters the home buffer
-  only once, and a victim that writes a home buffer line back finds it there
-  (no line is written back twice),
-- a clear pass finds the home-owned entry it was issued for,
+- a home-owned entry is in the home buffer or belongs to an atomic whose fill
+  is still to come, a line enters the home buffer only once, a recall or a
+  binding atomic finds its line there, and a victim that writes a home buffer
+  line back finds it there (no line is written back twice),
+- a replacement finds a home-owned entry or is refused,
 - every request and every Evict can always complete (Rumur liveness), and no
   deadlock.
 
-The sequences of the three pipeline findings of the design review are in the
-state space: an Evict in D3 behind a replacing miss in D4, a victim created
-on a line whose tracker has not looked up, and a miss two cycles behind a hit
-whose claim it must see. To confirm that the model reaches them, we removed
-each fix in a copy of the model. Every copy failed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Fix removed
-     - Check that failed
-     - States to the error
-   * - D2 merges the claim of the op in D4 (review finding DR-4)
-     - a locked line keeps its entry
-     - 18,727
-   * - D3 matches the victim being created in D4 for lookups (DR-3)
-     - victim line never matches a locked tracker
-     - 20,978
-   * - an Evict on a victim match gets Comp (DR-2)
-     - every outstanding Evict is in the pipeline
-     - 1,731
-   * - D2 patches oldest first
-     - D3 sees a stale or corrupt row
-     - 1,207
-   * - D3 patches the op in D4
-     - D3 sees a stale or corrupt row
-     - 45
-   * - D3 skips ways whose line has a live victim
-     - one live victim per line
-     - 18,225
-   * - the engine's choice checks the victim being created in D4
-     - one live victim per line
-     - 18,232
-   * - the engine's choice excludes lines with a tracker in the pipeline
-       (only locked lines excluded)
-     - victim line never matches a locked tracker
-     - 113
-
-These copies run without the liveness property, because Rumur proves
-liveness only after the full search. The same was done to the protocol
-model. Answering SnpInv while an Evict is
-outstanding, instead of holding the response, failed after 11,971 states.
-Leaving out the was-evicting fix-up pass failed after 4,470 states, where the
-stale pointer sent SnpInv to an agent whose WriteBack was outstanding. For the
-atomics, each copy below removes one rule from the protocol model, with
-ReadOnce and WritePartial on:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rule removed
-     - Check that failed
-     - States to the error
-   * - a recall waits until no atomic is queued
-     - atomics queue only on a resident line
-     - 1,023
-   * - a directory victim of a home-owned line waits until no atomic is queued
-     - atomics queue only on a resident line
-     - 1,021
-   * - replacement only of a line with no tracker on it
-     - victim and tracker never share a line
-     - 1,016
-   * - victim choice skips the line of a pending replacement (choice and clear
-       pass as separate steps)
-     - victim created on a line with a live victim
-     - 313
+Covers, each of which must be reached: a replacement that takes its line
+out, one refused on a busy way, a lookup in D3 behind the replacement of its
+line in D4, a miss in D3 behind a replacement in D4, a fill waiting for the
+home buffer, and an atomic bound to a resident line.
 
 Left out
 ~~~~~~~~
 
+- Two requests of one agent at a time, and two atomics at a time. In the
+  ``make model`` run an agent has one request outstanding (``ONE_REQUEST``)
+  and one atomic is outstanding in the slice (``ONE_ATOMIC``). An atomic's
+  fill still meets the resident line that it must replace, and reads, Evicts,
+  victims and other agents' requests run beside every atomic flow. With
+  both limits off we ran the model by hand, without its covers and with the
+  flags of ``make model``. Its search went through about 7.8 million
+  states without an error, and we stopped its liveness pass after 20
+  minutes, so that size has no liveness result. The fault copies below show
+  what the limits hide.
+- A replacement refused for lack of a victim tracker. It needs two live
+  victims on lines other than the resident line and the filling one, which
+  takes a fourth line in the set.
 - Fix-up and removal passes, scrub, the init sweep and ECC replays. Only
-  lookups, clear passes and Evicts enter D0.
+  lookups, replacements and Evicts enter D0.
 - Other sets. Every op is on the one set, so the set compare of the
   forwarding window is not exercised.
 - PLRU. Victim choice takes an invalid way first, else the lowest-numbered
   way that is not busy.
 - The reservation of a freed victim tracker for the oldest tracker bounced
-  for lack of one.
+  for lack of one, and the set reservation that is out of the build (review
+  finding TR-1).
 - D0 priority. Sources are chosen freely, which covers the stated order.
+- The hold between two replacements. Any number of cycles may pass.
 - Owned entries and snoops. They are in the protocol model.
-- More than one atomic at a time, a second resident line, and Evicts while
-  a line is resident. An atomic is admitted only while no other request
-  tracker is busy and no other line is resident, and Evicts wait while a line
-  is resident. With atomics admitted freely the run passed 5 million states
-  in nine minutes without finishing, and with the first two limits alone it
-  passed 6 million in seven minutes. Reads still run beside the resident
-  line, its replacement and its clear pass.
 - Resident-line atomics that skip the directory. They never enter D0.
 
 Decisions
@@ -422,55 +416,192 @@ Decisions
   writes its way but claims nothing.
 - Admission allocates trackers outside the clock step, so an allocation can
   fall on any cycle.
-- The victim tracker of a home buffer replacement is taken at the engine's
-  choice, before the clear pass, and the entry stays in the directory until
-  that pass. D3 therefore skips, as a replacement way, any way whose line
-  matches a live victim, and the engine does not choose a line that matches
-  the victim being created in D4.
+- A replacement whose line is no longer home owned, for example because a
+  recall has taken it, is refused like a held one.
+
+Fault copies
+------------
+
+The sequences of the three pipeline findings of the design review are in the
+state space: an Evict in D3 behind a replacing miss in D4, a victim created
+on a line whose tracker has not looked up, and a miss two cycles behind a hit
+whose claim it must see. To confirm that the models reach them and the atomic
+cases, we removed one fix or rule at a time in a copy of a model and ran the
+copy with one thread, without its liveness property and covers, because
+Rumur proves liveness only after the full search. The copies were made from
+the models as committed, at the sizes of the ``make model`` runs. The
+full-size pipeline copies were made from the same model before its two
+limits were added, which is the model with both limits off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 30 12 12
+
+   * - Model
+     - Fix or rule removed
+     - Check that failed
+     - States to the error, ``make model`` size
+     - States to the error, full size
+   * - pipeline
+     - D3 patches the op in D4
+     - D3 sees a stale or corrupt row
+     - 73
+     - 141
+   * - pipeline
+     - an Evict on a victim match gets Comp (review finding DR-2)
+     - every outstanding Evict is in the pipeline
+     - 2,964
+     - 9,012
+   * - pipeline
+     - D2 patches oldest first
+     - D3 sees a stale or corrupt row
+     - 13,821
+     - 51,725
+   * - pipeline
+     - D3 matches the victim being created in D4 for lookups (DR-3)
+     - victim line never matches a locked tracker
+     - 20,252
+     - 50,457
+   * - pipeline
+     - D2 merges the claim of the op in D4 (DR-4)
+     - a locked line keeps its entry
+     - 21,238
+     - 30,009
+   * - pipeline
+     - a replacement is refused on a busy way
+     - a locked line keeps its entry
+     - no error in 3,487,179 states
+     - 16,497
+   * - pipeline
+     - a replacement is refused when its line matches a victim
+     - none
+     - no error in 3,487,179 states
+     - no error in 1.35 million states, stopped
+   * - pipeline
+     - a replacement is refused when its entry is no longer home owned
+     - none
+     - no error in 3,487,179 states
+     - no error in 1.35 million states, stopped
+   * - pipeline
+     - D3 does not choose a way whose line matches a live victim
+     - none
+     - no error in 3,487,179 states
+     - no error in 1.35 million states, stopped
+   * - protocol
+     - an agent with an Evict outstanding holds its snoop response
+     - unexpected snoop to an evicting agent
+     - 60,684
+     -
+   * - protocol
+     - the was-evicting fix-up pass
+     - SnpInv to an agent with a WriteBack outstanding
+     - 80,760
+     -
+   * - protocol
+     - queued atomics drop back to lookups when a recall releases the line
+       (TR-2)
+     - atomics queue only on a resident line
+     - 4,114
+     -
+   * - protocol
+     - queued atomics drop back to lookups when a home-owned victim is created
+     - atomics queue only on a resident line
+     - 700
+     -
+   * - protocol
+     - replacement only of a line with no tracker on it
+     - recall without a resident home-owned line
+     - 2,493
+     -
+   * - protocol
+     - replacement only of a line with no atomic queued
+     - none
+     - no error in 1,526,077 states
+     -
+   * - protocol
+     - admission counts a live victim as a tracker
+     - none
+     - no error in 1,525,927 states
+     -
+
+The full size of the pipeline model has ``ONE_REQUEST`` and ``ONE_ATOMIC``
+false, and those copies were stopped after 1.35 million states. The protocol
+model has one size.
+
+Some removals go unnoticed, and each has a reason that lies in the current
+rules or in a cut of the models:
+
+- The busy-way refusal of a replacement is needed only when an atomic is bound
+  to the resident line while another atomic waits for its fill. With one
+  atomic at a time the ``make model`` size never gets there, and the full size
+  fails without it.
+- With the replacement clearing the entry in D3 and creating the victim in D4
+  of one op, D3 never finds an entry whose line has a live victim, so neither
+  the victim match of the replacement nor the skip of such ways in the miss's
+  way choice is needed in these runs. The home-owned check of the replacement
+  was not needed either, and we have not traced why.
+- In the protocol model, queued atomics drop back to lookups whenever their
+  line leaves, so replacing a line with atomics queued loses nothing, and a
+  home-owned victim writes back in the step that creates it, so admission
+  never meets a live victim on a resident line. The engine's rule and the
+  victim check at admission are therefore not shown to be needed by the
+  model, although the RTL keeps both.
+
+What the models do not show
+---------------------------
+
+Rumur's liveness property says that every request can complete from every
+state, not that it must. A request that can lose every race forever passes.
+Review finding TR-3 (a replacement with no place in the victim trackers'
+oldest-first order) and the open bound for a request bounced on a fully busy
+set (TR-1) are of that kind, so neither model shows them. Review finding TR-4
+is a port timing rule, and TR-5 concerns the flush, which neither model
+contains. TR-2 is in the protocol model, as the cover and the fault copy
+above show.
 
 Findings
 --------
 
-The far-atomic text of the architecture leaves four cases open, and a model
-run fails in each unless the rule on the right is added. We modelled these
-rules, and they must go into the specification.
+The far-atomic text of the architecture first left four cases open, and a
+model run failed in each until a rule was added. The architecture has since
+closed each case, and the models check the rule on the right.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 30 36
 
    * - Case
-     - Run that fails without the rule
-     - Rule
+     - Run that failed without a rule
+     - Rule in the architecture now
    * - An atomic that arrives on a resident line joins the engine queue when
        no other kind of request holds or waits on the line. It can then pass
        an atomic that arrived during the fill and still waits in the chain.
-     - Protocol model with atomics from two caching agents and the
-       architecture's admission rule: "atomic overtakes an earlier atomic on
-       its line" after 1,685 states
-     - An atomic joins the engine queue at admission only when no tracker
-       holds the line and no request of any kind waits in its chain.
+     - Protocol model with atomics from two caching agents and the admission
+       rule of that text: "atomic overtakes an earlier atomic on its line"
+       after 1,685 states
+     - Atomics use the tracker chain as their queue, and an atomic joins a
+       resident line's queue only when the line has no tracker or an atomic
+       at the tail, so atomics execute in arrival order.
    * - A miss victimizes a home-owned line while atomics are queued on it.
      - Protocol model whose victim writes back at once: "atomics queue only
        on a resident line" after 1,021 states
-     - The victim writes the line back only once no atomic is queued on it.
-       Admission checks the victim CAM ahead of the resident-line CAM, so an
-       atomic that arrives meanwhile waits in the chain.
+     - Atomics still queued when the victim is created drop back to lookups
+       and look the line up after the victim. Admission counts a live victim
+       as a tracker, so an atomic that arrives meanwhile waits in the chain.
    * - The home buffer replaces a line that a request holds while it waits
        for the queued atomics (here a WritePartial waiting for its data).
      - Protocol model that ignores the tracker: "victim and tracker never
        share a line" after 1,016 states
-     - A line is replaced only when no atomic is queued on it and no tracker
-       is on it, including a lookup still in the pipeline.
+     - The directory refuses a replacement whose way is busy, and the engine
+       tries again later.
    * - The replacement's victim holds the line from the engine's choice until
        the clear pass removes the entry. Meanwhile a miss can pick that way
        and create a second victim of the line.
-     - Pipeline model without the D3 skip: "one live victim per line" after
-       18,225 states, and with the skip but an engine choice that ignores
-       the victim in D4, after 18,232 states
-     - D3 does not choose a way whose line matches a live victim, and the
-       engine does not choose a line that matches the victim being created
-       in D4.
+     - Pipeline model without a skip of live victims' ways in D3: "one live
+       victim per line" after 18,225 states
+     - The replacement clears the entry in D3 and creates the victim in D4 of
+       the same op, so no miss can take the way in between, and D3 compares
+       the line with the live victims and the one in D4.
 
 Directed tests from the models
 ------------------------------
@@ -478,8 +609,8 @@ Directed tests from the models
 Before the atomics, no run produced a counterexample against the
 architecture. The cases below pin down the two protocol rules above, replay
 the shortest traces that the models found for the review findings when the
-fix was removed, and turn each atomic finding into a test. The testbench must
-check each outcome.
+fix was removed, and turn each atomic finding and the chain of review finding
+TR-2 into a test. The testbench must check each outcome.
 
 .. list-table::
    :header-rows: 1
@@ -530,10 +661,10 @@ check each outcome.
    * - Victim of a home-owned line with an atomic queued
      - X is resident. An atomic to X is queued with its WriteData held back.
        Misses fill X's set until X's way is replaced.
-     - The queued atomic executes and returns the correct old value. The
-       write-back that follows carries its result, and a later ReadOnce of X
-       returns it. An atomic that arrives after the miss waits and then fills
-       from memory.
+     - The victim writes X back without that atomic's result. The atomic
+       drops back to a lookup, looks X up after the victim, fills from
+       memory and returns the value written back. A later ReadOnce of X
+       returns its result.
    * - Home buffer replacement while a request holds the line
      - X is resident and a WritePartial to X holds it with its data held
        back. Atomics to new lines fill every home buffer slot, so X is the
@@ -552,3 +683,12 @@ check each outcome.
      - Both atomics execute first and return consecutive old values. The
        ReadShared then gets CompData E with both results in it, and memory
        holds the same line.
+   * - Atomic queued behind a chained atomic and a recall (TR-2)
+     - X is resident with no atomic queued. Agent A sends ReadShared of X
+       and, while its copy and release has not yet run, agent B and then
+       agent C send an atomic to X.
+     - B waits in the chain and C joins the queue behind it. A gets CompData
+       E, and C drops back to a lookup. B recalls X from A with SnpInvData
+       and fills the home buffer again, then C looks X up and binds to the
+       new home buffer line. B's old value is A's line, and C's old value is
+       B's result.
