@@ -47,7 +47,9 @@ set_port_buffer BUFx2_ASAP7_75t_R
 
 # Buffer nets to register-file data pins here. Left to the layout, one write
 # data bit drives a 32-bank column unbuffered and the report shows a 2.4 ns slew.
-set_layout_estimate -figures {pin_trees 4}
+# Aim at 92 % of the period. At the full period the engine's forwarded lane and
+# the tracker chain paths came out 100 to 190 ps short, while the estimate met.
+set_layout_estimate -figures {pin_trees 4 aim 0.92}
 
 set_thread_count $threads
 
