@@ -38,6 +38,9 @@ module mkh_dir #(
     s_rop_line,
     bw_set,
     bw_mask,
+    bw_trk,
+    bw_held,
+    bw_own_wait,
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
@@ -124,6 +127,9 @@ module mkh_dir #(
   // busy-way query in D1
   output wire [SET_W-1:0] bw_set;
   input wire [NUM_WAYS-1:0] bw_mask;
+  output wire [TRK_W-1:0] bw_trk;
+  input wire bw_held;
+  input wire bw_own_wait;
 
   // victim trackers
   input wire [NUM_VIC-1:0] vic_free;
@@ -220,6 +226,9 @@ module mkh_dir #(
   wire [ENTRY_W-1:0] hist2_entry;
   wire [PLRU_W-1:0] hist2_plru;
   wire [NUM_WAYS-1:0] hist2_fix;
+  wire set_wait_now;
+  wire hist1_set_wait;
+  wire hist2_set_wait;
   wire init_last;
 
   // RAM PORTS
@@ -336,6 +345,7 @@ module mkh_dir #(
 
   // D1 SYNDROMES AND BUSY QUERY
   assign bw_set = d1_line_reg[LINE_SET_LSB+:SET_W];
+  assign bw_trk = d1_trk_reg;
 
   wire [NUM_WAYS*ECC_W-1:0] d1_syndrome;
   genvar way;
@@ -362,6 +372,8 @@ module mkh_dir #(
   reg [ROW_W-1:0] d2_row_reg;
   reg [NUM_WAYS*ECC_W-1:0] d2_syndrome_reg;
   reg [NUM_WAYS-1:0] d2_busy_reg;
+  reg d2_held_reg;
+  reg d2_own_wait_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -381,6 +393,8 @@ module mkh_dir #(
     d2_agent_reg  <= d1_agent_reg;
     d2_txn_reg    <= d1_txn_reg;
     d2_busy_reg   <= bw_mask;
+    d2_held_reg   <= bw_held;
+    d2_own_wait_reg <= bw_own_wait;
   end
 
   // Row data is captured only for real reads to keep the wide register quiet.
@@ -414,6 +428,8 @@ module mkh_dir #(
   wire [NUM_WAYS*ECC_W-1:0] d3_syndrome;
   wire d3_same_set_ahead;
   wire d3_same_line_ahead;
+  wire d3_held;
+  wire d3_own_wait;
 
   mkh_dir_match #(
       .NUM_CA  (NUM_CA),
@@ -437,6 +453,11 @@ module mkh_dir #(
       .d2_row            (d2_row_reg),
       .d2_syndrome       (d2_syndrome_reg),
       .d2_busy           (d2_busy_reg),
+      .d2_held           (d2_held_reg),
+      .d2_own_wait       (d2_own_wait_reg),
+      .win0_set_wait     (set_wait_now),
+      .win1_set_wait     (hist1_set_wait),
+      .win2_set_wait     (hist2_set_wait),
       .win0_way_write    (d4_way_write),
       .win0_claim        (d4_claim),
       .win0_plru_touch   (d4_plru_touch),
@@ -482,7 +503,9 @@ module mkh_dir #(
       .d3_report         (d3_report),
       .d3_syndrome       (d3_syndrome),
       .d3_same_set_ahead (d3_same_set_ahead),
-      .d3_same_line_ahead(d3_same_line_ahead)
+      .d3_same_line_ahead(d3_same_line_ahead),
+      .d3_held           (d3_held),
+      .d3_own_wait       (d3_own_wait)
   );
 
   // D3 RESOLVE WITH D4 REGISTERS
@@ -542,6 +565,8 @@ module mkh_dir #(
       .d3_syndrome       (d3_syndrome),
       .d3_same_set_ahead (d3_same_set_ahead),
       .d3_same_line_ahead(d3_same_line_ahead),
+      .d3_held           (d3_held),
+      .d3_own_wait       (d3_own_wait),
       .vic_free          (vic_free),
       .vic_resv_valid    (vic_resv_valid),
       .vic_resv_trk      (vic_resv_trk),
@@ -670,6 +695,9 @@ module mkh_dir #(
       .ecc_set         (ecc_set),
       .ecc_way         (ecc_way),
       .ecc_syndrome    (ecc_syndrome),
+      .set_wait_now    (set_wait_now),
+      .hist1_set_wait  (hist1_set_wait),
+      .hist2_set_wait  (hist2_set_wait),
       .hist1_way_write (hist1_way_write),
       .hist1_claim     (hist1_claim),
       .hist1_plru_touch(hist1_plru_touch),

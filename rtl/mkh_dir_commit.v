@@ -76,6 +76,9 @@ module mkh_dir_commit #(
     ecc_set,
     ecc_way,
     ecc_syndrome,
+    set_wait_now,
+    hist1_set_wait,
+    hist2_set_wait,
     hist1_way_write,
     hist1_claim,
     hist1_plru_touch,
@@ -178,6 +181,12 @@ module mkh_dir_commit #(
   output wire [WAY_W-1:0] ecc_way;
   output wire [ECC_W-1:0] ecc_syndrome;
 
+  // lookups bounced for want of a way or a victim tracker, now in D4 and one and two
+  // cycles ago
+  output wire set_wait_now;
+  output reg hist1_set_wait;
+  output reg hist2_set_wait;
+
   // write history for the D2 patch
   output reg hist1_way_write;
   output reg hist1_claim;
@@ -277,8 +286,12 @@ module mkh_dir_commit #(
   assign ecc_syndrome = d4_ecc_syndrome;
 
   // WRITE HISTORY
+  assign set_wait_now = d4_valid & is_lookup & d4_bounce & (d4_bounce_why != BNC_VICTIM_MATCH);
+
   always @(posedge clk) begin
     if (rst) begin
+      hist1_set_wait <= 1'b0;
+      hist2_set_wait <= 1'b0;
       hist1_way_write <= 1'b0;
       hist1_claim <= 1'b0;
       hist1_plru_touch <= 1'b0;
@@ -288,6 +301,8 @@ module mkh_dir_commit #(
       hist2_plru_touch <= 1'b0;
       hist2_fix <= {NUM_WAYS{1'b0}};
     end else begin
+      hist1_set_wait <= set_wait_now;
+      hist2_set_wait <= hist1_set_wait;
       hist1_way_write <= d4_valid & d4_way_write;
       hist1_claim <= d4_valid & d4_claim;
       hist1_plru_touch <= d4_valid & d4_plru_touch;

@@ -23,6 +23,11 @@ module mkh_dir_match #(
     d2_row,
     d2_syndrome,
     d2_busy,
+    d2_held,
+    d2_own_wait,
+    win0_set_wait,
+    win1_set_wait,
+    win2_set_wait,
     win0_way_write,
     win0_claim,
     win0_plru_touch,
@@ -68,7 +73,9 @@ module mkh_dir_match #(
     d3_report,
     d3_syndrome,
     d3_same_set_ahead,
-    d3_same_line_ahead
+    d3_same_line_ahead,
+    d3_held,
+    d3_own_wait
 );
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -88,6 +95,12 @@ module mkh_dir_match #(
   input wire [ROW_W-1:0] d2_row;
   input wire [NUM_WAYS*ECC_W-1:0] d2_syndrome;
   input wire [NUM_WAYS-1:0] d2_busy;
+  input wire d2_held;  // another tracker heads the queue of this set
+  input wire d2_own_wait;  // the op's tracker waits in a set queue
+  // joins to a set queue in the window, which the query did not see
+  input wire win0_set_wait;
+  input wire win1_set_wait;
+  input wire win2_set_wait;
 
   // write window, 0 is the op in D4, 1 and 2 wrote one and two cycles ago
   input wire win0_way_write;
@@ -138,6 +151,8 @@ module mkh_dir_match #(
   output reg [NUM_WAYS*ECC_W-1:0] d3_syndrome;
   output reg d3_same_set_ahead;
   output reg d3_same_line_ahead;
+  output reg d3_held;
+  output reg d3_own_wait;
 
   wire [SET_W-1:0] set = d2_line[LINE_SET_LSB+:SET_W];
   wire [TAG_W-1:0] tag = d2_line[LINE_TAG_LSB+:TAG_W];
@@ -229,6 +244,13 @@ module mkh_dir_match #(
   wire same_set_ahead = d3_valid & (d3_line[LINE_SET_LSB+:SET_W] == set);
   wire same_line_ahead = same_set_ahead & (d3_line[LINE_TAG_LSB+:TAG_W] == tag);
 
+  // HELD SET
+  // A lookup bounced in the window for want of a way or a victim tracker joins its
+  // set's queue, so the set counts as held for an op whose tracker waits in none.
+  wire win_set_wait = (win0_set_wait & win0_same) | (win1_set_wait & win1_same) |
+      (win2_set_wait & win2_same);
+  wire held = d2_held | (win_set_wait & ~d2_own_wait);
+
   // D3 REGISTERS
   always @(posedge clk) begin
     if (rst) begin
@@ -260,6 +282,8 @@ module mkh_dir_match #(
     d3_syndrome <= d2_syndrome;
     d3_same_set_ahead <= same_set_ahead;
     d3_same_line_ahead <= same_line_ahead;
+    d3_held <= held;
+    d3_own_wait <= d2_own_wait;
   end
 
 endmodule

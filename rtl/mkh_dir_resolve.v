@@ -34,6 +34,8 @@ module mkh_dir_resolve #(
     d3_syndrome,
     d3_same_set_ahead,
     d3_same_line_ahead,
+    d3_held,
+    d3_own_wait,
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
@@ -114,6 +116,8 @@ module mkh_dir_resolve #(
   input wire [NUM_WAYS*ECC_W-1:0] d3_syndrome;
   input wire d3_same_set_ahead;
   input wire d3_same_line_ahead;
+  input wire d3_held;
+  input wire d3_own_wait;
 
   // victim trackers
   input wire [NUM_VIC-1:0] vic_free;
@@ -302,8 +306,13 @@ module mkh_dir_resolve #(
       (|vic_usable);
 
   // BOUNCE
+  // A lookup that would claim a way of a set whose queue another tracker heads is
+  // bounced as if the set were full, and joins that queue.
+  wire ahead_set_wait = d3_same_set_ahead & d4_valid & (d4_kind == DOP_LOOKUP) & d4_bounce &
+      (d4_bounce_why != BNC_VICTIM_MATCH);
+  wire set_held = d3_held | (ahead_set_wait & ~d3_own_wait);
   wire bounce_match = is_lookup & victim_match;
-  wire bounce_busy = need_victim & ~plru_valid;
+  wire bounce_busy = (need_victim & ~plru_valid) | (is_lookup & (hit | need_alloc) & set_held);
   wire bounce_no_victim = need_victim & ~(|vic_usable);
   wire bounce = bounce_match | bounce_busy | bounce_no_victim | (is_replace & ~replace_go);
   wire [BNC_W-1:0] bounce_why = bounce_match ? BNC_VICTIM_MATCH :

@@ -284,6 +284,9 @@ module mkh_home #(
   wire [TXN_W-1:0] top_txn;
   wire [SET_W-1:0] bw_set;
   wire [NUM_WAYS-1:0] bw_mask;
+  wire [TRK_W-1:0] bw_trk;
+  wire bw_held;
+  wire bw_own_wait;
   wire [NUM_VIC-1:0] vic_free;
   wire [NUM_VIC-1:0] vic_resv_valid;
   wire [NUM_VIC*TRK_W-1:0] vic_resv_trk;
@@ -603,6 +606,9 @@ module mkh_home #(
       .m_top_txn(top_txn),
       .bw_set(bw_set),
       .bw_mask(bw_mask),
+      .bw_trk(bw_trk),
+      .bw_held(bw_held),
+      .bw_own_wait(bw_own_wait),
       .vic_free(vic_free),
       .vic_resv_valid(vic_resv_valid),
       .vic_resv_trk(vic_resv_trk),
@@ -723,6 +729,9 @@ module mkh_home #(
       .s_rop_line(rop_line),
       .bw_set(bw_set),
       .bw_mask(bw_mask),
+      .bw_trk(bw_trk),
+      .bw_held(bw_held),
+      .bw_own_wait(bw_own_wait),
       .vic_free(vic_free),
       .vic_resv_valid(vic_resv_valid),
       .vic_resv_trk(vic_resv_trk),

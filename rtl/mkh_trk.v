@@ -40,6 +40,9 @@ module mkh_trk #(
     m_top_txn,
     bw_set,
     bw_mask,
+    bw_trk,
+    bw_held,
+    bw_own_wait,
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
@@ -161,6 +164,9 @@ module mkh_trk #(
   // busy-way query from D1
   input wire [SET_W-1:0] bw_set;
   output wire [NUM_WAYS-1:0] bw_mask;
+  input wire [TRK_W-1:0] bw_trk;
+  output wire bw_held;  // another tracker heads the queue of bw_set
+  output wire bw_own_wait;  // the tracker of the op waits in a set queue
 
   // victim trackers seen by D3
   output wire [NUM_VIC-1:0] vic_free;
@@ -274,8 +280,6 @@ module mkh_trk #(
   // admission.
   // verilator lint_off UNUSEDSIGNAL
   wire unused_alloc = alloc_qos ^ (^alloc_amo_op) ^ (^alloc_amo_size) ^ (^alloc_addr[OFFSET_W-1:0]);
-  // The set is taken from the line address, and the checker compares res_set with it.
-  wire unused_res = ^res_set;
   // Write errors are logged by the memory port, and the tracker frees on B either way.
   wire unused_mwr = mwr_done_err;
   // Only the data, not-forwarded and was-evicting summary bits steer a flow.
@@ -336,6 +340,13 @@ module mkh_trk #(
   wire [NUM_TRK*REQ_OP_W-1:0] opcode;
   wire [NUM_TRK*LST_W-1:0] grant;
   wire [NUM_TRK*NUM_WAYS-1:0] bw_ways;
+  wire [NUM_TRK-1:0] set_wait;
+  wire [NUM_REQ_TRK-1:0] set_join_me;
+  wire [NUM_REQ_TRK-1:0] set_head_match;
+  wire [NUM_REQ_TRK-1:0] set_tail_match;
+  wire set_join = |set_join_me;
+  wire set_join_pred_valid = |set_tail_match;
+  reg [TRK_W-1:0] set_join_pred;
 
   wire [NUM_TRK-1:0] top_fix_req;
   wire [NUM_TRK-1:0] top_lkp_req;
@@ -401,6 +412,15 @@ module mkh_trk #(
           .vc_head         (vc_head[g]),
           .bw_set          (bw_set),
           .bw_ways         (bw_ways[g*NUM_WAYS+:NUM_WAYS]),
+          .set_wait_all    (set_wait),
+          .set_join        (set_join),
+          .set_join_pred_valid(set_join_pred_valid),
+          .set_join_pred   (set_join_pred),
+          .res_set         (res_set),
+          .set_wait        (set_wait[g]),
+          .set_join_me     (set_join_me[g]),
+          .set_head_match  (set_head_match[g]),
+          .set_tail_match  (set_tail_match[g]),
           .res_me          (res_me[g]),
           .res_kind        (res_kind),
           .res_bounce      (res_bounce),
@@ -541,6 +561,7 @@ module mkh_trk #(
   assign opcode[NUM_TRK*REQ_OP_W-1:NUM_REQ_TRK*REQ_OP_W] = {(NUM_VIC * REQ_OP_W) {1'b0}};
   assign grant[NUM_TRK*LST_W-1:NUM_REQ_TRK*LST_W] = {(NUM_VIC * LST_W) {1'b0}};
   assign bw_ways[NUM_TRK*NUM_WAYS-1:NUM_REQ_TRK*NUM_WAYS] = {(NUM_VIC * NUM_WAYS) {1'b0}};
+  assign set_wait[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_fix_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_lkp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_agent[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
@@ -600,6 +621,26 @@ module mkh_trk #(
   end
 
   assign bw_mask  = bw_or;
+
+  // SET QUEUES
+  // Lookups bounced for want of a way or a victim tracker form one queue per set,
+  // in bounce order. A joining tracker links behind the tail of its set's queue,
+  // found by the set of the bounce result. The directory bounces every
+  // way-claiming lookup on a set whose queue another tracker heads.
+  reg [NUM_REQ_TRK-1:0] bw_own;
+
+  always @(*) begin
+    set_join_pred = {TRK_W{1'b0}};
+    for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin
+      bw_own[t] = bw_trk == t[TRK_W-1:0];
+      if (set_tail_match[t]) begin
+        set_join_pred = set_join_pred | t[TRK_W-1:0];
+      end
+    end
+  end
+
+  assign bw_held = |(set_head_match & ~bw_own);
+  assign bw_own_wait = |(set_wait[NUM_REQ_TRK-1:0] & bw_own);
 
   // FREE ENTRIES
   assign trk_free = {{NUM_VIC{1'b0}}, ~busy[NUM_REQ_TRK-1:0]};

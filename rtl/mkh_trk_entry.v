@@ -30,6 +30,15 @@ module mkh_trk_entry #(
     vc_head,
     bw_set,
     bw_ways,
+    set_wait_all,
+    set_join,
+    set_join_pred_valid,
+    set_join_pred,
+    res_set,
+    set_wait,
+    set_join_me,
+    set_head_match,
+    set_tail_match,
     res_me,
     res_kind,
     res_bounce,
@@ -128,6 +137,17 @@ module mkh_trk_entry #(
   output wire vc_head;
   input wire [SET_W-1:0] bw_set;
   output wire [NUM_WAYS-1:0] bw_ways;
+
+  // queue of lookups waiting on a held set, one chain per set
+  input wire [NUM_TRK-1:0] set_wait_all;
+  input wire set_join;  // some tracker joins the queue of res_set
+  input wire set_join_pred_valid;
+  input wire [TRK_W-1:0] set_join_pred;
+  input wire [SET_W-1:0] res_set;
+  output wire set_wait;
+  output wire set_join_me;
+  output wire set_head_match;  // head of the queue of bw_set
+  output wire set_tail_match;  // tail of the queue of res_set
 
   // directory results
   input wire res_me;
@@ -228,6 +248,11 @@ module mkh_trk_entry #(
   reg bnc_reg;
   reg [BNC_W-1:0] bnc_why_reg;
   reg set_rel_reg;  // a way of this set was released since the last issue
+  reg set_wait_reg;  // in the queue of its set, lookup not yet accepted
+  reg set_chained_reg;
+  reg [TRK_W-1:0] set_pred_reg;
+  reg set_succ_reg;
+  reg set_gain_reg;  // became the head of its set queue since the last issue
   reg vic_done_reg;  // a victim finished since the last issue
 
   reg [RPL_W-1:0] rpl_reg;
@@ -334,10 +359,25 @@ module mkh_trk_entry #(
       && !fix_fly_reg && !rel_pend_reg && !dbuf_busy_me && !cd_guard_reg
       && !trsp_held && !cd_held && !mreq_held;
 
+  // SET QUEUE
+  // Only the head of a set queue replays on a release. The others would be
+  // bounced behind it and wait until their predecessor's lookup is accepted.
+  wire set_pred_wait = set_wait_all[set_pred_reg];
+  wire set_pred_left = set_chained_reg && !set_pred_wait;
+  wire set_head = set_wait_reg && !(set_chained_reg && set_pred_wait);
+  wire set_cause = set_head && (set_rel_reg || set_gain_reg);
+
+  // A lookup joins at its first bounce for want of a way or a victim tracker, so the
+  // queue also keeps the place of a miss that found a way but no victim tracker.
+  assign set_join_me = lkp_res && res_bounce && (res_bounce_why != BNC_VICTIM_MATCH) && !set_wait_reg;
+  assign set_wait = set_wait_reg;
+  assign set_head_match = set_head && (line_set == bw_set);
+  assign set_tail_match = set_wait_reg && !set_succ_reg && (line_set == res_set);
+
   // REQUESTS
   wire lk_cause = !bnc_reg
       || ((bnc_why_reg == BNC_NO_VICTIM) ? resv_ready
-        : (bnc_why_reg == BNC_SET_BUSY) ? set_rel_reg : vic_done_reg);
+        : (bnc_why_reg == BNC_SET_BUSY) ? set_cause : vic_done_reg);
   wire fix_ev_req = fix_ev_need && !fix_ev_sent_reg;
   wire fix_err_req = fix_err_need && !fix_err_sent_reg;
   wire dbid_req = busy_reg && (is_wp || is_amo) && !dbid_sent_reg;
@@ -444,6 +484,11 @@ module mkh_trk_entry #(
   reg set_rel_next;
   reg vic_done_next;
   reg way_hold_next;
+  reg set_wait_next;
+  reg set_chained_next;
+  reg [TRK_W-1:0] set_pred_next;
+  reg set_succ_next;
+  reg set_gain_next;
 
   always @(*) begin
     busy_next = busy_reg;
@@ -515,6 +560,41 @@ module mkh_trk_entry #(
     end
   end
 
+  // set queue
+  always @(*) begin
+    set_wait_next = set_wait_reg;
+    set_chained_next = set_chained_reg;
+    set_pred_next = set_pred_reg;
+    set_succ_next = set_succ_reg;
+    set_gain_next = set_gain_reg;
+    if (alloc_me) begin
+      set_wait_next = 1'b0;
+      set_chained_next = 1'b0;
+      set_succ_next = 1'b0;
+      set_gain_next = 1'b0;
+    end else if (set_join_me) begin
+      set_wait_next = 1'b1;
+      set_chained_next = set_join_pred_valid;
+      set_pred_next = set_join_pred;
+      set_succ_next = 1'b0;
+      set_gain_next = 1'b0;
+    end else begin
+      if (lkp_ok) begin
+        set_wait_next = 1'b0;
+      end
+      if (set_join && set_tail_match) begin
+        set_succ_next = 1'b1;
+      end
+      if (lkp_issue) begin
+        set_gain_next = 1'b0;
+      end
+      if (set_pred_left) begin
+        set_chained_next = 1'b0;
+        set_gain_next = 1'b1;
+      end
+    end
+  end
+
   always @(*) begin
     way_hold_next = way_hold_reg;
     if (alloc_me) begin
@@ -541,6 +621,11 @@ module mkh_trk_entry #(
       set_rel_reg <= 1'b0;
       vic_done_reg <= 1'b0;
       way_hold_reg <= 1'b0;
+      set_wait_reg <= 1'b0;
+      set_chained_reg <= 1'b0;
+      set_pred_reg <= {TRK_W{1'b0}};
+      set_succ_reg <= 1'b0;
+      set_gain_reg <= 1'b0;
     end else begin
       busy_reg <= busy_next;
       live_reg <= live_next;
@@ -554,6 +639,11 @@ module mkh_trk_entry #(
       set_rel_reg <= set_rel_next;
       vic_done_reg <= vic_done_next;
       way_hold_reg <= way_hold_next;
+      set_wait_reg <= set_wait_next;
+      set_chained_reg <= set_chained_next;
+      set_pred_reg <= set_pred_next;
+      set_succ_reg <= set_succ_next;
+      set_gain_reg <= set_gain_next;
     end
   end
 

@@ -18,6 +18,7 @@ dv/sva/mkh_mesh_port_sva.sv
 dv/sva/mkh_ram_1r1w_sva.sv
 dv/sva/mkh_ras_sva.sv
 dv/sva/mkh_sat_count_sva.sv
+dv/sva/mkh_set_queue_sva.sv
 dv/sva/mkh_sharer_enc_sva.sv
 dv/sva/mkh_snoop_eng_sva.sv
 dv/sva/mkh_trk_sva.sv

@@ -70,6 +70,9 @@ module dir_env #(
   wire s_top_ready;
   wire s_aop_ready;
   wire [SET_W-1:0] bw_set;
+  wire [TRK_W-1:0] bw_trk;
+  wire bw_held = 1'b0;
+  wire bw_own_wait = 1'b0;
   wire m_djob_valid;
   wire [TRK_W-1:0] m_djob_trk;
   wire [SNP_OP_W-1:0] m_djob_opcode;

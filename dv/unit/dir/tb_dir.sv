@@ -116,6 +116,9 @@ module tb_dir;
       .s_eop_line       ({LINE_W{1'b0}}),
       .bw_set           (bw_set),
       .bw_mask          (bw_mask),
+      .bw_trk           (),
+      .bw_held          (1'b0),
+      .bw_own_wait      (1'b0),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (vic_resv_trk),
@@ -265,6 +268,14 @@ module tb_dir;
     logic [WAY_W-1:0] way;
   } claim_t;
   claim_t recent_claims[$];
+
+  // lookups bounced for want of a way or a victim tracker, which join their set's
+  // queue, by the cycle their result left D4
+  typedef struct {
+    longint d4_cycle;
+    logic [SET_W-1:0] set;
+  } wait_t;
+  wait_t recent_waits[$];
 
   // TRACKER SIDE
   typedef struct {
@@ -494,6 +505,7 @@ module tb_dir;
     bit victim_match;
     bit need_alloc;
     bit need_victim;
+    bit set_held;
     bit change;
     bit is_rs, is_ru, is_up, is_wb, is_ro, is_wp;
     bit member;
@@ -587,12 +599,21 @@ module tb_dir;
     need_victim = need_alloc && free_way < 0;
     way = (hit_way >= 0) ? hit_way : (free_way >= 0) ? free_way : plru_pick(m_plru[set], ~busy);
 
+    // A join to the set's queue by an op up to three stages ahead, which the tracker
+    // side has not seen yet, holds the set for every lookup that would claim a way.
+    // The testbench's tracker side reports no queue, so that is the only hold.
+    set_held = 1'b0;
+    foreach (recent_waits[i])
+      if (recent_waits[i].set == set && recent_waits[i].d4_cycle >= f.accepted &&
+          recent_waits[i].d4_cycle <= f.accepted + 3)
+        set_held = 1'b1;
+
     // bounce
     if (op.kind == DOP_LOOKUP) begin
       if (victim_match) begin
         e.bounce = 1'b1;
         e.why = BNC_VICTIM_MATCH;
-      end else if (need_victim && busy == '1) begin
+      end else if ((need_victim && busy == '1) || (set_held && (hit_way >= 0 || need_alloc))) begin
         e.bounce = 1'b1;
         e.why = BNC_SET_BUSY;
       end else if (need_victim && usable == '0) begin
@@ -749,8 +770,12 @@ module tb_dir;
         recent_claims.push_back('{f.accepted + 4, set, WAY_W'(way)});
       end
     end
+    if (op.kind == DOP_LOOKUP && e.bounce && e.why != BNC_VICTIM_MATCH)
+      recent_waits.push_back('{f.accepted + 4, set});
     while (recent_claims.size() > 0 && recent_claims[0].d4_cycle + 8 < cycle)
       void'(recent_claims.pop_front());
+    while (recent_waits.size() > 0 && recent_waits[0].d4_cycle + 8 < cycle)
+      void'(recent_waits.pop_front());
   endtask
 
   // MONITOR AND TRACKER SIDE

@@ -1,0 +1,129 @@
+module mkh_set_queue_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    res_valid,
+    res_trk,
+    res_kind,
+    res_bounce,
+    res_bounce_why,
+    res_way_valid,
+    res_set,
+    busy,
+    line,
+    set_wait,
+    set_join,
+    set_join_me,
+    set_join_pred_valid,
+    set_join_pred,
+    set_head_match,
+    set_tail_match
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire res_valid;
+  input wire [TRK_W-1:0] res_trk;
+  input wire [DOP_W-1:0] res_kind;
+  input wire res_bounce;
+  input wire [BNC_W-1:0] res_bounce_why;
+  input wire res_way_valid;
+  input wire [SET_W-1:0] res_set;
+  input wire [NUM_TRK-1:0] busy;
+  input wire [NUM_TRK*LINE_W-1:0] line;
+  input wire [NUM_TRK-1:0] set_wait;
+  input wire set_join;
+  input wire [NUM_REQ_TRK-1:0] set_join_me;
+  input wire set_join_pred_valid;
+  input wire [TRK_W-1:0] set_join_pred;
+  input wire [NUM_REQ_TRK-1:0] set_head_match;
+  input wire [NUM_REQ_TRK-1:0] set_tail_match;
+
+  wire lookup_ok = res_valid && (res_kind == DOP_LOOKUP) && !res_bounce;
+  wire lookup_claim = lookup_ok && res_way_valid;
+
+  // QUEUE SHAPE
+  // One head per set, seen at every busy-way query, and one tail per set at every join.
+  a_set_one_head :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(set_head_match));
+  a_set_one_tail :
+  assert property (@(posedge clk) disable iff (rst) set_join |-> $onehot0(set_tail_match));
+  a_set_one_join :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(set_join_me));
+  a_set_join_bounce :
+  assert property (@(posedge clk) disable iff (rst)
+      set_join |-> res_valid && (res_kind == DOP_LOOKUP) && res_bounce
+      && (res_bounce_why != BNC_VICTIM_MATCH));
+  a_set_join_behind_waiter :
+  assert property (@(posedge clk) disable iff (rst)
+      set_join && set_join_pred_valid |-> set_wait[set_join_pred] && !set_join_me[set_join_pred]);
+
+  // PER TRACKER
+  genvar t;
+  generate
+    for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin : g_trk_check
+      localparam [TRK_W-1:0] TRK = t;
+      wire head = g_trk[t].u_entry.set_head;
+      wire [SET_W-1:0] set = line[t*LINE_W+LINE_SET_LSB+:SET_W];
+
+      a_set_wait_busy :
+      assert property (@(posedge clk) disable iff (rst) set_wait[t] |-> busy[t]);
+
+      // Only the head of a queue has its lookup accepted.
+      a_set_accept_head :
+      assert property (@(posedge clk) disable iff (rst)
+          lookup_ok && (res_trk == TRK) && set_wait[t] |-> head);
+
+      // The head keeps the set. No other lookup whose busy-way query saw the head
+      // claims a way of that set.
+      a_set_no_overtake :
+      assert property (@(posedge clk) disable iff (rst)
+          lookup_claim && (res_trk != TRK) && $past(head, 3) && (res_set == $past(set, 3))
+          |-> 1'b0);
+    end
+  endgenerate
+
+  // COVER
+  c_set_join_behind :
+  cover property (@(posedge clk) disable iff (rst) set_join && set_join_pred_valid);
+  c_set_head_accepted :
+  cover property (@(posedge clk) disable iff (rst) lookup_claim && set_wait[res_trk]);
+
+endmodule
+
+bind mkh_trk mkh_set_queue_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_mkh_set_queue_sva (
+    .clk                (clk),
+    .rst                (rst),
+    .res_valid          (res_valid),
+    .res_trk            (res_trk),
+    .res_kind           (res_kind),
+    .res_bounce         (res_bounce),
+    .res_bounce_why     (res_bounce_why),
+    .res_way_valid      (res_way_valid),
+    .res_set            (res_set),
+    .busy               (busy),
+    .line               (line),
+    .set_wait           (set_wait),
+    .set_join           (set_join),
+    .set_join_me        (set_join_me),
+    .set_join_pred_valid(set_join_pred_valid),
+    .set_join_pred      (set_join_pred),
+    .set_head_match     (set_head_match),
+    .set_tail_match     (set_tail_match)
+);
