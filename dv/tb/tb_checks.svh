@@ -198,13 +198,22 @@ function automatic longint bound_x();
   return 3 * p + s + 3 * m + 2 * o + bound_ta() + NUM_TRK;
 endfunction
 
+function automatic longint bound_victim_wait();
+  return ((NUM_TRK - 2 + 1) / 2) * (bound_x() + 2 * NUM_TRK + 8);
+endfunction
+
+// one head of a held set's queue, from becoming the head to its accepted lookup
+function automatic longint bound_queue_head();
+  return 2 * bound_x() + bound_victim_wait() + 4 * (2 * NUM_TRK + 8) + NUM_TRK;
+endfunction
+
 function automatic longint bound_request(int retries);
   longint x, y, p, o, c, g, na, h;
   x = bound_x();
   p = 2 * NUM_TRK + 8;
   o = 3 * NUM_TRK * mesh_tc();
-  y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
-  h = (NUM_TRK - 2) * (3 * x + y + 5 * p + 2 * NUM_TRK + 2);  // wait on a held or reserved set
+  y = bound_victim_wait();
+  h = (NUM_TRK - 2) * bound_queue_head();  // wait in a held set's queue
   na = NUM_AGENTS_TB;
   c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
   g = retries > 0 ? (qos_low_weight > 1 ? qos_low_weight + 1 : 2) * retries * na * (x + y + o) : 0;

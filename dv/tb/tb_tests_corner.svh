@@ -167,8 +167,9 @@ endtask
 
 // MISSES ON A HELD SET
 // Every way of a set is held by a forward whose answer is slow, and a stream of misses
-// to new lines of the set follows. The first miss must get the first way that frees,
-// and every request must complete within the completion bound.
+// to new lines of the set follows. Each miss waits in the set's queue, so the misses
+// must read memory in the order in which the home accepted them, each within its place
+// in the queue, and every request must complete within the completion bound.
 longint corner_ar[longint];
 bit corner_ar_on;
 
@@ -185,6 +186,8 @@ task automatic test_busy_set_bound();
   int set, base, key;
   longint worst, limit;
   int over;
+  int order[$];
+  int late;
 
   mesh_quiet_knobs();
   set = $urandom_range(NUM_SETS - 1, 0);
@@ -211,12 +214,34 @@ task automatic test_busy_set_bound();
   wait_quiet();
   corner_ar_on = 0;
 
-  // the first miss takes the first way that frees
-  if (!corner_ar.exists(misses[0])) fail("the first miss read no memory");
-  foreach (misses[i])
-    if (i > 0 && corner_ar.exists(misses[i]) && corner_ar.exists(misses[0]) && corner_ar[misses[i]] < corner_ar[misses[0]])
-      fail($sformatf("miss %0d read memory in cycle %0d, before the first miss in cycle %0d", i,
-                     corner_ar[misses[i]] - reset_end, corner_ar[misses[0]] - reset_end));
+  // ways go to the misses in the order of acceptance, the send of the copy that was not retried
+  foreach (misses[i]) begin
+    int place;
+    if (!corner_ar.exists(misses[i])) fail($sformatf("miss %0d read no memory", i));
+    place = order.size();
+    while (place > 0 && reqs[miss_keys[order[place-1]]].send_cycle > reqs[miss_keys[i]].send_cycle) place--;
+    order.insert(place, i);
+  end
+  late = 0;
+  for (int n = 1; n < order.size(); n++)
+    if (corner_ar.exists(misses[order[n]]) && corner_ar.exists(misses[order[n-1]]) &&
+        corner_ar[misses[order[n]]] < corner_ar[misses[order[n-1]]]) begin
+      if (late < 5)
+        $display("  miss accepted in cycle %0d read memory in cycle %0d, before the one accepted in cycle %0d at %0d",
+                 reqs[miss_keys[order[n]]].send_cycle - reset_end, corner_ar[misses[order[n]]] - reset_end,
+                 reqs[miss_keys[order[n-1]]].send_cycle - reset_end, corner_ar[misses[order[n-1]]] - reset_end);
+      late++;
+    end
+  if (late) fail($sformatf("%0d misses took a way of the held set ahead of an older waiting miss", late));
+
+  // the n-th miss to wait has at most n waiting ahead of it
+  foreach (order[n]) begin
+    key = miss_keys[order[n]];
+    limit = (n + 1) * bound_queue_head() + 2 * NUM_TRK + 8;
+    if (corner_ar.exists(misses[order[n]]) && corner_ar[misses[order[n]]] - reqs[key].send_cycle > limit)
+      fail($sformatf("miss %0d of the queue read memory %0d cycles after it was accepted, bound %0d", n,
+                     corner_ar[misses[order[n]]] - reqs[key].send_cycle, limit));
+  end
 
   worst = 0;
   over = 0;
