@@ -36,8 +36,8 @@ Units
        Evict completion reservation
    * - Trackers
      - ``mkh_trk.v``, ``mkh_trk_entry.v``, ``mkh_trk_oarb.v``
-     - Line CAM, wait chains, line locks, busy-way mask, per-tracker flows,
-       round-robin output stages
+     - Line CAM, wait chains, line locks, busy-way mask, set queues,
+       per-tracker flows, round-robin output stages
    * - Victim engine
      - ``mkh_victim_eng.v`` (inside the tracker unit)
      - The two victim trackers
@@ -199,10 +199,11 @@ We use exactly these:
 - An op waits in its source until D0 picks it.
 - A tracker op is bounced, with no write, no snoop and no read, when it must
   replace a valid entry and no usable victim tracker is free (``BNC_NO_VICTIM``),
-  when it must allocate and every way of its set is busy (``BNC_SET_BUSY``),
-  or when its line equals a live victim's line or the victim being created by
-  the op in D4 (``BNC_VICTIM_MATCH``). The tracker replays the op when the
-  cause clears.
+  when it must allocate and every way of its set is busy, or when it would
+  claim a way of a set whose queue another tracker heads (both
+  ``BNC_SET_BUSY``), or when its line equals a live victim's line or the
+  victim being created by the op in D4 (``BNC_VICTIM_MATCH``). The tracker
+  replays the op when the cause clears.
 - An Evict is never bounced and never dropped. On a victim match or a miss it
   gets Comp and changes nothing, which is right because the victim already
   holds the removed sharers. ECC correction is done in D2 on the way through,
@@ -212,8 +213,50 @@ We use exactly these:
 A victim tracker *v* is usable by tracker *t* when it is free and either
 unreserved or reserved for *t*, and it is not the one claimed by the op now in
 D4. A freed victim tracker is reserved for the tracker that has waited longest
-after a ``BNC_NO_VICTIM`` bounce, until that tracker's replay claims it. There
-is no such reservation for ``BNC_SET_BUSY``.
+after a ``BNC_NO_VICTIM`` bounce, until that tracker's replay claims it.
+
+Set queues
+----------
+
+A lookup that would claim a way (a hit, or a miss that allocates) and is
+bounced with ``BNC_SET_BUSY`` or ``BNC_NO_VICTIM`` joins the queue of its set,
+unless it waits there already. Each queue is a chain through the request
+trackers, like a line's wait chain:
+
+- A joining tracker links behind the tail of its set's queue. Every waiting
+  tracker compares its set with the set of the D4 result, so the tail is
+  found in the cycle of the bounce, and two joins on one set in consecutive
+  cycles link in order.
+- The head is the waiting tracker whose predecessor no longer waits. Only the
+  head's lookup can be accepted, and acceptance takes it out of the queue.
+- Only the head replays on a release in its set. The others replay when they
+  become the head.
+
+Beside the busy-way query, D1 asks the trackers whether another tracker heads
+the queue of the op's set and whether the op's own tracker waits in a queue.
+D2 adds the joins made by the ops in the forwarding window, which the query
+did not see, and D3 the join of the op one stage ahead. D3 bounces a lookup
+that would claim a way with ``BNC_SET_BUSY`` when another tracker heads its
+set's queue, or when an op in the window joined that queue and the op's own
+tracker waits in none. A lookup that claims no way is never held back. A
+tracker's place therefore binds every later op from the cycle of its first
+bounce, and a way that frees in a queued set stays free until the head takes
+it.
+
+The queues cannot deadlock against the victim-tracker reservation. A victim
+tracker always frees, because it waits only for snoop answers, engine copies
+and memory writes. A victim reservation ends with the next lookup result of
+its holder, whatever the result, and the holder replays once the victim
+tracker is free (or once a victim of its own line finishes). A holder that a
+set queue bounces therefore gives its reservation back within one pass, and
+the oldest-first order moves on to the next waiter. A head is never bounced
+by its own queue, only by a full set, for want of a victim tracker, or by a
+victim of its line, and each of these ends with a release of a held way, a
+reservation, or the victim's end. A held way is released within one
+transaction, because a tracker that has looked up needs no further way or
+victim tracker. Every other tracker in a queue waits only for those ahead of
+it. A head that the D1 query missed, because its predecessor was accepted in
+the window, is bounced once and replays when it sees its predecessor gone.
 
 Lookup results
 --------------

@@ -175,8 +175,8 @@ in ``make test`` at the default, minimum and maximum parameter sets.
      - medium
      - Each freed victim tracker is reserved for the oldest tracker bounced
        on it, and a reservation taken in a cycle already binds the op in D3
-       that cycle. The same race on a fully busy set is still open and is
-       listed as a known issue.
+       that cycle. The same race on a fully busy set is closed by the set
+       queues of TR-1.
      - ``top_victim_reservation``
    * - TR-1
      - A reservation of the freed way of a fully busy set for its oldest
@@ -184,12 +184,23 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        trackers get reserved for misses that the set reservation keeps
        bouncing, and the set's holder then never gets a victim tracker.
      - high
-     - The set reservation was built and then taken out of the build
-       (it also hung ``top_mem_line_order`` at the minimum set). A request
-       bounced on a fully busy set still has no reservation and no stated
-       bound, listed as a known issue. A new scheme must give the set's
-       holder first claim on a freed victim tracker.
-     - none in the build
+     - A lookup that would claim a way and is bounced for want of a way or a
+       victim tracker joins a queue of its set, a chain through the trackers,
+       and D3 bounces every way-claiming lookup of another tracker on a set
+       whose queue has a head. The victim-tracker reservation is unchanged.
+       It ends at its holder's next lookup result whatever that is, so a miss
+       that a set queue bounces gives its victim tracker back within one pass,
+       and a queue's head gets one in oldest-first order. The reservation that
+       was taken out hung for another reason: it bounced every lookup on the
+       reserved set, and when a holder's turn came and it took no way (a
+       WriteBack that missed), the trackers bounced behind it waited for a
+       release that never came. A lookup that claims no way is now never held
+       back. The completion bound includes the wait ``Q`` in a set's queue.
+     - ``top_busy_set_bound`` (ways in acceptance order, each within its
+       place in the queue), ``top_victim_reservation``,
+       ``top_mem_line_order``, the set queue checker
+       (``a_set_no_overtake``, ``a_set_accept_head``, one head and one tail
+       per set)
    * - TR-2
      - An atomic queued behind an atomic that itself waits behind a recall
        stays bound to the home-buffer line that the recall frees, and later
@@ -244,5 +255,8 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        way that frees, while the architecture bound the reservation one
        cycle late.
      - low
-     - Moot while the set reservation is out of the build (TR-1).
-     - none
+     - A tracker's place in its set's queue binds from the D4 cycle of its
+       first bounce. D2 and D3 add the joins of the ops in the forwarding
+       window that the D1 query did not see, so no later op takes a way that
+       frees. The interface promises the ways in the order of first waiting.
+     - ``top_busy_set_bound``, ``a_set_no_overtake``

@@ -142,7 +142,10 @@ quickly.
 The tracker side is free but legal. The busy-way mask is a free input. Each
 victim tracker becomes live when D4 creates a victim in it, keeps the victim's
 line, and frees at any later cycle. Reservations are free on victim trackers
-that are not live.
+that are not live. The set-queue answers of the busy-way query are held low,
+so no lookup is bounced for another tracker's queue in these proofs. Such a
+bounce writes nothing, and the set queues are checked by the simulation
+assertions of ``mkh_set_queue_sva`` instead.
 
 We do not serialize tracker lookups per line in the harness, which is more
 than the trackers ever issue. We do hold back a ReadShared that could take a

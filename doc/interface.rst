@@ -1722,6 +1722,15 @@ Atomic against a victim
   replacement: atomics already issued finish first, the line is written back,
   and queued atomics that had not issued look the line up after the victim.
 
+Misses on a held set
+  See Stalls. Requests that wait for a way of one set get its ways in the
+  order in which they first waited. Requests that wait behind no other
+  request of their line, and that each find every way of their set held, or
+  another request already waiting there, at their first lookup, therefore get
+  the ways in the order in which the home accepted them (the request flit
+  that was not retried), and each miss reads memory in that order. Requests
+  of the set that take no way are served around them in any order.
+
 Reads and writes of one line at the memory port
   An AR for a line is not issued while an AW for it waits for its B. An AW is
   not issued while an AR for the line waits for its last beat or another AW
@@ -1922,10 +1931,17 @@ The home may delay traffic only in these ways:
   are never lost under response backpressure, and Evicts wait at admission
   instead.
 - A tracker's lookup is delayed when it needs a victim tracker and none is
-  free, when every way of its set is held by other transactions, or when its
-  line is being victimized. A freed victim tracker is reserved for the
-  tracker that has waited longest for one, until that tracker's retry takes
-  it.
+  free, when every way of its set is held by other transactions, when an
+  older delayed lookup waits for a way of its set, or when its line is being
+  victimized. A freed victim tracker is reserved for the tracker that has
+  waited longest for one, until that tracker's retry takes it.
+- A lookup that would take a way (a hit, or a miss that allocates) and is
+  delayed for want of a way or of a victim tracker waits in the queue of its
+  set, in the order of its first such delay. Only the oldest lookup in a
+  set's queue may take a way of that set, and any other lookup that would
+  take one waits behind it in the same queue. A lookup that takes no way (a
+  ReadOnce, WriteBack or WritePartial that misses) is never delayed by a
+  queue.
 - It holds ``RREADY`` low in cycles in which data from the mesh writes the
   data buffer, and may hold ``BREADY`` low.
 - It sends on an output channel only with a credit.
@@ -2009,6 +2025,19 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - ``ceil((NUM_TRK-2)/2)`` (``V`` + ``P``)
      - Wait after bounces for lack of a victim tracker. Freed victim trackers
        go to the longest waiter first, two at a time.
+   * - ``R``
+     - ``X`` + ``Y`` + ``V`` + 4 ``P`` + ``NUM_TRK``
+     - One lookup at the head of its set's queue, from becoming the head to
+       its accepted lookup. A held way of the set is released within ``X`` of
+       the lookup that took it and announced within ``NUM_TRK``, a victim
+       tracker follows within ``Y``, a victim of the request's own line
+       finishes within ``V``, and each wait ends with a pass. No other lookup
+       can take the way meanwhile.
+   * - ``Q``
+     - (``NUM_TRK`` - 2) ``R``
+     - Wait in a set's queue. A lookup with *k* lookups ahead of it in the
+       queue is accepted within (*k* + 1) ``R`` of joining it, and *k* is at
+       most ``NUM_TRK`` - 3, one per other request tracker.
    * - ``C``
      - ``min(NA, NUM_TRK-2)`` + 1
      - Transactions that can be ahead on one line: one request per agent,
@@ -2035,10 +2064,11 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - As above, with at most ``W`` high grants between two low grants,
        after waiting for ``HIGH_RESERVE`` + 1 trackers to be free
    * - Request completion
-     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``P``)
+     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``Q`` + ``P``)
      - ``G`` is ``Gh``, ``Gl`` or 0 if the request was not retried. Every
        transaction ahead on the line and the request itself take at most
-       ``X`` after their bounces.
+       ``X`` after their bounces, which end within ``Y`` for a victim tracker
+       and within ``Q`` in a set's queue.
    * - Evict completion
      - 8 ``P`` + 9 ``O``, plus 8 while a flush runs
      - Eight requests ahead in the request buffer, a place in the Evict
@@ -2097,10 +2127,6 @@ agent takes to resend it. A request that held a tracker when the flush began
 is not delayed by it, because flush ops take only directory cycles that no
 other source wants. Like the completion bound, these bounds exclude repeated
 bounces on a fully busy set (see below).
-
-A lookup bounced because every way of its set is held has no reservation, so
-a newer miss can take the way that frees. The completion bound therefore
-excludes repeated bounces on a fully busy set, which is a known issue.
 
 Directory entry
 ===============

@@ -405,9 +405,11 @@ Directed tests
    * - ``top_busy_set_bound``
      - Every way of one set is held by a ReadShared whose forward is answered
        up to 800 cycles late, then 20 ``NUM_WAYS`` misses to new lines of the
-       set follow, one every two cycles. The first miss must read memory
-       before every later one, and every miss must complete within the
-       completion bound, which includes the wait ``H`` on a held set.
+       set follow, one every two cycles. The misses must read memory in the
+       order of their accepted request flits, the *n*-th within
+       (*n* + 1) ``R`` + ``P`` of its flit, and every miss must complete
+       within the completion bound, which includes the wait ``Q`` in a set's
+       queue.
 
 Far-atomic tests
 ----------------
@@ -1108,4 +1110,3 @@ Not covered yet
   testbench agents never send either.
 - ``PASSES`` wrapping at 2^16, and scrub held back by a fully loaded
   directory, which the register map allows.
-- Repeated bounces on a fully busy set, which the completion bound excludes.

@@ -48,8 +48,10 @@ reads its ECC events, admission's refusals and the memory port's errors.
   anti-starvation weight, both set over APB, and Evict completions with
   reserved queue space (`mkh_admit`).
 - Trackers with a line address CAM, wait chains in arrival order, line locks,
-  and every flow of the specification for ReadShared, ReadUnique, Upgrade,
-  WriteBack, Evict, ReadOnce, WritePartial and the atomics, including
+  a queue per set for lookups that wait for a way or a victim tracker, so the
+  oldest one gets the way that frees, and every flow of the specification for
+  ReadShared, ReadUnique, Upgrade, WriteBack, Evict, ReadOnce, WritePartial
+  and the atomics, including
   forwarding from the owner, the not-forwarded fallback, the was-evicting
   fix-up and read-error removal (`mkh_trk`).
 - Victim engine: the two reserved victim trackers invalidate, recall and
@@ -139,12 +141,6 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
 - `top_amo_replace_race` fails at the three sets (listed as a known issue in
   `dv/regress.list`): when the least recently used home buffer line has
   every other way of its set held, the engine replaces another line.
-- A request bounced on a fully busy set has no reservation of the freed way,
-  so it can lose it to newer misses repeatedly and has no stated completion
-  bound. A reservation was built and taken out again, because it deadlocks
-  against the victim-tracker reservation (review row TR-1) and hung
-  `top_mem_line_order` at the minimum set. `top_busy_set_bound` passes, but
-  its bound is too loose to show the starvation.
 - A home buffer replacement has no place in the victim trackers'
   oldest-first order (TR-3), and a fill that waits for a free home buffer
   line has no reservation of the line its replacement frees, so an atomic
