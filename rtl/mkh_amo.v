@@ -42,6 +42,7 @@ module mkh_amo #(
     m_eop_valid,
     m_eop_ready,
     m_eop_line,
+    eop_want,
     res_valid,
     res_kind,
     m_erd_valid,
@@ -127,6 +128,7 @@ module mkh_amo #(
   output wire m_eop_valid;
   input wire m_eop_ready;
   output wire [LINE_W-1:0] m_eop_line;
+  output wire eop_want;  // a fill or a flush needs a line replaced
   input wire res_valid;
   input wire [DOP_W-1:0] res_kind;
 
@@ -579,6 +581,10 @@ module mkh_amo #(
 
   assign m_eop_valid = eop_valid_reg;
   assign m_eop_line  = eop_line_reg;
+
+  // The need itself, which a line that is leaving only delays, keeps the replacement's
+  // place in the victim trackers' order.
+  assign eop_want = fill_waiting || (flush_req && (|slot_valid));
 
   // FLUSH
   assign flush_done = flush_req && !(|slot_valid) && !reserved_any && job_idle &&

@@ -132,8 +132,10 @@ module mkh_amo_job #(
 
   // REQUEST PICK
   // A fill is passed over while every line is taken, so it never blocks the
-  // copy that frees one.
+  // copy that frees one. While fills wait in the fill queue, only its head may
+  // take a line.
   reg [NUM_TRK-1:0] is_fill;
+  wire [NUM_TRK-1:0] fill_allowed;
   integer t;
 
   always @(*) begin
@@ -142,8 +144,7 @@ module mkh_amo_job #(
     end
   end
 
-  wire [NUM_TRK-1:0] eligible = job_req & ~(is_fill & {NUM_TRK{!free_any}});
-  assign fill_waiting = |(job_req & is_fill);
+  wire [NUM_TRK-1:0] eligible = job_req & ~(is_fill & ~fill_allowed);
 
   reg [STATE_W2-1:0] state_reg;
   reg [TRK_W-1:0] base_reg;
@@ -305,5 +306,92 @@ module mkh_amo_job #(
   end
 
   assign job_idle = state_reg == ST_IDLE;
+
+  // A fill that has been started holds its line, so it no longer waits for one. Counted
+  // as waiting, it would send a replacement whenever it took the last free line.
+  reg [NUM_TRK-1:0] serving;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      serving[t] = !job_idle && (trk_reg == t[TRK_W-1:0]);
+    end
+  end
+
+  assign fill_waiting = |(job_req & is_fill & ~serving);
+
+  // FILL QUEUE
+  // A fill that finds no free line, or finds fills already waiting, joins the queue,
+  // one per cycle. A line that frees then goes to the head's fill, so the line that a
+  // replacement frees serves the oldest waiting fill.
+  reg [NUM_TRK-1:0] fill_queued_reg;
+  reg [TRK_W-1:0] join_base_reg;
+  reg [NUM_TRK-1:0] fill_head;
+  wire fill_head_valid;
+  wire [TRK_W-1:0] fill_head_trk;
+  wire fill_queue_ready;
+  wire [$clog2(NUM_TRK+1)-1:0] fill_queue_count;
+  wire [NUM_TRK-1:0] fill_new = job_req & is_fill & ~fill_queued_reg & ~serving;
+  wire join_found;
+  wire [TRK_W-1:0] join_idx;
+
+  mkh_find_first #(
+      .N(NUM_TRK)
+  ) u_join (
+      .req  (fill_new),
+      .base (join_base_reg),
+      .found(join_found),
+      .idx  (join_idx)
+  );
+
+  // A fill picked in this cycle needs no place.
+  wire join_push = join_found && (!free_any || fill_head_valid) && !(start && (pick_idx == join_idx));
+  wire fill_pop = fill_head_valid && start && (pick_idx == fill_head_trk);
+
+  mkh_fifo #(
+      .WIDTH   (TRK_W),
+      .DEPTH   (NUM_TRK),
+      .HEAD_REG(1)
+  ) u_fill_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(join_push),
+      .s_ready(fill_queue_ready),
+      .s_data (join_idx),
+      .m_valid(fill_head_valid),
+      .m_ready(fill_pop),
+      .m_data (fill_head_trk),
+      .count  (fill_queue_count)
+  );
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      fill_head[t] = fill_head_trk == t[TRK_W-1:0];
+    end
+  end
+
+  assign fill_allowed = {NUM_TRK{free_any}} & (fill_head_valid ? fill_head : {NUM_TRK{1'b1}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_queued_reg <= {NUM_TRK{1'b0}};
+      join_base_reg <= {TRK_W{1'b0}};
+    end else begin
+      for (t = 0; t < NUM_TRK; t = t + 1) begin
+        if (join_push && (join_idx == t[TRK_W-1:0])) begin
+          fill_queued_reg[t] <= 1'b1;
+        end else if (fill_pop && fill_head[t]) begin
+          fill_queued_reg[t] <= 1'b0;
+        end
+      end
+      if (join_push) begin
+        join_base_reg <= join_idx + 1'b1;
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The queue has a place for every tracker, and the checker reads the count.
+  wire unused_fill_queue = fill_queue_ready ^ (^fill_queue_count);
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -302,8 +302,8 @@ module mkh_dir_resolve #(
   // HOME BUFFER REPLACEMENT
   // The line leaves through a victim tracker. A line that is no longer home owned,
   // is held, or finds no victim tracker stays, and the engine tries again.
-  wire replace_go = is_replace & hit & (hit_state == DIR_HOME) & ~busy[hit_way] & ~victim_match &
-      (|vic_usable);
+  wire replace_ok = is_replace & hit & (hit_state == DIR_HOME) & ~busy[hit_way] & ~victim_match;
+  wire replace_go = replace_ok & (|vic_usable);
 
   // BOUNCE
   // A lookup that would claim a way of a set whose queue another tracker heads is
@@ -314,9 +314,12 @@ module mkh_dir_resolve #(
   wire bounce_match = is_lookup & victim_match;
   wire bounce_busy = (need_victim & ~plru_valid) | (is_lookup & (hit | need_alloc) & set_held);
   wire bounce_no_victim = need_victim & ~(|vic_usable);
+  // A replacement refused only for want of a victim tracker reports BNC_NO_VICTIM, and
+  // one refused for its entry reports BNC_SET_BUSY.
+  wire replace_held = is_replace & ~replace_ok;
   wire bounce = bounce_match | bounce_busy | bounce_no_victim | (is_replace & ~replace_go);
   wire [BNC_W-1:0] bounce_why = bounce_match ? BNC_VICTIM_MATCH :
-                                bounce_busy ? BNC_SET_BUSY : BNC_NO_VICTIM;
+                                (bounce_busy | replace_held) ? BNC_SET_BUSY : BNC_NO_VICTIM;
 
   // SHARER ENCODER
   reg enc_add;

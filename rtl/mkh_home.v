@@ -378,6 +378,7 @@ module mkh_home #(
   wire eop_valid;
   wire eop_ready;
   wire [LINE_W-1:0] eop_line;
+  wire eop_want;
   wire [NUM_TRK-1:0] amo_iss_req;
   wire [NUM_TRK-1:0] amo_iss_err;
   wire [NUM_TRK-1:0] amo_iss_grant;
@@ -609,6 +610,7 @@ module mkh_home #(
       .bw_trk(bw_trk),
       .bw_held(bw_held),
       .bw_own_wait(bw_own_wait),
+      .eop_want(eop_want),
       .vic_free(vic_free),
       .vic_resv_valid(vic_resv_valid),
       .vic_resv_trk(vic_resv_trk),
@@ -949,6 +951,7 @@ module mkh_home #(
       .m_eop_valid(eop_valid),
       .m_eop_ready(eop_ready),
       .m_eop_line(eop_line),
+      .eop_want(eop_want),
       .res_valid(res_valid),
       .res_kind(res_kind),
       .m_erd_valid(erd_valid),

@@ -43,6 +43,7 @@ module mkh_trk #(
     bw_trk,
     bw_held,
     bw_own_wait,
+    eop_want,
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
@@ -168,6 +169,9 @@ module mkh_trk #(
   output wire bw_held;  // another tracker heads the queue of bw_set
   output wire bw_own_wait;  // the tracker of the op waits in a set queue
 
+  // the far-atomic engine needs a home buffer line replaced
+  input wire eop_want;
+
   // victim trackers seen by D3
   output wire [NUM_VIC-1:0] vic_free;
   output wire [NUM_VIC-1:0] vic_resv_valid;
@@ -275,6 +279,7 @@ module mkh_trk #(
   localparam MREQ_W = 2 + LINE_W;
   localparam [TRK_W-1:0] VIC0_TRK = NUM_REQ_TRK[TRK_W-1:0];
   localparam [TRK_W-1:0] VIC1_TRK = VIC0_TRK + 1'b1;
+  localparam [TRK_W-1:0] EOP_TRK = VIC1_TRK;  // the index a home buffer replacement carries
 
   // The atomic engine keeps the atomic fields, and the QoS class only steers
   // admission.
@@ -648,9 +653,18 @@ module mkh_trk #(
   // VICTIM RESERVATION
   // Trackers bounced for want of a victim queue in bounce order. A freed,
   // unreserved victim is reserved for the queue head until that tracker's
-  // next lookup result, so a later bounce cannot take it first.
-  wire bounce_nv = res_valid && (res_kind == DOP_LOOKUP) && res_bounce
+  // next lookup result, so a later bounce cannot take it first. A home buffer
+  // replacement refused for want of a victim takes a place in the same queue
+  // under its own index, once, and its reservation ends with its next result,
+  // or when the engine no longer needs a line.
+  reg eop_queued_reg;
+  reg eop_want_reg;
+  wire eop_resv;
+  wire eop_bounce_nv = res_valid && (res_kind == DOP_REPLACE) && res_bounce
       && (res_bounce_why == BNC_NO_VICTIM);
+  wire eop_push = eop_bounce_nv && !eop_queued_reg && !eop_resv;
+  wire bounce_nv = (res_valid && (res_kind == DOP_LOOKUP) && res_bounce
+      && (res_bounce_why == BNC_NO_VICTIM)) || eop_push;
   wire wait_valid;
   wire [TRK_W-1:0] wait_trk;
   wire wait_ready;
@@ -675,6 +689,7 @@ module mkh_trk #(
   reg [NUM_VIC-1:0] resv_valid_reg;
   reg [NUM_VIC*TRK_W-1:0] resv_trk_reg;
   reg [NUM_VIC*NUM_REQ_TRK-1:0] resv_onehot_reg;  // resv_trk_reg decoded
+  reg [NUM_VIC-1:0] resv_eop_reg;  // reserved for the home buffer replacement
   reg [NUM_REQ_TRK-1:0] wait_onehot;
   reg [NUM_VIC-1:0] resv_take;
   reg [NUM_REQ_TRK-1:0] resv_ready_all;
@@ -696,19 +711,40 @@ module mkh_trk #(
     end
   end
 
+  wire wait_eop = wait_trk == EOP_TRK;
+
   always @(posedge clk) begin
     for (v = 0; v < NUM_VIC; v = v + 1) begin
       if (rst) begin
         resv_valid_reg[v] <= 1'b0;
       end else if (resv_take[v]) begin
         resv_valid_reg[v] <= 1'b1;
-      end else if (res_valid && (res_kind == DOP_LOOKUP)
+      end else if (res_valid && ((res_kind == DOP_LOOKUP) || (res_kind == DOP_REPLACE))
           && (res_trk == resv_trk_reg[v*TRK_W+:TRK_W])) begin
+        resv_valid_reg[v] <= 1'b0;
+      end else if (resv_eop_reg[v] && !eop_want_reg) begin
         resv_valid_reg[v] <= 1'b0;
       end
       if (resv_take[v]) begin
         resv_trk_reg[v*TRK_W+:TRK_W] <= wait_trk;
         resv_onehot_reg[v*NUM_REQ_TRK+:NUM_REQ_TRK] <= wait_onehot;
+        resv_eop_reg[v] <= wait_eop;
+      end
+    end
+  end
+
+  assign eop_resv = |(resv_valid_reg & resv_eop_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      eop_queued_reg <= 1'b0;
+      eop_want_reg <= 1'b0;
+    end else begin
+      eop_want_reg <= eop_want;
+      if (eop_push) begin
+        eop_queued_reg <= 1'b1;
+      end else if (wait_take && wait_eop) begin
+        eop_queued_reg <= 1'b0;
       end
     end
   end

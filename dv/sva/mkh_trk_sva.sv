@@ -118,6 +118,8 @@ module mkh_trk_sva #(
     wait_valid,
     wait_ready,
     wait_take,
+    eop_queued_reg,
+    eop_resv,
     mreq_held,
     cd_held,
     trsp_held
@@ -235,6 +237,8 @@ module mkh_trk_sva #(
   input wire wait_valid;
   input wire wait_ready;
   input wire wait_take;
+  input wire eop_queued_reg;
+  input wire eop_resv;
   input wire [NUM_TRK-1:0] mreq_held;
   input wire [NUM_TRK-1:0] cd_held;
   input wire [NUM_TRK-1:0] trsp_held;
@@ -359,13 +363,23 @@ module mkh_trk_sva #(
   a_wait_take :
   assert property (@(posedge clk) disable iff (rst) wait_take |-> wait_valid);
 
+  // The home buffer replacement has one place at most, in the queue or reserved.
+  localparam [TRK_W-1:0] EOP_TRK = NUM_TRK - 1;
+
+  a_eop_one_place :
+  assert property (@(posedge clk) disable iff (rst) !(eop_queued_reg && eop_resv));
+  a_eop_one_resv :
+  assert property (@(posedge clk) disable iff (rst)
+      !(vic_resv_valid[0] && vic_resv_valid[1] && (vic_resv_trk[0+:TRK_W] == EOP_TRK)
+      && (vic_resv_trk[TRK_W+:TRK_W] == EOP_TRK)));
+
   genvar v;
   generate
     for (v = 0; v < NUM_VIC; v = v + 1) begin : g_resv
       a_resv_waiting :
       assert property (@(posedge clk) disable iff (rst)
-          vic_resv_valid[v] |-> busy[vic_resv_trk[v*TRK_W+:TRK_W]]
-          && lookup_pending[vic_resv_trk[v*TRK_W+:TRK_W]]);
+          vic_resv_valid[v] && (vic_resv_trk[v*TRK_W+:TRK_W] != EOP_TRK)
+          |-> busy[vic_resv_trk[v*TRK_W+:TRK_W]] && lookup_pending[vic_resv_trk[v*TRK_W+:TRK_W]]);
     end
   endgenerate
 
@@ -647,6 +661,8 @@ bind mkh_trk mkh_trk_sva #(
     .wait_valid(wait_valid),
     .wait_ready(wait_ready),
     .wait_take(wait_take),
+    .eop_queued_reg(eop_queued_reg),
+    .eop_resv(eop_resv),
     .mreq_held(mreq_held),
     .cd_held(cd_held),
     .trsp_held(trsp_held)
