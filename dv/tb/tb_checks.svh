@@ -214,6 +214,7 @@ function automatic longint bound_request(int retries);
   o = 3 * NUM_TRK * mesh_tc();
   y = bound_victim_wait();
   h = (NUM_TRK - 2) * bound_queue_head();  // wait in a held set's queue
+  h = h + (NUM_TRK - 2) * (y + x + bound_ta() + 4 * p + NUM_TRK);  // an atomic's fill waiting for a line
   na = NUM_AGENTS_TB;
   c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
   g = retries > 0 ? (qos_low_weight > 1 ? qos_low_weight + 1 : 2) * retries * na * (x + y + o) : 0;
