@@ -539,8 +539,22 @@ When a fill finds every line taken and no line leaving, the engine sends the
 least recently used line with no atomic bound to D0 as ``DOP_REPLACE``. A
 replacement that the directory refuses is tried again after a short hold with
 the line that is least recently used at that time, so a line whose entry is
-held is passed over. The op is not a tracker and has no place in the victim
-trackers' oldest-first order, which is a known issue.
+held is passed over. D3 reports ``BNC_NO_VICTIM`` for a replacement refused
+only for want of a victim tracker, and ``BNC_SET_BUSY`` for one refused for
+its entry. The first kind takes one place in the victim trackers' queue under
+the index the op carries (``NUM_TRK-1``). The victim tracker reserved for it
+is kept until the next replacement result, or until no fill or flush needs a
+line (``eop_want`` low), so a reservation never waits for a replacement that
+will not come. The replacement holds at most one victim tracker that way, and
+the other one keeps serving the queue, so the trackers that the engine waits
+for (the atomics queued on resident lines) still finish.
+
+Fills that find no free line, or find fills already waiting, join a fill
+queue in ``mkh_amo_job``, one per cycle. While the queue holds a fill, only
+its head may take a line, so the line that a replacement or a recall frees
+serves the oldest waiting fill. A fill that has been started holds its
+reserved line and no longer counts as waiting, so taking the last free line
+sends no replacement.
 
 When the victim of a home-owned entry is created, the engine marks its line
 leaving. Atomics bound to that line and not yet issued drop back to a lookup,

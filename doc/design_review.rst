@@ -217,8 +217,16 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        oldest-first order, so under a steady stream of replacing misses an
        atomic that needs a line can wait without bound.
      - medium
-     - Not fixed. Listed as a known issue.
-     - none
+     - A replacement refused for want of a victim tracker takes one place in
+       the victim trackers' queue, and its reservation ends with its next
+       result or when no fill needs a line. Waiting fills queue in the
+       order their data arrived, and a line that frees goes to the head. A
+       started fill no longer counts as waiting, which also stops the
+       needless replacement that taking the last free line used to send. The
+       completion bound includes the fill's wait ``A``.
+     - ``top_amo_replace_order`` (fails on the build without the fix at the
+       three sets, by the atomics' latency and by their order), the fill
+       queue checker, ``a_eop_one_place`` and ``a_eop_one_resv``
    * - TR-4
      - The engine's copies into the data buffer held ``RREADY`` low in
        cycles that the interface's stall list does not allow.

@@ -1498,7 +1498,11 @@ writes the line to memory and releases the home buffer line, and requests to
 that line wait for it as for any victim. When the entry is held by a
 transaction or no victim tracker is free, the replacement is tried again
 after a few cycles with the line that is then least recently used, so a line
-whose entry is held is passed over.
+whose entry is held is passed over. A replacement refused because no victim
+tracker is free waits for one in the same oldest-first order as the lookups
+(see Stalls). Fills that wait for a line get the lines that free in the order
+in which their fill data arrived (the last beat of the memory read, or the
+owner's SnpRespData).
 
 Agent obligations
 =================
@@ -1933,8 +1937,9 @@ The home may delay traffic only in these ways:
 - A tracker's lookup is delayed when it needs a victim tracker and none is
   free, when every way of its set is held by other transactions, when an
   older delayed lookup waits for a way of its set, or when its line is being
-  victimized. A freed victim tracker is reserved for the tracker that has
-  waited longest for one, until that tracker's retry takes it.
+  victimized. A freed victim tracker is reserved for the tracker, or the
+  home buffer replacement, that has waited longest for one, until its retry
+  takes it.
 - A lookup that would take a way (a hit, or a miss that allocates) and is
   delayed for want of a way or of a victim tracker waits in the queue of its
   set, in the order of its first such delay. Only the oldest lookup in a
@@ -2038,6 +2043,15 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - Wait in a set's queue. A lookup with *k* lookups ahead of it in the
        queue is accepted within (*k* + 1) ``R`` of joining it, and *k* is at
        most ``NUM_TRK`` - 3, one per other request tracker.
+   * - ``A``
+     - (``NUM_TRK`` - 2) (``Y`` + ``V`` + ``Ta`` + 4 ``P`` + ``NUM_TRK``)
+     - Wait of an atomic's fill for a home buffer line. At most ``NUM_TRK`` -
+       3 fills wait ahead of it, and a line frees for each within one term: a
+       resident line with no queued atomic exists within ``Ta`` + ``NUM_TRK``
+       (each queued atomic issues once its operand is in, one per cycle), the
+       replacement is sent within ``P``, takes a victim tracker within ``Y``,
+       the victim releases the line within ``V``, and the fill starts within
+       ``P``.
    * - ``C``
      - ``min(NA, NUM_TRK-2)`` + 1
      - Transactions that can be ahead on one line: one request per agent,
@@ -2064,11 +2078,12 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - As above, with at most ``W`` high grants between two low grants,
        after waiting for ``HIGH_RESERVE`` + 1 trackers to be free
    * - Request completion
-     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``Q`` + ``P``)
+     - ``G`` + (``C`` + 1) (``X`` + ``Y`` + ``Q`` + ``A`` + ``P``)
      - ``G`` is ``Gh``, ``Gl`` or 0 if the request was not retried. Every
        transaction ahead on the line and the request itself take at most
        ``X`` after their bounces, which end within ``Y`` for a victim tracker
-       and within ``Q`` in a set's queue.
+       and within ``Q`` in a set's queue, and after an atomic's wait ``A``
+       for a home buffer line.
    * - Evict completion
      - 8 ``P`` + 9 ``O``, plus 8 while a flush runs
      - Eight requests ahead in the request buffer, a place in the Evict

@@ -451,6 +451,14 @@ Far atomics above, and every line ends with the memory comparison.
        queued, so the 32-line home buffer keeps replacing. At least 24
        memory writes are needed. Then every way of one set is made home owned
        and misses in that set victimize them.
+   * - ``top_amo_replace_order``
+     - Every home buffer line is resident, and misses to eight full sets,
+       whose owners answer 300 cycles late, keep both victim trackers busy
+       with misses waiting. Six atomics (three at 16 trackers) on new lines
+       then need replacements, with random memory read latency. Atomic *i*
+       must complete within (*i* + 1) times (8 + 2) (300 + 300) + 3,000
+       cycles, far ahead of the stream's end, and the atomics must complete
+       in the order of their fills' last read beats.
    * - ``top_amo_errors``
      - Fill read errors with no entry, a pointer S entry and a clean owner.
        The atomic must end with ``STS_DATA_ERR`` and no change, and a

@@ -141,12 +141,8 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
 - `top_amo_replace_race` fails at the three sets (listed as a known issue in
   `dv/regress.list`): when the least recently used home buffer line has
   every other way of its set held, the engine replaces another line.
-- A home buffer replacement has no place in the victim trackers'
-  oldest-first order (TR-3), and a fill that waits for a free home buffer
-  line has no reservation of the line its replacement frees, so an atomic
-  that needs a line has no completion bound under a steady stream of
-  replacing misses. The engine's jobs (fills, copies, merges) run one at a
-  time, which costs latency under many misses.
+- The far-atomic engine's jobs (fills, copies, merges) run one at a time,
+  which costs latency under many misses.
 - Review rows TR-2 and TR-4 are fixed without a directed test of their exact
   cases.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
