@@ -191,13 +191,17 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        It ends at its holder's next lookup result whatever that is, so a miss
        that a set queue bounces gives its victim tracker back within one pass,
        and a queue's head gets one in oldest-first order. The reservation that
-       was taken out hung for another reason: it bounced every lookup on the
-       reserved set, and when a holder's turn came and it took no way (a
-       WriteBack that missed), the trackers bounced behind it waited for a
-       release that never came. A lookup that claims no way is now never held
-       back. The completion bound includes the wait ``Q`` in a set's queue.
+       was taken out hung ``top_mem_line_order`` for another reason. It
+       bounced every lookup on the reserved set, and a holder could leave the
+       reservation without taking a way (a WriteBack, ReadOnce or
+       WritePartial that misses). In the hung run no way of the set was held,
+       and every waiting tracker had been bounced for the reservation, so no
+       release was left to wake them. A lookup that claims no way is now never
+       held back. The completion bound includes the wait ``Q`` in a set's
+       queue.
      - ``top_busy_set_bound`` (ways in acceptance order, each within its
-       place in the queue), ``top_victim_reservation``,
+       place in the queue; fails on the build without the queues at the
+       three sets), ``top_victim_reservation``,
        ``top_mem_line_order``, the set queue checker
        (``a_set_no_overtake``, ``a_set_accept_head``, one head and one tail
        per set)
