@@ -23,6 +23,11 @@ module fix_entry_miter #(
     vc_line,
     vc_trk,
     bw_set,
+    set_wait_all,
+    set_join,
+    set_join_pred_valid,
+    set_join_pred,
+    res_set,
     res_me,
     res_kind,
     res_bounce,
@@ -86,6 +91,11 @@ module fix_entry_miter #(
   input wire [LINE_W-1:0] vc_line;
   input wire [TRK_W-1:0] vc_trk;
   input wire [SET_W-1:0] bw_set;
+  input wire [NUM_TRK-1:0] set_wait_all;
+  input wire set_join;
+  input wire set_join_pred_valid;
+  input wire [TRK_W-1:0] set_join_pred;
+  input wire [SET_W-1:0] res_set;
   input wire res_me;
   input wire [DOP_W-1:0] res_kind;
   input wire res_bounce;
@@ -192,6 +202,14 @@ module fix_entry_miter #(
   wire [REQ_OP_W-1:0] opcode_mut;
   wire [LST_W-1:0] grant_orig;
   wire [LST_W-1:0] grant_mut;
+  wire set_wait_orig;
+  wire set_wait_mut;
+  wire set_join_me_orig;
+  wire set_join_me_mut;
+  wire set_head_match_orig;
+  wire set_head_match_mut;
+  wire set_tail_match_orig;
+  wire set_tail_match_mut;
 
   mkh_trk_entry #(
       .NUM_CA  (NUM_CA),
@@ -227,6 +245,10 @@ module fix_entry_miter #(
       .txn           (txn_orig),
       .opcode        (opcode_orig),
       .grant         (grant_orig),
+      .set_wait      (set_wait_orig),
+      .set_join_me   (set_join_me_orig),
+      .set_head_match(set_head_match_orig),
+      .set_tail_match(set_tail_match_orig),
       .amo_iss_req   (amo_iss_req_orig),
       .amo_iss_err   (amo_iss_err_orig),
       .amo_job_req   (amo_job_req_orig),
@@ -269,6 +291,10 @@ module fix_entry_miter #(
       .txn           (txn_mut),
       .opcode        (opcode_mut),
       .grant         (grant_mut),
+      .set_wait      (set_wait_mut),
+      .set_join_me   (set_join_me_mut),
+      .set_head_match(set_head_match_mut),
+      .set_tail_match(set_tail_match_mut),
       .amo_iss_req   (amo_iss_req_mut),
       .amo_iss_err   (amo_iss_err_mut),
       .amo_job_req   (amo_job_req_mut),
@@ -379,6 +405,10 @@ module fix_entry_miter #(
         (txn_orig == txn_mut) &&
         (opcode_orig == opcode_mut) &&
         (grant_orig == grant_mut) &&
+        (set_wait_orig == set_wait_mut) &&
+        (set_join_me_orig == set_join_me_mut) &&
+        (set_head_match_orig == set_head_match_mut) &&
+        (set_tail_match_orig == set_tail_match_mut) &&
         (amo_iss_req_orig == amo_iss_req_mut) &&
         (amo_iss_err_orig == amo_iss_err_mut) &&
         (amo_job_req_orig == amo_job_req_mut) &&
