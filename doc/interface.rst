@@ -2027,9 +2027,10 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - ``X``
      - One victim tracker from creation to free
    * - ``Y``
-     - ``ceil((NUM_TRK-2)/2)`` (``V`` + ``P``)
+     - ``ceil((NUM_TRK-1)/2)`` (``V`` + ``P``)
      - Wait after bounces for lack of a victim tracker. Freed victim trackers
-       go to the longest waiter first, two at a time.
+       go to the longest waiter first, two at a time, and the waiters are the
+       request trackers and at most one home buffer replacement.
    * - ``R``
      - ``X`` + ``Y`` + ``V`` + 4 ``P`` + ``NUM_TRK``
      - One lookup at the head of its set's queue, from becoming the head to

@@ -199,7 +199,7 @@ function automatic longint bound_x();
 endfunction
 
 function automatic longint bound_victim_wait();
-  return ((NUM_TRK - 2 + 1) / 2) * (bound_x() + 2 * NUM_TRK + 8);
+  return ((NUM_TRK - 1 + 1) / 2) * (bound_x() + 2 * NUM_TRK + 8);
 endfunction
 
 // one head of a held set's queue, from becoming the head to its accepted lookup
