@@ -120,6 +120,10 @@ module mkh_trk_sva #(
     wait_take,
     eop_queued_reg,
     eop_resv,
+    eop_want_reg,
+    resv_valid_reg,
+    resv_eop_reg,
+    resv_trk_reg,
     mreq_held,
     cd_held,
     trsp_held
@@ -239,6 +243,10 @@ module mkh_trk_sva #(
   input wire wait_take;
   input wire eop_queued_reg;
   input wire eop_resv;
+  input wire eop_want_reg;
+  input wire [NUM_VIC-1:0] resv_valid_reg;
+  input wire [NUM_VIC-1:0] resv_eop_reg;
+  input wire [NUM_VIC*TRK_W-1:0] resv_trk_reg;
   input wire [NUM_TRK-1:0] mreq_held;
   input wire [NUM_TRK-1:0] cd_held;
   input wire [NUM_TRK-1:0] trsp_held;
@@ -380,6 +388,17 @@ module mkh_trk_sva #(
       assert property (@(posedge clk) disable iff (rst)
           vic_resv_valid[v] && (vic_resv_trk[v*TRK_W+:TRK_W] != EOP_TRK)
           |-> busy[vic_resv_trk[v*TRK_W+:TRK_W]] && lookup_pending[vic_resv_trk[v*TRK_W+:TRK_W]]);
+
+      // No reservation is lost: it ends only with its holder's next result, or for the
+      // replacement when no line is needed any more.
+      a_resv_kept :
+      assert property (@(posedge clk) disable iff (rst)
+          resv_valid_reg[v] && !(res_valid && ((res_kind == DOP_LOOKUP) || (res_kind == DOP_REPLACE))
+          && (res_trk == resv_trk_reg[v*TRK_W+:TRK_W])) && !(resv_eop_reg[v] && !eop_want_reg)
+          |=> resv_valid_reg[v]);
+      a_resv_eop_index :
+      assert property (@(posedge clk) disable iff (rst)
+          resv_valid_reg[v] |-> resv_eop_reg[v] == (resv_trk_reg[v*TRK_W+:TRK_W] == EOP_TRK));
     end
   endgenerate
 
@@ -663,6 +682,10 @@ bind mkh_trk mkh_trk_sva #(
     .wait_take(wait_take),
     .eop_queued_reg(eop_queued_reg),
     .eop_resv(eop_resv),
+    .eop_want_reg(eop_want_reg),
+    .resv_valid_reg(resv_valid_reg),
+    .resv_eop_reg(resv_eop_reg),
+    .resv_trk_reg(resv_trk_reg),
     .mreq_held(mreq_held),
     .cd_held(cd_held),
     .trsp_held(trsp_held)
