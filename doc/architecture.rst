@@ -255,8 +255,9 @@ victim of its line, and each of these ends with a release of a held way, a
 reservation, or the victim's end. A held way is released within one
 transaction, because a tracker that has looked up needs no further way or
 victim tracker. Every other tracker in a queue waits only for those ahead of
-it. A head that the D1 query missed, because its predecessor was accepted in
-the window, is bounced once and replays when it sees its predecessor gone.
+it. A lookup bounced for a head that was accepted in the window joins the
+queue, possibly as its new head, and replays when the way that the old head
+took is released.
 
 Lookup results
 --------------
