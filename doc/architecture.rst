@@ -256,8 +256,10 @@ reservation, or the victim's end. A held way is released within one
 transaction, because a tracker that has looked up needs no further way or
 victim tracker. Every other tracker in a queue waits only for those ahead of
 it. A lookup bounced for a head that was accepted in the window joins the
-queue, possibly as its new head, and replays when the way that the old head
-took is released.
+queue, possibly as its new head. Because that head may have taken no way (a
+ReadOnce or WritePartial whose home-owned entry was replaced meanwhile), a
+tracker that joins as the head replays once at once instead of waiting for a
+release.
 
 Lookup results
 --------------

@@ -573,11 +573,14 @@ module mkh_trk_entry #(
       set_succ_next = 1'b0;
       set_gain_next = 1'b0;
     end else if (set_join_me) begin
+      // A tracker that joins as the head replays once at once. The head that the
+      // busy-way query showed may have been accepted since without taking a way,
+      // and then no release would follow.
       set_wait_next = 1'b1;
       set_chained_next = set_join_pred_valid;
       set_pred_next = set_join_pred;
       set_succ_next = 1'b0;
-      set_gain_next = 1'b0;
+      set_gain_next = !set_join_pred_valid;
     end else begin
       if (lkp_ok) begin
         set_wait_next = 1'b0;
