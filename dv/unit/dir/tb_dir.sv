@@ -1486,8 +1486,9 @@ module tb_dir;
           lookup(REQ_READ_SHARED, make_line(base + NUM_WAYS, set), 7, 0, id);
           lookup(REQ_READ_SHARED, make_line(base + NUM_WAYS, set), 7, 1, id);
           drain();
-          // a lost entry frees its way, so only a single error keeps the set full
-          if (second < 0) expect_outcome(id, 1'b1, BNC_NO_VICTIM, RPL_NONE, "ecc bounce");
+          // A lost entry frees its way, so only a single error keeps the set full. The
+          // first lookup joined the set's queue right ahead, so the second waits behind it.
+          if (second < 0) expect_outcome(id, 1'b1, BNC_SET_BUSY, RPL_NONE, "ecc bounce");
           set_victims('0, '1, '0, 0);
           issue(make_op(1'b1, DOP_SCRUB, REQ_EVICT, make_line(0, set), 0, 0), 0, id);
         end
