@@ -138,9 +138,6 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
 - The layout, its equivalence check and the gate-level runs were made on the
   RTL before the RAS unit and the far-atomic engine, and have not been
   repeated on the current RTL.
-- `top_amo_replace_race` fails at the three sets (listed as a known issue in
-  `dv/regress.list`): when the least recently used home buffer line has
-  every other way of its set held, the engine replaces another line.
 - The far-atomic engine's jobs (fills, copies, merges) run one at a time,
   which costs latency under many misses.
 - Review rows TR-2 and TR-4 are fixed without a directed test of their exact
