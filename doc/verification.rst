@@ -333,7 +333,7 @@ Directed tests
    * - ``top_mem_line_order``
      - ``NUM_WAYS+4`` lines of one set made dirty, written back, written
        partially, read again and replaced by misses in bursts on four lines,
-       then 15,000 cycles of random traffic on them. Read latency is random
+       then 40,000 cycles of random traffic on them. Read latency is random
        from 1 to 160 cycles and B comes 60 to 500 cycles after the last W
        beat. The test counts reads (ReadShared, ReadUnique, Upgrade,
        ReadOnce) that enter the home while a write of their line waits for B,

@@ -1392,7 +1392,7 @@ task automatic test_mem_line_order();
   full_mask_rate = 300;
   max_outstanding = 2;
   traffic_rate = 600;
-  random_traffic(15000);
+  random_traffic(40000);
   wait_quiet();
   count_overlaps = 0;
 
