@@ -5,6 +5,7 @@ dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_32x46.v
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_home.sv
+dv/tb/tb_rready_check.sv
 dv/sva/mkh_admit_sva.sv
 dv/sva/mkh_amo_exec_sva.sv
 dv/sva/mkh_amo_flow_sva.sv

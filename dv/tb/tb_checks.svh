@@ -12,6 +12,9 @@ function automatic void end_test();
   int total;
   test_over = 1;
   total = errors + memory.errors;
+`ifndef GATE_LEVEL
+  total += dut.rready_check.errors;
+`endif
   if (total == 0) begin
     $display("TEST %s PASSED", test_name);
     $finish;
