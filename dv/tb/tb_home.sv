@@ -209,6 +209,7 @@ module tb_home #(
   `include "tb_checks.svh"
   `include "tb_cover.svh"
   `include "tb_tests_amo.svh"
+  `include "tb_tests_amo2.svh"
   `include "tb_tests_ras.svh"
   `include "tb_tests_ras2.svh"
   `include "tb_tests_corner.svh"

@@ -53,6 +53,7 @@ module tb_rready_check #(
   longint retired;  // flits dropped from the front of the list
   longint stalls;  // cycles with RVALID high and RREADY low
   longint operand_stalls;  // of those, cycles that only an atomic operand beat was there to pay for
+  longint operands_beside_r;  // operand beats on the port while RVALID is high
   int errors;
 
   function automatic bit is_atomic(int op);
@@ -72,6 +73,7 @@ module tb_rready_check #(
     errors = 0;
     stalls = 0;
     operand_stalls = 0;
+    operands_beside_r = 0;
   end
 
   always @(posedge clk) begin
@@ -110,6 +112,7 @@ module tb_rready_check #(
                         atomic_tracker[s_dat_flit[DATI_HTXN_LSB+:TRK_W]]);
         flit.charged = 1'b0;
         flits.push_back(flit);
+        if (!flit.writes && m_axi_rvalid) operands_beside_r++;
       end
       if (s_dat_credit) begin
         credits++;

@@ -1457,6 +1457,7 @@ task automatic run_test();
     default: begin
       bit found;
       run_test_amo(test_name, found);
+      if (!found) run_test_amo2(test_name, found);
       if (!found) run_test_ras(test_name, found);
       if (!found) run_test_ras2(test_name, found);
       if (!found) run_test_corner(test_name, found);
