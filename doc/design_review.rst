@@ -212,10 +212,11 @@ in ``make test`` at the default, minimum and maximum parameter sets.
      - high
      - The release at the end of a recall drops every atomic still queued on
        the line back to a lookup, and the interface says so.
-     - ``top_amo_recall_queued`` covers recall behind queued atomics. The
-       exact chain of the case (an atomic chained behind the recall, then one
-       queued behind that) has no directed test yet, listed as a known
-       issue.
+     - ``top_amo_recall_queued`` (recall behind queued atomics) and
+       ``top_amo_recall_chain``, the exact chain of the case: atomics
+       chained behind a ReadShared or ReadUnique recall with one or two
+       queued behind the first of them, the released home buffer line
+       filled by new lines while they wait, operands early and late
    * - TR-3
      - A home-buffer replacement has no place in the victim trackers'
        oldest-first order, so under a steady stream of replacing misses an
@@ -237,8 +238,11 @@ in ``make test`` at the default, minimum and maximum parameter sets.
      - low
      - Memory read data now takes the data buffer's write port ahead of the
        engine's copies.
-     - The far-atomic random tests. No port check of the ``RREADY`` rule
-       exists yet.
+     - The port check ``tb_rready_check``, bound to the top in every
+       top-level test and run with the far-atomic and random tests at the
+       three sets. ``top_amo_rready_operand`` (listed as a known issue)
+       shows that an atomic's operand beat alone still holds ``RREADY``
+       low, which the stall list does not allow either.
    * - TR-5
      - A request that meets a flush has no stated completion bound, because
        the flush's length is not stated and its drain waits for granted

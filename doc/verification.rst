@@ -190,6 +190,24 @@ Port checks
   transaction per ID across reads and writes, at most ``MAX_RD`` reads, no
   access to a line while its write waits for B, WLAST on beat 1 only, and
   valid and payload held until ready.
+- AXI R stalls: ``RREADY`` may be low while ``RVALID`` is high only in a
+  cycle in which a data flit from the mesh writes the data buffer. The
+  checker ``tb_rready_check`` (``dv/tb/tb_rready_check.sv``) is bound to the
+  ports of ``mkh_home`` and so runs in every top-level test. It charges each
+  stall cycle to one data flit, oldest first, and a flit can pay for one
+  stall cycle from the cycle after it is on ``s_dat`` until two cycles after
+  its credit returns, because the interface gives no latency from the input
+  buffer to the data buffer. A stall cycle with no flit to pay for it fails
+  the test.
+- An atomic's operand beat goes to its operand row, not to the data buffer,
+  so a stall that only an operand beat could pay for is also against the
+  rule. The checker tells operand beats apart at the ports (WriteData to the
+  ``htxn`` of an atomic's DBIDResp). The slice is known to hold R for operand
+  beats, so these cycles are counted and printed at the end of every test,
+  and only ``top_amo_rready_operand`` fails on them. As a check of the
+  check, a copy of the top wrapped so that it stalls R one cycle in 64 (a
+  deliberate test bug, built outside the repository) fails ``top_random``
+  at the default set with 76 stall cycles that no flit pays for.
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
@@ -503,11 +521,45 @@ Far atomics above, and every line ends with the memory comparison.
      - The least recently used home-buffer line has every other way of its
        set held by a late snoop answer. An atomic to a new line forces its
        replacement while a miss in its set is sent 0 to 2 cycles later. The
-       line must be written to memory exactly once, 3 rounds.
+       line must be written to memory exactly once, 3 rounds. Listed as a
+       known issue. The test fills the home buffer to 32 lines before the
+       race, and the slice writes the line back as soon as the 32nd line is
+       filled, so the race counts no write.
+   * - ``top_amo_replace_once``
+     - What the interface promises in the race of ``top_amo_replace_race``.
+       A sacrificial line is filled first, then the line, then new lines one
+       at a time until the sacrificial line is written back, so the line is
+       next to be replaced whether or not a spare line is kept free. Every
+       other way of its set is held by a late snoop answer, an atomic to a
+       new line forces the replacement, and a miss in the set follows the
+       new line's fill read by 36 to 66 cycles, 16 rounds. The line may be
+       written to memory at most once in the race, and exactly once up to
+       the end of a ReadShared that then reads it (E from the home, no
+       snoop). The atomic and the miss must complete with ``STS_OK``.
    * - ``top_amo_recall_queued``
      - Two atomics queued on a home-owned line, the second with its operand
        200 to 350 cycles late, then a ReadShared. The ReadShared must end
        after both atomics with CompData E from the home, 4 rounds.
+   * - ``top_amo_recall_chain``
+     - Review row TR-2. The home buffer is full and the line was filled
+       last. An atomic waits on the resident line, a ReadShared or
+       ReadUnique recalls it, and two or three atomics follow, so all but
+       the first of them are queued behind an atomic while the line is
+       still resident. After the recall's CompData, atomics to two new lines
+       fill the home buffer again while the atomics behind the recall wait
+       400 cycles for the requester's SnpInvData answer. Operands are all on
+       time, the first one late, those behind the recall late, or all late,
+       8 rounds. The atomics behind the recall must have left before the
+       first result, the new lines must be filled before the last of them
+       completes, the recall must get E or M from the home with no snoop,
+       exactly one SnpInvData must take the line back, and ReadOnce of the
+       line and of both new lines must match the model.
+   * - ``top_amo_rready_operand``
+     - Atomics on four resident lines and read misses to new lines, one of
+       each offered every two cycles for 4,000 cycles with memory always
+       ready. At least 50 operand beats must meet a valid R beat, and no
+       stall cycle of R may have only an operand beat to pay for it. Listed
+       as a known issue.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
@@ -540,6 +592,19 @@ These tests reach states that the first coverage run left unvisited.
        ``3*NUM_TRK`` reads against a 300-cycle memory. At least one WriteBack
        must be retried, every WriteBack must get CompDBIDResp, and each line
        is then read back from memory by another agent.
+   * - ``top_writeback_snoop_inv``
+     - A dirty owner's WriteBack is kept in the mesh. A ReadShared is
+       forwarded from the write-back buffer (the fix-up removes the owner),
+       ``NUM_PTRS+1`` more readers make the entry counted, and a ReadUnique
+       broadcasts SnpInv, which reaches the owner while its WriteBack is
+       outstanding. The WriteBack is let go one cycle after the ReadUnique,
+       once the owner has answered, or after the ReadUnique completes, 6
+       rounds. The owner must get exactly one snoop after the forward, the
+       WriteBack must get Comp, the line must be written to memory once (the
+       forward's SnpRespData) and not from the write-back buffer, the
+       ReadUnique must get E from memory after SnpInv to every other caching
+       agent, every earlier holder must end in I, and a later reader must be
+       forwarded the new owner's store.
 
 Random tests
 ------------
