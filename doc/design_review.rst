@@ -240,9 +240,9 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        engine's copies.
      - The port check ``tb_rready_check``, bound to the top in every
        top-level test and run with the far-atomic and random tests at the
-       three sets. ``top_amo_rready_operand`` (listed as a known issue)
-       shows that an atomic's operand beat alone still holds ``RREADY``
-       low, which the stall list does not allow either.
+       three sets. It also found ``RREADY`` held low for an atomic's operand
+       beat alone, which the data buffer no longer does, and
+       ``top_amo_rready_operand`` aims at that case.
    * - TR-5
      - A request that meets a flush has no stated completion bound, because
        the flush's length is not stated and its drain waits for granted

@@ -200,14 +200,14 @@ Port checks
   buffer to the data buffer. A stall cycle with no flit to pay for it fails
   the test.
 - An atomic's operand beat goes to its operand row, not to the data buffer,
-  so a stall that only an operand beat could pay for is also against the
-  rule. The checker tells operand beats apart at the ports (WriteData to the
-  ``htxn`` of an atomic's DBIDResp). The slice is known to hold R for operand
-  beats, so these cycles are counted and printed at the end of every test,
-  and only ``top_amo_rready_operand`` fails on them. As a check of the
-  check, a copy of the top wrapped so that it stalls R one cycle in 64 (a
-  deliberate test bug, built outside the repository) fails ``top_random``
-  at the default set with 76 stall cycles that no flit pays for.
+  so it cannot pay for a stall. The checker tells operand beats apart at the
+  ports (WriteData to the ``htxn`` of an atomic's DBIDResp). The first runs
+  of the checker found R held for operand beats alone, since fixed in the
+  data buffer, and ``top_amo_rready_operand`` makes operand beats meet R
+  beats on purpose. As a check of the check, a copy of the top wrapped so
+  that it stalls R one cycle in 64 (a deliberate test bug, built outside
+  the repository) fails ``top_random`` at the default set with 77 stall
+  cycles that no flit pays for.
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
@@ -558,8 +558,7 @@ Far atomics above, and every line ends with the memory comparison.
      - Atomics on four resident lines and read misses to new lines, one of
        each offered every two cycles for 4,000 cycles with memory always
        ready. At least 50 operand beats must meet a valid R beat, and no
-       stall cycle of R may have only an operand beat to pay for it. Listed
-       as a known issue.
+       stall cycle of R may have only an operand beat to pay for it.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of

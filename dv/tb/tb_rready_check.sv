@@ -52,7 +52,6 @@ module tb_rready_check #(
   longint credits;  // data credit pulses since reset
   longint retired;  // flits dropped from the front of the list
   longint stalls;  // cycles with RVALID high and RREADY low
-  longint operand_stalls;  // of those, cycles that only an atomic operand beat was there to pay for
   longint operands_beside_r;  // operand beats on the port while RVALID is high
   int errors;
 
@@ -61,9 +60,9 @@ module tb_rready_check #(
   endfunction
 
   // the oldest flit that can pay for a stall in this cycle, or -1
-  function automatic int payer(bit operands);  // with operands set, atomic operand beats may pay too
+  function automatic int payer();
     foreach (flits[i])
-      if ((flits[i].writes || operands) && !flits[i].charged && flits[i].arrival < cycle &&
+      if (flits[i].writes && !flits[i].charged && flits[i].arrival < cycle &&
           (flits[i].credit < 0 || cycle <= flits[i].credit + WRITE_SLACK))
         return i;
     return -1;
@@ -72,7 +71,6 @@ module tb_rready_check #(
   initial begin
     errors = 0;
     stalls = 0;
-    operand_stalls = 0;
     operands_beside_r = 0;
   end
 
@@ -126,16 +124,9 @@ module tb_rready_check #(
       end
 
       // STALL RULE
-      // A stall that only an atomic operand beat can pay for is counted, not
-      // failed here, because the slice is known to stall R for operand beats.
-      // top_amo_rready_operand holds the slice to the rule for them.
       if (m_axi_rvalid && !m_axi_rready) begin
         stalls++;
-        index = payer(1'b0);
-        if (index < 0) begin
-          index = payer(1'b1);
-          if (index >= 0) operand_stalls++;
-        end
+        index = payer();
         a_rready_stall :
         assert (index >= 0)
         else begin

@@ -143,8 +143,8 @@ task automatic finish_test();
   $display("requests %0d, loads checked %0d, grant checks %0d, memory reads %0d writes %0d", requests_done,
            loads_checked, qos_checks, memory.ar_count, memory.aw_count);
 `ifndef GATE_LEVEL
-  $display("RREADY stall cycles %0d, %0d of them paid for only by an atomic operand beat", dut.rready_check.stalls,
-           dut.rready_check.operand_stalls);
+  $display("RREADY stall cycles %0d, atomic operand beats beside a valid R beat %0d", dut.rready_check.stalls,
+           dut.rready_check.operands_beside_r);
 `endif
   end_test();
 endtask

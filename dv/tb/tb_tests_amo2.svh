@@ -176,8 +176,9 @@ endtask
 
 // AXI STALLS FOR OPERAND BEATS
 // Atomics on four resident lines keep operand beats coming while read misses keep R
-// busy, one of each offered per two cycles. No stall cycle may rest on an operand
-// beat alone, and at least 50 operand beats must meet a valid R beat.
+// busy, one of each offered per two cycles. At least 50 operand beats must meet a
+// valid R beat, and the stall check must not find a stall that an operand beat
+// alone would have had to pay for.
 task automatic test_amo_rready_operand();
   longint lines[$];
   longint line;
@@ -213,12 +214,12 @@ task automatic test_amo_rready_operand();
   foreach (keys[k]) wait_done(keys[k]);
   wait_quiet();
   beside = dut.rready_check.operands_beside_r - beside_before;
-  $display("  %0d atomics, %0d operand beats with R valid, %0d of %0d stall cycles on an operand beat alone",
-           keys.size(), beside, dut.rready_check.operand_stalls, dut.rready_check.stalls);
+  $display("  %0d atomics, %0d operand beats with R valid, %0d RREADY stall cycles", keys.size(), beside,
+           dut.rready_check.stalls);
   if (beside < 50) fail($sformatf("%0d operand beats met a valid R beat, at least 50 needed", beside));
-  if (dut.rready_check.operand_stalls != 0)
-    fail($sformatf("%0d of %0d RREADY stall cycles had only an atomic operand beat to write the data buffer",
-                   dut.rready_check.operand_stalls, dut.rready_check.stalls));
+  if (dut.rready_check.errors != 0)
+    fail($sformatf("%0d of %0d RREADY stall cycles had no data flit to write the data buffer",
+                   dut.rready_check.errors, dut.rready_check.stalls));
 `endif
 endtask
 
