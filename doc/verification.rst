@@ -193,12 +193,12 @@ Port checks
 - AXI R stalls: ``RREADY`` may be low while ``RVALID`` is high only in a
   cycle in which a data flit from the mesh writes the data buffer. The
   checker ``tb_rready_check`` (``dv/tb/tb_rready_check.sv``) is bound to the
-  ports of ``mkh_home`` and so runs in every top-level test. It charges each
-  stall cycle to one data flit, oldest first, and a flit can pay for one
-  stall cycle from the cycle after it is on ``s_dat`` until two cycles after
-  its credit returns, because the interface gives no latency from the input
-  buffer to the data buffer. A stall cycle with no flit to pay for it fails
-  the test.
+  ports of ``mkh_home`` and so runs in every top-level test but the netlist
+  runs, which leave out the bound checkers. It charges each stall cycle to
+  one data flit, oldest first, and a flit can pay for one stall cycle from
+  the cycle after it is on ``s_dat`` until two cycles after its credit
+  returns, because the interface gives no latency from the input buffer to
+  the data buffer. A stall cycle with no flit to pay for it fails the test.
 - An atomic's operand beat goes to its operand row, not to the data buffer,
   so it cannot pay for a stall. The checker tells operand beats apart at the
   ports (WriteData to the ``htxn`` of an atomic's DBIDResp). The first runs

@@ -1,4 +1,4 @@
-// Far-atomic tests of recall chains, replacement races and the AXI stall rule.
+// More far-atomic tests, and a WriteBack met by a broadcast SnpInv.
 
 // HELPERS
 longint line_writes[longint];  // AW handshakes per line
