@@ -1088,12 +1088,15 @@ Verilator) measured:
      - 250 of 251
 
 Line and branch coverage is counted on ``rtl/`` only (``dv/coverage.vlt``).
-The bin not hit is a SnpInv to an agent with a WriteBack outstanding
-(``inv_x_write_back``), which is reachable but needs the WriteBack to leave
-the input buffer after a forward from its write-back buffer, four more
-readers and a broadcast ReadUnique. No test arranges that yet, and it is
-marked ``known`` in the exclusions file, so the step reports it without
-failing.
+The bin not hit in that run is a SnpInv to an agent with a WriteBack
+outstanding (``inv_x_write_back``). It needs the WriteBack to leave the
+input buffer after a forward from its write-back buffer, ``NUM_PTRS+1``
+more readers and a broadcast ReadUnique, which ``top_writeback_snoop_inv``
+now arranges. On the coverage build of ``make coverage``, a run of
+``dv/coverage_run.sh`` on that one test at the default set hit the bin six
+times, once a round, so it is no longer marked ``known`` in the exclusions
+file. The whole ``make coverage`` has not been run again since, so the
+figures above are those of the last full run.
 
 Mutants
 =======

@@ -105,8 +105,9 @@ atomic throughput test (`top_amo_throughput`) runs at the default set only.
 Measured by `make coverage` (top-level tests at the default set, Verilator):
 RTL lines 2,108 of 2,110 (99.9 %), branches 1,042 of
 1,044 (99.8 %), and 250 of the 251 cover bins that are not excluded, against
-a goal of 90 %. The bin not hit is listed below; the exclusions and their
-reasons are in `dv/coverage_exclusions.tsv`.
+a goal of 90 %. The bin not hit then (a SnpInv to an agent with a WriteBack
+outstanding) is reached by `top_writeback_snoop_inv`, added after that run;
+the exclusions and their reasons are in `dv/coverage_exclusions.tsv`.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`): 287,017 cells, 42,556 registers
@@ -160,9 +161,6 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
   proof has been written for M46.
   The far-atomic ALU has no mutant rows, because the draw script skips
   declaration lines, where all of its logic sits.
-- The cover bin of a SnpInv to an agent with a WriteBack outstanding is
-  reachable but no test reaches it; `make coverage` reports it as a known
-  issue.
 - ECC count saturation, two errors in one directory row, and an event in the
   same cycle as a clearing write are not tested (see the test plan).
 
