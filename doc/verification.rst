@@ -208,6 +208,12 @@ Port checks
   that it stalls R one cycle in 64 (a deliberate test bug, built outside
   the repository) fails ``top_random`` at the default set with 77 stall
   cycles that no flit pays for.
+- The far-atomic and random lines of ``dv/regress.list`` (84 runs with
+  ``dv/regress.sh``) were run with the checker after the data buffer fix.
+  At the default, minimum and maximum sets it saw 830, 93 and 285 stall
+  cycles, each paid for by a data flit, and 609, 282 and 994 operand beats
+  that met a valid R beat. Only the three listed known failures of
+  ``top_amo_replace_race`` failed.
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
