@@ -214,6 +214,11 @@ Port checks
   cycles, each paid for by a data flit, and 609, 282 and 994 operand beats
   that met a valid R beat. Only the three listed known failures of
   ``top_amo_replace_race`` failed.
+- Outside that sweep the checker fails ``top_err_count_saturate`` at the
+  three sets. In its phase of failing reads and writes against a 4-cycle
+  memory, ``RREADY`` is low for one cycle on beat 0 of many reads with no
+  data flit in (12,482 cycles at the default set). The test is listed as a
+  known issue until the slice or the stall list changes.
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
