@@ -106,8 +106,11 @@ Measured by `make coverage` (top-level tests at the default set, Verilator):
 RTL lines 2,108 of 2,110 (99.9 %), branches 1,042 of
 1,044 (99.8 %), and 250 of the 251 cover bins that are not excluded, against
 a goal of 90 %. The bin not hit then (a SnpInv to an agent with a WriteBack
-outstanding) is reached by `top_writeback_snoop_inv`, added after that run;
-the exclusions and their reasons are in `dv/coverage_exclusions.tsv`.
+outstanding) is reached by `top_writeback_snoop_inv`, added after that run.
+The steps of `make coverage` run one by one on a later tree, with that test
+and without `top_err_count_saturate` (a known issue), measured 2,106 of 2,110
+lines, 1,042 of 1,044 branches and all 251 bins (see the test plan). The
+exclusions and their reasons are in `dv/coverage_exclusions.tsv`.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`): 287,017 cells, 42,556 registers
