@@ -108,6 +108,10 @@ task automatic recall_chain_round(int op, int mode, int behind);
   used.push_back(agent);
   requester = idle_agent_outside(line, used, 0);
   used.push_back(requester);
+  if (agent < 0 || requester < 0) begin
+    fail($sformatf("%s: no idle agent for the first atomic or the recall", label));
+    return;
+  end
   key_first = issue_atomic(agent, 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, -1, random_operand());
   reqs[key_first].data_delay = mode[0] ? 150 : 0;
   wait_cycles(1);
@@ -165,7 +169,7 @@ task automatic recall_chain_round(int op, int mode, int behind);
     if (reqs[keys[k]].rstatus != STS_OK) fail($sformatf("%s: atomic %0d behind the recall ended with status %0d",
                                                         label, k, reqs[keys[k]].rstatus));
 
-  // both lines read back against the model
+  // the lines read back against the model
   run(io_agent(), REQ_READ_ONCE, line, key);
   foreach (other[i]) run(io_agent(), REQ_READ_ONCE, other[i], key);
   if (keys.size() > 0)
