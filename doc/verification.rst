@@ -214,7 +214,13 @@ Port checks
   cycles, each paid for by a data flit, and 609, 282 and 994 operand beats
   that met a valid R beat. Only the three listed known failures of
   ``top_amo_replace_race`` failed.
-- Outside that sweep the checker fails ``top_err_count_saturate`` at the
+- The other top-level lines of the list at the minimum and maximum sets
+  (100 runs, about half of them before the flush changes of the RAS unit
+  were taken in) passed with the checker, with 95 and 440 stall cycles. At
+  the default set the top-level lines that were not known issues ran with
+  it under Verilator in the coverage steps below, before the flush
+  changes.
+- Outside those runs the checker fails ``top_err_count_saturate`` at the
   three sets. In its phase of failing reads and writes against a 4-cycle
   memory, ``RREADY`` is low for one cycle on beat 0 of many reads with no
   data flit in (12,482 cycles at the default set). The test is listed as a
