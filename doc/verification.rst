@@ -565,9 +565,12 @@ Far atomics above, and every line ends with the memory comparison.
        still resident. After the recall's CompData, atomics to two new lines
        fill the home buffer again while the atomics behind the recall wait
        400 cycles for the requester's SnpInvData answer. Operands are all on
-       time, the first one late, those behind the recall late, or all late,
-       8 rounds. The atomics behind the recall must have left before the
-       first result, the new lines must be filled before the last of them
+       time, the first one late, those behind the recall late, or all late.
+       Four more rounds have no atomic ahead of the recall, the directed
+       case of the protocol model, with the operands behind early or late,
+       12 rounds in all. The atomics behind the recall must have left
+       before the first result (before the recall's CompData when none is
+       ahead), the new lines must be filled before the last of them
        completes, the recall must get E or M from the home with no snoop,
        exactly one SnpInvData must take the line back, and ReadOnce of the
        line and of both new lines must match the model.

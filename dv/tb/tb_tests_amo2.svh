@@ -66,12 +66,14 @@ endfunction
 // two new lines fill the home buffer again, while the atomics behind the recall
 // still wait for the requester's slow SnpInvData answer. Two fills are needed
 // because the interface leaves open whether a spare line is kept free, so one of
-// them takes the line that the recall released. Mode bit 0 holds the first
-// atomic's operand back, bit 1 those of the atomics behind the recall.
+// them takes the line that the recall released. Modes 0 to 3 have an atomic
+// ahead of the recall, with bit 0 holding its operand back and bit 1 those of the
+// atomics behind the recall. Modes 4 and 5 have none ahead, the case of the
+// protocol model, with the operands behind early or late.
 task automatic test_amo_recall_chain();
   int ops[2] = '{REQ_READ_SHARED, REQ_READ_UNIQUE};
   mesh_quiet_knobs();
-  foreach (ops[i]) for (int mode = 0; mode < 4; mode++) recall_chain_round(ops[i], mode, 2 + mode % 2);
+  foreach (ops[i]) for (int mode = 0; mode < 6; mode++) recall_chain_round(ops[i], mode, 2 + mode % 2);
 endtask
 
 task automatic recall_chain_round(int op, int mode, int behind);
@@ -90,9 +92,14 @@ task automatic recall_chain_round(int op, int mode, int behind);
   int size;
   int snoops_before;
   longint addr;
+  bit ahead;
+  bit behind_late;
   string label;
-  label = $sformatf("%s with %0d atomics behind, operands %s", op_name(op), behind, mode == 0 ? "early" :
-                    mode == 1 ? "first late" : mode == 2 ? "behind late" : "all late");
+  ahead = mode < 4;
+  behind_late = ahead ? mode[1] : mode == 5;
+  label = $sformatf("%s with %0d atomics behind, %s", op_name(op), behind, mode == 0 ? "operands early" :
+                    mode == 1 ? "first operand late" : mode == 2 ? "operands behind late" : mode == 3 ?
+                    "all operands late" : mode == 4 ? "none ahead, operands early" : "none ahead, operands late");
 
   line = fresh_line();
   for (int i = 0; i < HOME_BUFFER_LINES - 1; i++) filled.push_back(fresh_line());
@@ -112,9 +119,12 @@ task automatic recall_chain_round(int op, int mode, int behind);
     fail($sformatf("%s: no idle agent for the first atomic or the recall", label));
     return;
   end
-  key_first = issue_atomic(agent, 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, -1, random_operand());
-  reqs[key_first].data_delay = mode[0] ? 150 : 0;
-  wait_cycles(1);
+  key_first = -1;
+  if (ahead) begin
+    key_first = issue_atomic(agent, 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, -1, random_operand());
+    reqs[key_first].data_delay = mode[0] ? 150 : 0;
+    wait_cycles(1);
+  end
   key_recall = issue(requester, op, line);
   for (int k = 0; k < behind; k++) begin
     wait_cycles($urandom_range(1, 0));
@@ -129,7 +139,7 @@ task automatic recall_chain_round(int op, int mode, int behind);
     addr = amo_addr(line, size);
     keys.push_back(issue_atomic(agent, cas, addr, cas ? 0 : $urandom_range(AMO_MAXU, 0), size, -1, random_operand(),
                                 amo_now(addr, size)));
-    reqs[keys[k]].data_delay = mode[1] ? 100 + 30 * k : 0;
+    reqs[keys[k]].data_delay = behind_late ? 100 + 30 * k : 0;
   end
 
   // new lines take the released home buffer line
@@ -141,14 +151,17 @@ task automatic recall_chain_round(int op, int mode, int behind);
   end
   foreach (key_other[i]) wait_done(key_other[i]);
   foreach (keys[k]) wait_done(keys[k]);
-  wait_done(key_first);
+  if (ahead) wait_done(key_first);
   answer_delay = 0;
   wait_quiet();
 
-  // the case was reached
-  if (keys.size() > 0 && reqs[keys[$]].first_send >= reqs[key_first].done_cycle)
+  // the case was reached: the atomics behind left before the line could leave
+  if (ahead && keys.size() > 0 && reqs[keys[$]].first_send >= reqs[key_first].done_cycle)
     fail($sformatf("%s: the last atomic left for the home in cycle %0d, after the first result in cycle %0d", label,
                    reqs[keys[$]].first_send - reset_end, reqs[key_first].done_cycle - reset_end));
+  if (!ahead && keys.size() > 0 && reqs[keys[$]].first_send >= reqs[key_recall].done_cycle)
+    fail($sformatf("%s: the last atomic left for the home in cycle %0d, after the recall's CompData", label,
+                   reqs[keys[$]].first_send - reset_end));
   foreach (key_other[i])
     if (keys.size() > 0 && reqs[key_other[i]].done_cycle >= reqs[keys[$]].done_cycle)
       fail($sformatf("%s: new line %0d was filled in cycle %0d, after the last atomic behind the recall", label, i,
@@ -173,8 +186,8 @@ task automatic recall_chain_round(int op, int mode, int behind);
   run(io_agent(), REQ_READ_ONCE, line, key);
   foreach (other[i]) run(io_agent(), REQ_READ_ONCE, other[i], key);
   if (keys.size() > 0)
-    $display("  case %s: first result in cycle %0d, new lines filled by cycle %0d, last atomic done in cycle %0d",
-             label, reqs[key_first].done_cycle - reset_end, reqs[key_other[1]].done_cycle - reset_end,
+    $display("  case %s: recall done in cycle %0d, new lines filled by cycle %0d, last atomic done in cycle %0d",
+             label, reqs[key_recall].done_cycle - reset_end, reqs[key_other[1]].done_cycle - reset_end,
              reqs[keys[$]].done_cycle - reset_end);
 endtask
 
