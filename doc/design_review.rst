@@ -214,9 +214,10 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        the line back to a lookup, and the interface says so.
      - ``top_amo_recall_queued`` (recall behind queued atomics) and
        ``top_amo_recall_chain``, the exact chain of the case: atomics
-       chained behind a ReadShared or ReadUnique recall with one or two
-       queued behind the first of them, the released home buffer line
-       filled by new lines while they wait, operands early and late
+       chained behind a ReadShared or ReadUnique recall, with or without an
+       atomic queued ahead of it, one or two of them queued behind the
+       first, the released home buffer line filled by new lines while they
+       wait, operands early and late
    * - TR-3
      - A home-buffer replacement has no place in the victim trackers'
        oldest-first order, so under a steady stream of replacing misses an
