@@ -131,12 +131,12 @@ module tb_rready_check #(
         assert (index >= 0)
         else begin
           errors++;
-          $error("cycle %0d: RREADY low with RVALID high and no data flit from the mesh to write the data buffer",
-                 cycle);
           foreach (flits[i])
             $display("  data flit on the port in cycle %0d, credit in cycle %0d, %s", flits[i].arrival,
                      flits[i].credit, !flits[i].writes ? "atomic operand" : flits[i].charged ? "already charged" :
                      "too early or too late");
+          $error("cycle %0d: RREADY low with RVALID high and no data flit from the mesh to write the data buffer",
+                 cycle);
         end
         if (index >= 0) flits[index].charged = 1'b1;
       end
