@@ -221,10 +221,12 @@ Port checks
   it under Verilator in the coverage steps below, before the flush
   changes.
 - Outside those runs the checker fails ``top_err_count_saturate`` at the
-  three sets. In its phase of failing reads and writes against a 4-cycle
+  three sets, and ``top_err_count_clear`` at the minimum set, its only
+  line. In their phase of failing reads and writes against a 4-cycle
   memory, ``RREADY`` is low for one cycle on beat 0 of many reads with no
-  data flit in (12,482 cycles at the default set). The test is listed as a
-  known issue until the slice or the stall list changes.
+  data flit in (12,482 cycles at the default set, 1,866 at the minimum
+  set). Both are listed as known issues until the slice or the stall list
+  changes.
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
