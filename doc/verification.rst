@@ -209,11 +209,12 @@ Port checks
   the repository) fails ``top_random`` at the default set with 77 stall
   cycles that no flit pays for.
 - The far-atomic and random lines of ``dv/regress.list`` (84 runs with
-  ``dv/regress.sh``) were run with the checker after the data buffer fix.
-  At the default, minimum and maximum sets it saw 830, 93 and 285 stall
-  cycles, each paid for by a data flit, and 609, 282 and 994 operand beats
-  that met a valid R beat. Only the three listed known failures of
-  ``top_amo_replace_race`` failed.
+  ``dv/regress.sh``) were run with the checker after the data buffer fix,
+  and again after the later engine and tracker changes. In the second run
+  it saw 899, 154 and 321 stall cycles at the default, minimum and maximum
+  sets, each paid for by a data flit, and 611, 295 and 976 operand beats
+  that met a valid R beat. In both runs only the three listed known
+  failures of ``top_amo_replace_race`` failed.
 - The other top-level lines of the list at the minimum and maximum sets
   (100 runs, about half of them before the flush changes of the RAS unit
   were taken in) passed with the checker, with 95 and 440 stall cycles. At
