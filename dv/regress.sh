@@ -8,6 +8,15 @@ build=${BUILD:-build}/regress
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 
+# A config whose parameter variable is unset would run at the default size.
+for cfg in $(grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{print $3}' | sort -u); do
+  var="CFG_$cfg"
+  if [ -z "${!var+set}" ]; then
+    echo "FAIL regression: $var is not set (make exports it)"
+    exit 1
+  fi
+done
+
 run_one() {
   local suite=$1 name=$2 cfg=$3 seed=$4 flag=${5:-}
   local files params="" extra="" cfg_var="CFG_$cfg" log rc p
