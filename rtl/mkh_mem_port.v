@@ -264,9 +264,7 @@ module mkh_mem_port #(
   wire [1:0] r_resp;
   wire r_last;
   wire r_err;
-  wire r_hold;
   wire r_take;
-  reg r_shown_reg;
   reg [NUM_TRK-1:0] rd_err_reg;
 
   // WRITE RESPONSE
@@ -277,7 +275,6 @@ module mkh_mem_port #(
   wire [1:0] b_resp;
   wire b_err;
   wire b_pop;
-  reg err_turn_reg;  // the next error clash goes to B
 
   // COMPLETIONS AND ERROR LOG
   reg mrd_done_valid_reg;
@@ -621,31 +618,16 @@ module mkh_mem_port #(
   assign b_err = b_resp[1];
 
   // ERROR LOG ARBITRATION
-  // The log takes one error a cycle. When an R beat and a B both carry one,
-  // they take turns, but an R beat already offered to the data buffer is
-  // never withdrawn.
-  assign r_hold = rbuf_valid && r_err && bbuf_valid && b_err && err_turn_reg && !r_shown_reg;
+  // The log takes one error a cycle. An R beat in error goes first and a B in
+  // error waits with BREADY low, because R may only stall for mesh data. The
+  // wait of a B is bounded by the beats of the reads outstanding.
   assign r_take = m_rdat_valid && m_rdat_ready;
   assign r_log = r_take && r_err;
-  assign b_pop = bbuf_valid && !(b_err && r_log);
+  assign b_pop = bbuf_valid && !(b_err && rbuf_valid && r_err);
   assign b_log = b_pop && b_err;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      r_shown_reg  <= 1'b0;
-      err_turn_reg <= 1'b0;
-    end else begin
-      r_shown_reg <= m_rdat_valid && !m_rdat_ready;
-      if (r_log && bbuf_valid && b_err) begin
-        err_turn_reg <= 1'b1;
-      end else if (b_log) begin
-        err_turn_reg <= 1'b0;
-      end
-    end
-  end
-
   // READ DATA TO THE DATA BUFFER
-  assign m_rdat_valid = rbuf_valid && !r_hold;
+  assign m_rdat_valid = rbuf_valid;
   assign m_rdat_trk   = r_id;
   assign m_rdat_beat  = r_last;
   assign m_rdat_data  = rbuf_head[DATA_W-1:0];
