@@ -135,7 +135,11 @@ module mkh_trk_oarb #(
       wire [N-1:0] grant_masked = masked_req & ~masked_below;
       wire [N-1:0] grant_plain = req & ~plain_below;
 
-      wire [LEAF_W-1:0] pick_masked = lowest(masked_req, payload);
+      // The step flag steers the picks of both masks at the end, as it does
+      // the prefix ORs, so its fan-out stays off the front of the trees.
+      wire [LEAF_W-1:0] pick_kept = lowest(kept_req, payload);
+      wire [LEAF_W-1:0] pick_step = lowest(step_req, payload);
+      wire [LEAF_W-1:0] pick_masked = step_reg ? pick_step : pick_kept;
       wire [LEAF_W-1:0] pick_plain = lowest(req, payload);
 
       assign class_grant[c*N+:N] = any_masked ? grant_masked : grant_plain;
