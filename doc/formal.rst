@@ -357,18 +357,22 @@ can appear at step 19 (cover task ``ptr_slot_cover``). We keep the bounded
 run as a cross-check.
 
 M21 and M29 touch the fix-up pass bookkeeping of a tracker entry. Both
-become invisible only if a fix-up result (a remove result for the entry)
-arrives while that entry's pass is in flight, that is, issued since the
-entry was last allocated and not yet answered. The entry miter assumes
+become invisible only if a fix-up result for the entry arrives while that
+entry's pass is in flight, that is, issued since the entry was last allocated
+and not yet answered. A fix-up result is a remove result, or a clear result
+for an atomic, whose second pass is a ``DOP_CLEAR`` ("Manukau-HN
+architecture", Lookup results and Far-atomic engine). The entry miter assumes
 exactly this, tracked from the entry's own ports. It holds in the design for
 these reasons:
 
-- ``dir_env.sby remove_result`` proves that ``mkh_dir`` gives a remove result
-  4 cycles after each remove it accepts, and at no other time, with the
-  tracker number of that remove.
+- ``dir_env.sby remove_result`` proves that ``mkh_dir`` gives a remove or
+  clear result 4 cycles after each remove or clear it accepts, and at no
+  other time, with the tracker number and kind of that op.
 - ``mkh_home`` connects the tracker's op stream and the result bus straight
-  to the directory. The tracker sends removes only from the fix-up class of
-  its op arbiter, and admission sends only lookups and Evicts.
+  to the directory. The tracker sends removes and clears only from the
+  fix-up class of its op arbiter. Admission sends only lookups and Evicts,
+  the far-atomic engine only replacements, and the RAS unit only scrub and
+  flush ops.
 - An entry raises ``fix_fly_reg`` on the grant of a pass and requests no
   other pass until the result. It cannot free while ``fix_fly_reg`` is set,
   and admission allocates only entries that ``trk_free`` shows free, so an
@@ -389,6 +393,17 @@ with ``top_agent`` compared in every cycle (task ``m29_strict``).
 
 Each assumption was also removed once to check that it is needed. Without
 it, pdr finds a counterexample for M18, M21 and M29 alike.
+
+The ports that the far-atomic engine added to the tracker entry stay free
+inputs in the entry miter, and the proofs close without any assumption on
+them. Before, the miter's assumption covered remove results only. pdr then
+sent a clear result to a non-atomic entry with no pass in flight, in the
+cycle that its read-error pass was granted and again one cycle later. The
+result was routed as if it answered the pass, and from step 5 the two copies
+disagreed on ``top_agent`` while the entry requested its next pass. The
+directory never sends such a result, so we extended the assumption and the
+directory proof to clears rather than kill M21 and M29 with a test. With the
+extended assumption removed again, pdr finds this counterexample for both.
 
 Results
 -------
@@ -427,7 +442,7 @@ Results
      - reached at step 19
      - 33 s
    * - ``dir_env.sby remove_result``
-     - remove results answer accepted removes
+     - remove and clear results answer accepted removes and clears
      - abc pdr
      - full proof, passes
      - 1 s

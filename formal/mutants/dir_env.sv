@@ -165,24 +165,32 @@ module dir_env #(
 `endif
 
 `ifdef REMOVE_RESULT
-  // REMOVE RESULTS ANSWER REMOVE OPS
-  // Every remove result belongs to a remove accepted 4 cycles before, from
-  // either source, and carries its tracker.
-  wire top_remove = s_top_valid && s_top_ready && (s_top_kind == DOP_REMOVE);
-  wire aop_remove = s_aop_valid && s_aop_ready && (s_aop_kind == DOP_REMOVE);
-  reg [3:0] remove_issued;
-  reg [4*TRK_W-1:0] remove_trk;
+  // FIX-UP RESULTS ANSWER FIX-UP OPS
+  // Every remove or clear result belongs to an op of the same kind accepted
+  // 4 cycles before, from either source, and carries its tracker.
+  wire top_fix = s_top_valid && s_top_ready
+      && ((s_top_kind == DOP_REMOVE) || (s_top_kind == DOP_CLEAR));
+  wire aop_fix = s_aop_valid && s_aop_ready
+      && ((s_aop_kind == DOP_REMOVE) || (s_aop_kind == DOP_CLEAR));
+  wire res_fix = res_valid && ((res_kind == DOP_REMOVE) || (res_kind == DOP_CLEAR));
+  reg [3:0] fix_issued;
+  reg [4*TRK_W-1:0] fix_trk;
+  reg [4*DOP_W-1:0] fix_kind;
 
   always @(posedge clk) begin
-    if (rst) remove_issued <= 4'b0000;
-    else remove_issued <= {remove_issued[2:0], top_remove || aop_remove};
-    remove_trk <= {remove_trk[3*TRK_W-1:0], top_remove ? s_top_trk : s_aop_trk};
+    if (rst) fix_issued <= 4'b0000;
+    else fix_issued <= {fix_issued[2:0], top_fix || aop_fix};
+    fix_trk <= {fix_trk[3*TRK_W-1:0], top_fix ? s_top_trk : s_aop_trk};
+    fix_kind <= {fix_kind[3*DOP_W-1:0], top_fix ? s_top_kind : s_aop_kind};
   end
 
   always @(*) begin
     if (!first) begin
-      assert ((res_valid && res_kind == DOP_REMOVE) == remove_issued[3]);
-      if (remove_issued[3]) assert (res_trk == remove_trk[3*TRK_W+:TRK_W]);
+      assert (res_fix == fix_issued[3]);
+      if (fix_issued[3]) begin
+        assert (res_trk == fix_trk[3*TRK_W+:TRK_W]);
+        assert (res_kind == fix_kind[3*DOP_W+:DOP_W]);
+      end
     end
   end
 `endif
