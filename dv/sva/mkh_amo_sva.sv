@@ -195,6 +195,28 @@ module mkh_amo_sva #(
   a_res_alloc_resident :
   assert property (@(posedge clk) disable iff (rst) alloc_valid && alloc_res |-> probe_hit);
 
+  // ISSUE PICK
+  // Round robin: the tracker picked last is passed over at the next pick while
+  // any other tracker requests.
+  reg last_pick_valid_reg;
+  reg [TRK_W-1:0] last_pick_reg;
+  wire [NUM_TRK-1:0] pick_requests = u_issue.iss_req | u_issue.iss_err;
+  wire [NUM_TRK-1:0] last_pick_mask = {{(NUM_TRK - 1) {1'b0}}, 1'b1} << last_pick_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_pick_valid_reg <= 1'b0;
+    end else if (pick_valid) begin
+      last_pick_valid_reg <= 1'b1;
+      last_pick_reg <= pick_trk;
+    end
+  end
+
+  a_issue_round_robin :
+  assert property (@(posedge clk) disable iff (rst)
+      pick_valid && last_pick_valid_reg && ((pick_requests & ~last_pick_mask) != {NUM_TRK{1'b0}})
+      |-> pick_trk != last_pick_reg);
+
   // QUEUE ORDER, NOTHING LOST OR DUPLICATED
   // Every issue returns exactly one result, in issue order, a fixed time later,
   // and every picked tracker sees one result leave.
