@@ -28,6 +28,18 @@ CONTROL = re.compile(
     r"\bif \(|valid|ready|state|busy|lock|credit|grant|done|pend|bounce|free|seen|hold|sel|"
     r"push|pop|load|turn|claim|live|resv|release|_en\b|err")
 SKIP = re.compile(r"^\s*(//|input|output|localparam|parameter|wire|reg|`|assert|\.)|\bfor \(|genvar")
+# A net declared with its assignment is logic: only the part after its '=' is mutated.
+DECLARED = re.compile(r"^(\s*wire\b[^=;]*?=)(?!=)(.*)$")
+
+
+def split_line(line):
+    """Return the fixed head of a line and the body that operators may change."""
+    declared = DECLARED.match(line)
+    if declared:
+        return declared.group(1), declared.group(2)
+    if SKIP.search(line):
+        return None, None
+    return "", line
 
 
 def candidates(files):
@@ -35,24 +47,25 @@ def candidates(files):
     for path in files:
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
-                line = text.rstrip("\n")
-                if SKIP.search(line):
+                head, line = split_line(text.rstrip("\n"))
+                if head is None:
                     continue
                 body = line.split("//", 1)[0]
                 if not any(re.search(pattern, body) for _, pattern, _ in OPERATORS):
                     continue
-                kind = "control" if CONTROL.search(body) else "data"
+                kind = "control" if CONTROL.search(head + body) else "data"
                 pool[kind].append(f"{path}:{number}")
     return pool
 
 
-def mutate(line, key):
+def mutate(text, key):
+    head, line = split_line(text)
     body, _, comment = line.partition("//")
     applicable = [op for op in OPERATORS if re.search(op[1], body)]
     digest = int(hashlib.sha256(key.encode()).hexdigest(), 16)
     name, pattern, replacement = applicable[digest % len(applicable)]
     new_body = re.sub(pattern, replacement, body, count=1)
-    return name, new_body + ("//" + comment if comment else "")
+    return name, head + new_body + ("//" + comment if comment else "")
 
 
 def random_source(seed, path):

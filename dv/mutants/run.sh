@@ -62,9 +62,30 @@ p = sys.argv[1]
 lines = open(p).read().split("\n")
 lines[int(os.environ["LINE"]) - 1] = os.environ["NEWLINE"]
 open(p, "w").write("\n".join(lines))' "$work/$file"
-  set -- $test
-  echo "$1 $2 $3 $4" >"$work/list"
-  if (cd "$work" && BUILD=out timeout 1800 ./dv/regress.sh list >run.log 2>&1); then
+  # a row may name several tests, separated by commas; any failing test kills
+  echo "$test" | tr ',' '\n' | awk 'NF == 4 { print $1, $2, $3, $4 }' >"$work/list"
+  tests=$(awk '{ printf "%s%s %s", sep, $2, $3; sep = ", " }' "$work/list")
+  if [ "$(grep -c . "$work/list")" -ne "$(echo "$test" | tr ',' '\n' | grep -c .)" ]; then
+    outcome=none
+  else
+    outcome=$(
+      cd "$work" || { echo none; exit; }
+      if BUILD=out timeout 1800 ./dv/regress.sh list >run.log 2>&1; then
+        echo survived
+        exit
+      fi
+      while read -r suite name cfg seed; do
+        tag="$suite.$name.$cfg.$seed"
+        if grep -q '^FAIL' "out/regress/$tag.result" 2>/dev/null \
+          && grep -q "^TEST $name " "out/regress/$tag.log"; then
+          echo "$name $cfg"
+          exit
+        fi
+      done <list
+      echo none
+    )
+  fi
+  if [ "$outcome" = survived ]; then
     dir=$(dirname "$table")
     reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/waived.tsv")
     jobs=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/proved.tsv")
@@ -84,11 +105,11 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
       echo "KNOWN mutant $id survived ($op at $place), listed as a known issue: $open"
       known=$((known + 1))
     else
-      echo "FAIL mutant $id survived ($op at $place, test $2 $3)"
+      echo "FAIL mutant $id survived ($op at $place, tests $tests)"
       survived=$((survived + 1))
     fi
-  elif grep -q "^TEST $2 " "$work"/out/regress/*.log 2>/dev/null; then
-    echo "PASS mutant $id killed by $2 $3"
+  elif [ "$outcome" != none ]; then
+    echo "PASS mutant $id killed by $outcome"
     killed=$((killed + 1))
   else
     echo "FAIL mutant $id: no test result (build error or time-out, not a kill)"
