@@ -22,3 +22,6 @@ sby -f -d "$out/oarb_payload" formal/mutants/oarb_payload.sby
 for task in m21 m29 m29_strict; do
   sby -f -d "$out/$task" formal/mutants/fix_entry.sby "$task"
 done
+
+# M50
+sby -f -d "$out/alu_m50" formal/mutants/alu.sby m50
