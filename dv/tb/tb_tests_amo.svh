@@ -761,6 +761,52 @@ task automatic test_amo_recall_queued();
   end
 endtask
 
+// ISSUE PICK
+// A queued atomic on the tracker picked last and a filling atomic on another line become
+// ready for issue. The queued atomic's operand delay sweeps across the fill, so one round
+// has both ready in the same cycle, where the round-robin pick must take the other tracker.
+task automatic test_amo_issue_tie();
+  longint line;
+  longint other;
+  int key;
+  int key_queued;
+  int key_fill;
+  int queued_first;
+  int fill_first;
+  mesh_quiet_knobs();
+  memory.ready_rate = 1000;
+  line = fresh_line();
+  queued_first = 0;
+  fill_first = 0;
+  for (int delay = 0; delay < 160; delay++) begin
+    // every tracker is free, so this atomic is picked on tracker 0
+    wait_quiet();
+    wait_cycles(20);
+    amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0,
+            key);
+    wait_quiet();
+    wait_cycles(20);
+
+    other = fresh_line();
+    key_queued = issue_atomic(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, -1,
+                              random_operand());
+    reqs[key_queued].data_delay = delay;
+    key_fill = issue_atomic(amo_free_agent(other), 0, amo_addr(other, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, -1,
+                            random_operand());
+    reqs[key_fill].data_delay = 0;
+    wait_done(key_queued);
+    wait_done(key_fill);
+    if (reqs[key_queued].done_cycle < reqs[key_fill].done_cycle) queued_first++;
+    else if (reqs[key_fill].done_cycle < reqs[key_queued].done_cycle) fill_first++;
+
+    // the filled line leaves the home buffer again
+    run(amo_free_agent(other, 0), REQ_READ_SHARED, other, key);
+  end
+  $display("issue tie sweep: queued atomic first in %0d rounds, filled atomic first in %0d", queued_first,
+           fill_first);
+  if (queued_first == 0 || fill_first == 0) fail("the operand delays did not sweep across the fill");
+endtask
+
 // PERFORMANCE
 // 64 agents keep one AMOADD each in flight on one resident line.
 task automatic test_amo_throughput();
@@ -840,6 +886,7 @@ task automatic run_test_amo(string name, output bit found);
     "top_amo_replace_held": test_amo_replace_held();
     "top_amo_replace_race": test_amo_replace_race();
     "top_amo_recall_queued": test_amo_recall_queued();
+    "top_amo_issue_tie": test_amo_issue_tie();
     default: found = 1'b0;
   endcase
 endtask
