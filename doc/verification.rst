@@ -582,6 +582,13 @@ Far atomics above, and every line ends with the memory comparison.
        each offered every two cycles for 4,000 cycles with memory always
        ready. At least 50 operand beats must meet a valid R beat, and no
        stall cycle of R may have only an operand beat to pay for it.
+   * - ``top_amo_issue_tie``
+     - An atomic is picked on tracker 0. Then a queued atomic on its line
+       takes tracker 0 again and an atomic on a new line fills on tracker 1,
+       with the queued atomic's operand 0 to 159 cycles late, one round per
+       delay. One round has both ready for issue in the same cycle, where the
+       round-robin assertion of the atomic checker requires tracker 1 to go
+       first. Both result orders must occur in the sweep.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
@@ -1131,46 +1138,71 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 49 deliberate one-line faults, the first 30
-drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on which one
-of its operators applies, half from control lines, and 18 more drawn the same
-way for the units that joined later, each set committed before any run: four
-for the RAS unit (M31 to M34, in proportion to its 101 of 779 candidate
-lines), six for the far-atomic exec (M35 to M40) and eight for the rest of
-the far-atomic engine (M41 to M48). Rows follow their lines when other
-changes move them. A row whose line is gone stays in the table and is named
-with its reason in ``dv/mutants/gone.tsv``, which the script reports as
-gone, not as a kill. Each row names the test that runs it, and ``make
-mutants`` applies every row to a copy of the RTL and runs that test.
+``dv/mutants/table.tsv`` holds 54 deliberate one-line faults. The first 30
+were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
+which one of its operators applies, half from control lines, and 24 more
+were added for the units that joined later, each set committed before any
+run:
 
-In the last full run (``make mutants`` in ``.ci/run``) 41 were killed, M13
-and M25 are waived with their reasons in ``dv/mutants/waived.tsv``, M46 is
-listed as open, and M18, M21, M26 and M29 survived. Since then:
+- four for the RAS unit (M31 to M34, in proportion to its 101 of 779
+  candidate lines),
+- six for the far-atomic exec (M35 to M40),
+- eight for the rest of the far-atomic engine (M41 to M48),
+- one for the shared saturating count of the RAS unit (M49, see below),
+- five for the far-atomic ALU (M50 to M54, seed word ``amo-alu``).
 
+The ALU draw asked for six rows, half from control lines, but the ALU has
+only two control lines, so it gave five. Before that draw the script skipped
+every declaration line. It now also takes a net declared with its assignment
+(``wire x = ...``) and mutates only the part after the ``=``. Three of the
+ALU's 15 candidate lines are of that kind, and the draw picked none of them.
+
+Rows follow their lines when other changes move them. A row whose line is
+gone stays in the table and is named with its reason in
+``dv/mutants/gone.tsv``, which the script reports as gone, not as a kill.
+Each row names the test or tests that run it, and ``make mutants`` applies
+every row to a copy of the RTL and runs them. Any failing test kills the
+row, and a failing assertion counts as a failing test. The ALU rows run
+``amo_ops`` and ``amo_random`` of the exec unit testbench and
+``top_amo_ops`` and ``top_amo_random``, all at the minimum set.
+
+RESULTS_PLACEHOLDER
+
+Notes on single rows:
+
+- M21 and M29 are proved equivalent again. Their entry miter had stopped
+  closing because its environment did not know that an atomic's second pass
+  is a clear, so pdr could send a clear result to an entry with no pass in
+  flight (see "Manukau-HN formal proofs", Equivalent mutants).
+- M46 leaves the round-robin start of the atomic issue pick on the last
+  winner instead of one past it. The winner does not request in the next
+  cycle, because its tracker marks the atomic issued at the grant. It
+  requests again only after it has been freed and allocated to a new atomic,
+  and if that happens at a pick where another tracker also requests, the
+  mutant picks it first. So no equivalence proof can exist. The swapped
+  atomics are on different lines, whose order the interface leaves free, and
+  the scoreboard accepts both orders. The atomic checker therefore asserts
+  the round-robin rule of the architecture (``a_issue_round_robin`` in
+  ``dv/sva/mkh_amo_sva.sv``: the tracker picked last is passed over while
+  another tracker requests), and ``top_amo_issue_tie`` arranges the case. On
+  M46 the assertion fails in that test at the minimum and default sets.
+  ``top_amo_random`` at the minimum set also reaches the case once with
+  seed 1, but that depends on the exact timing of the run.
+- M51 lets the ALU's carry loop write one bit past its carry vector, which
+  has no effect. It survives its four tests and is proved equivalent.
 - M26 had been killed by ``top_axi_b_delay_errors`` before the memory port
   changes of the RAS unit and the timing work. Its row now names
   ``top_mem_line_order``, which kills it.
-- The proofs of M18, M21 and M29 did not elaborate, because their miters
-  lacked the ports that the far-atomic engine and the RAS unit added. With
-  the ports added, M18's proofs pass again. The entry miter of M21 and M29
-  no longer closes with the atomic inputs free, so both are listed as open
-  in ``dv/mutants/open.tsv`` (see "Manukau-HN formal proofs").
-
-The RAS unit's five error counts then became instances of one module
-(``mkh_sat_count.v``). M32's line went with them, so M32 is listed in
-``dv/mutants/gone.tsv``, and M49 carries its fault (the clearing write
-setting the upper count bits) to the module's clearing line, which every
-count uses. The RAS rows alone (``dv/mutants/run.sh`` with the units
-``mkh_ras``, ``mkh_ras_seq`` and ``mkh_sat_count``) then gave M31, M33, M34
-and M49 killed by their tests and M32 gone. The other rows were not run
-again for this change.
+- The RAS unit's five error counts became instances of one module
+  (``mkh_sat_count.v``). M32's line went with them, so M32 is listed in
+  ``dv/mutants/gone.tsv``, and M49 carries its fault (the clearing write
+  setting the upper count bits) to the module's clearing line, which every
+  count uses.
 
 Earlier survivors were given tests that kill them: ``top_victim_reservation``,
 ``top_random_errors``, ``top_axi_b_delay_errors``, ``top_write_beat_gap`` and
 ``top_mem_line_order``. M31 survived ``top_regs``, which raises no ECC event,
-and its row now names ``top_ecc_inject``, which kills it. The far-atomic ALU
-has no rows, because the draw script skips declaration lines, where all of
-its logic sits.
+and its row now names ``top_ecc_inject``, which kills it.
 
 Netlist runs
 ============

@@ -157,13 +157,6 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
   does not reach victim creation; the sharer encoder's proof is complete. No
   formal proof covers the far-atomic engine or the RAS unit, whose
   properties run only as assertions in simulation.
-- Mutants M21, M29 (tracker fix-up bookkeeping) and M46 (the issue pick's
-  round-robin start) survive without a closed equivalence proof and are
-  listed in `dv/mutants/open.tsv`. The entry miter that proved M21 and M29
-  no longer closes since the tracker entry gained the atomic ports, and no
-  proof has been written for M46.
-  The far-atomic ALU has no mutant rows, because the draw script skips
-  declaration lines, where all of its logic sits.
 - ECC count saturation, two errors in one directory row, and an event in the
   same cycle as a clearing write are not tested (see the test plan).
 
