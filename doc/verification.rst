@@ -1077,7 +1077,10 @@ Verilator builds the same testbench (see Coverage). The RAS tests pass Verilator
 ran and pass. ``top_regs``, ``top_flush``, ``top_reset_mid_flush`` and
 ``top_irq`` ran there only against an earlier RAS unit, whose directory and
 admission checkers stopped them, and have not run in Verilator since those
-checkers were corrected.
+checkers were corrected. ``top_amo_issue_tie`` and the round-robin
+assertion of the atomic checker pass the same lint. In a Verilator build at
+the default set, ``top_amo_issue_tie`` and ``top_amo_random`` ran with the
+assertion and pass.
 
 The RAS log and count tests (``top_ecc_count_saturate`` to
 ``top_err_count_clear``) build in Verilator without errors. Their
