@@ -358,11 +358,12 @@ module fix_entry_miter #(
   end
 
   // ENVIRONMENT
-  // A fix-up result (a remove, or the clear of an atomic) returns only for the
-  // pass in flight, which the directory answers once and the tracker routes
-  // back to the entry that issued it ("Manukau-HN architecture", Lookup
-  // results and Far-atomic engine). dir_env.sby proves the directory side.
-  // The atomic ports stay free, because no assumption on them is needed.
+  // A fix-up result (a remove, or the clear of an atomic after a fill read
+  // error) returns only for the pass in flight, which the directory answers
+  // once and the tracker routes back to the entry that issued it. Sources:
+  // "Manukau-HN interface", Far atomics, and "Manukau-HN architecture",
+  // Lookup results and Far-atomic engine. dir_env.sby proves the directory
+  // side. The atomic ports stay free, because no assumption on them is needed.
   wire fix_issue = top_grant && top_fix_req_orig;
   wire fix_result = res_me && ((res_kind == DOP_REMOVE) || (res_kind == DOP_CLEAR));
   reg fix_in_flight = 1'b0;
