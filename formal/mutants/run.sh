@@ -23,5 +23,5 @@ for task in m21 m29 m29_strict; do
   sby -f -d "$out/$task" formal/mutants/fix_entry.sby "$task"
 done
 
-# M50
-sby -f -d "$out/alu_m50" formal/mutants/alu.sby m50
+# M51
+sby -f -d "$out/alu_m51" formal/mutants/alu.sby m51
