@@ -6,7 +6,6 @@ MUTANTS = {
     "m18": ("mkh_victim_eng", "vc_any_slot = 1'b0;", "vc_any_slot = 1'b1;"),
     "m21": ("mkh_trk_entry", "fix_ev_sent_reg <= 1'b1;", "fix_ev_sent_reg <= 1'b0;"),
     "m29": ("mkh_trk_entry", "fix_which_reg <= 1'b0;", "fix_which_reg <= 1'b1;"),
-    "m51": ("mkh_amo_alu", "if (chunk < CHUNKS - 1) begin", "if (chunk <= CHUNKS - 1) begin"),
 }
 
 

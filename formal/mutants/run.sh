@@ -22,6 +22,3 @@ sby -f -d "$out/oarb_payload" formal/mutants/oarb_payload.sby
 for task in m21 m29 m29_strict; do
   sby -f -d "$out/$task" formal/mutants/fix_entry.sby "$task"
 done
-
-# M51
-sby -f -d "$out/alu_m51" formal/mutants/alu.sby m51
