@@ -262,11 +262,11 @@ counterexample there as a VCD file.
 Equivalent mutants
 ==================
 
-Four mutants of the mutation run survive every test. We try to prove them
+Three mutants of the mutation run survive every test. We try to prove them
 equivalent to the design instead of killing them with a new test. The
-proofs are SymbiYosys miters rather than eqy or mcy runs, because three of
-them need an assumption about the unit's environment, which eqy's partitioned
-checks cannot take. All four close.
+proofs are SymbiYosys miters rather than eqy or mcy runs, because two of them
+need an assumption about the unit's environment, which eqy's partitioned
+checks cannot take. All three close.
 
 .. list-table::
    :header-rows: 1
@@ -283,9 +283,6 @@ checks cannot take. All four close.
    * - M29
      - ``mkh_trk_entry.v``, reset branch
      - ``fix_which_reg <= 1'b0`` becomes ``1'b1``
-   * - M51
-     - ``mkh_amo_alu.v``, carry select of the chunked add
-     - ``if (chunk < CHUNKS - 1)`` becomes ``chunk <= CHUNKS - 1``
 
 ``formal/mutants/make_mutants.py`` writes each mutant as a renamed copy of its
 file below ``build/mutproof/src``, and stops if the original line is not found
@@ -408,13 +405,6 @@ directory never sends such a result, so we extended the assumption and the
 directory proof to clears rather than kill M21 and M29 with a test. With the
 extended assumption removed again, pdr finds this counterexample for both.
 
-M51 lets the last pass of the ALU's chunk loop write ``carry[CHUNKS]``, one
-bit past the carry vector. A write to an index outside a vector has no
-effect in Verilog, so the sum is unchanged. The ALU holds no state, so its
-miter ``alu_miter.sv`` compares both outputs for every input in a single
-step, with no assumption. The same miter with the carry-in of the chunk sum
-dropped instead (mutant M52) fails at once, so the comparison is not empty.
-
 Results
 -------
 
@@ -471,11 +461,6 @@ Results
      - abc pdr
      - full proof, passes
      - 3 s and 2 s
-   * - ``alu.sby m51``
-     - M51 ALU equals the original, all outputs
-     - abc pdr
-     - full proof, passes
-     - under 1 s
 
 Running
 -------
@@ -498,7 +483,6 @@ The jobs run from the repository root and write their work folders below
    sby -f -d build/mutproof/oarb_payload formal/mutants/oarb_payload.sby
    sby -f -d build/mutproof/m29 formal/mutants/fix_entry.sby m29
    sby -f -d build/mutproof/m29_strict formal/mutants/fix_entry.sby m29_strict
-   sby -f -d build/mutproof/alu_m51 formal/mutants/alu.sby m51
 
 ``formal/mutants/run.sh`` runs all of them but the pdr job on ``ptr_slot``,
 which does not finish. Yosys's abc can hang with a long ``TMPDIR``, so the

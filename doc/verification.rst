@@ -1141,9 +1141,9 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 54 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 57 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 24 more
+which one of its operators applies, half from control lines, and 27 more
 were added for the units that joined later, each set committed before any
 run:
 
@@ -1152,13 +1152,19 @@ run:
 - six for the far-atomic exec (M35 to M40),
 - eight for the rest of the far-atomic engine (M41 to M48),
 - one for the shared saturating count of the RAS unit (M49, see below),
-- five for the far-atomic ALU (M50 to M54, seed word ``amo-alu``).
+- five for the far-atomic ALU (M50 to M54, seed word ``amo-alu``),
+- three for the far-atomic ALU after its rewrite (M55 to M57, seed word
+  ``amo-alu-lane``).
 
-The ALU draw asked for six rows, half from control lines, but the ALU has
-only two control lines, so it gave five. Before that draw the script skipped
-every declaration line. It now also takes a net declared with its assignment
-(``wire x = ...``) and mutates only the part after the ``=``. Three of the
-ALU's 15 candidate lines are of that kind, and the draw picked none of them.
+Before the ALU draws the script skipped every declaration line. It now also
+takes a net declared with its assignment (``wire x = ...``) and mutates only
+the part after the ``=``. The first ALU draw asked for six rows, half from
+control lines, but the ALU had only two control lines, so it gave five, none
+of them on a declaration line. The ALU then moved from a 16-bit chunked add
+and compare to an add and subtract on the lane in place, and the lines of
+M50 to M54 went with it. They are listed in ``dv/mutants/gone.tsv``. The
+rewritten ALU has ten candidate lines and no control line, so the second
+draw, again asked for six rows, gave three, all on declaration lines.
 
 Rows follow their lines when other changes move them. A row whose line is
 gone stays in the table and is named with its reason in
@@ -1189,10 +1195,13 @@ Notes on single rows:
   ``dv/sva/mkh_amo_sva.sv``: the tracker picked last is passed over while
   another tracker requests), and ``top_amo_issue_tie`` arranges the case. On
   M46 the assertion fails in that test at the minimum and default sets.
-  ``top_amo_random`` at the minimum set also reaches the case once with
-  seed 1, but that depends on the exact timing of the run.
-- M51 lets the ALU's carry loop write one bit past its carry vector, which
-  has no effect. It survives its four tests and is proved equivalent.
+  Before that test was written, ``top_amo_random`` at the minimum set
+  reached the case once with seed 1, which depends on the exact timing of
+  the run.
+- M51, before its line went, let the ALU's carry loop write one bit past its
+  carry vector, which has no effect. It survived its four tests and was
+  proved equivalent by a single-step miter of the ALU, which left with the
+  line.
 - M26 had been killed by ``top_axi_b_delay_errors`` before the memory port
   changes of the RAS unit and the timing work. Its row now names
   ``top_mem_line_order``, which kills it.
