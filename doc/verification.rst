@@ -1175,7 +1175,30 @@ row, and a failing assertion counts as a failing test. The ALU rows run
 ``amo_ops`` and ``amo_random`` of the exec unit testbench and
 ``top_amo_ops`` and ``top_amo_random``, all at the minimum set.
 
-RESULTS_PLACEHOLDER
+The last full run of ``make mutants`` gave these results for the 57 rows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Result
+     - Rows
+     - Which
+   * - Killed
+     - 45
+     - all rows not named below
+   * - Proved equivalent
+     - 3
+     - M18, M21 and M29 (``dv/mutants/proved.tsv``)
+   * - Waived
+     - 2
+     - M13 and M25, with their reasons in ``dv/mutants/waived.tsv``
+   * - Open
+     - 1
+     - M47, listed with its reason in ``dv/mutants/open.tsv``
+   * - Line gone
+     - 6
+     - M32 and M50 to M54 (``dv/mutants/gone.tsv``)
 
 Notes on single rows:
 
@@ -1202,6 +1225,13 @@ Notes on single rows:
   carry vector, which has no effect. It survived its four tests and was
   proved equivalent by a single-step miter of the ALU, which left with the
   line.
+- M47 never marks a home buffer line as leaving. It was killed by
+  ``top_amo_replace`` until the engine change after which the issue pick
+  reads only the registered leaving lines and no atomic issues in the cycle
+  a line starts to leave. Since then it survives ``top_amo_replace`` and 17
+  more runs of the far-atomic, flush and random tests at the three sets. It
+  is listed as open, because no test and no proof has decided whether the
+  difference can be seen at the ports.
 - M26 had been killed by ``top_axi_b_delay_errors`` before the memory port
   changes of the RAS unit and the timing work. Its row now names
   ``top_mem_line_order``, which kills it.
