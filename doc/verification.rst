@@ -1185,7 +1185,7 @@ The last full run of ``make mutants`` gave these results for the 57 rows:
      - Rows
      - Which
    * - Killed
-     - 45
+     - 46
      - all rows not named below
    * - Proved equivalent
      - 3
@@ -1194,8 +1194,8 @@ The last full run of ``make mutants`` gave these results for the 57 rows:
      - 2
      - M13 and M25, with their reasons in ``dv/mutants/waived.tsv``
    * - Open
-     - 1
-     - M47, listed with its reason in ``dv/mutants/open.tsv``
+     - 0
+     - ``dv/mutants/open.tsv`` lists none
    * - Line gone
      - 6
      - M32 and M50 to M54 (``dv/mutants/gone.tsv``)
@@ -1228,10 +1228,15 @@ Notes on single rows:
 - M47 never marks a home buffer line as leaving. It was killed by
   ``top_amo_replace`` until the engine change after which the issue pick
   reads only the registered leaving lines and no atomic issues in the cycle
-  a line starts to leave. Since then it survives ``top_amo_replace`` and 17
-  more runs of the far-atomic, flush and random tests at the three sets. It
-  is listed as open, because no test and no proof has decided whether the
-  difference can be seen at the ports.
+  a line starts to leave. Then it survived ``top_amo_replace`` and 17 more
+  runs of the far-atomic, flush and random tests at the three sets. The
+  mutant lets a replacement start while a line leaves, and that replacement
+  names the leaving line again. We did not decide whether this changes
+  anything at the ports. The atomic checker now follows the lines that
+  home-owned victims take out, apart from the slots' own flags, and asserts
+  that a new replacement never names one (``a_replace_not_leaving``). That
+  assertion fails on M47 in ``top_amo_replace`` at the minimum and default
+  sets, which kills it.
 - M26 had been killed by ``top_axi_b_delay_errors`` before the memory port
   changes of the RAS unit and the timing work. Its row now names
   ``top_mem_line_order``, which kills it.

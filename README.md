@@ -157,9 +157,6 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
   does not reach victim creation; the sharer encoder's proof is complete. No
   formal proof covers the far-atomic engine or the RAS unit, whose
   properties run only as assertions in simulation.
-- Mutant M47 (a home buffer line never marked leaving) survives its tests
-  since the engine's leaving-line change and has no equivalence proof. It is
-  listed in `dv/mutants/open.tsv`.
 - ECC count saturation, two errors in one directory row, and an event in the
   same cycle as a clearing write are not tested (see the test plan).
 
