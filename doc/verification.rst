@@ -1237,6 +1237,13 @@ Notes on single rows:
   that a new replacement never names one (``a_replace_not_leaving``). That
   assertion fails on M47 in ``top_amo_replace`` at the minimum and default
   sets, which kills it.
+- M01 sets every tracker's reservation-ready bit. Since the set queues
+  landed it survives ``top_victim_reservation``, and its row now names
+  ``top_busy_set_bound``, in which the tracker checker's wait-queue
+  assertions fail on it at the minimum set.
+- M08's line now occurs twice in ``mkh_trk_entry.v``, so the row names its
+  new line number (the sticky-event block) instead of relying on a unique
+  text.
 - M26 had been killed by ``top_axi_b_delay_errors`` before the memory port
   changes of the RAS unit and the timing work. Its row now names
   ``top_mem_line_order``, which kills it.
