@@ -1185,7 +1185,7 @@ The last full run of ``make mutants`` gave these results for the 57 rows:
      - Rows
      - Which
    * - Killed
-     - 46
+     - 45
      - all rows not named below
    * - Proved equivalent
      - 3
@@ -1194,8 +1194,8 @@ The last full run of ``make mutants`` gave these results for the 57 rows:
      - 2
      - M13 and M25, with their reasons in ``dv/mutants/waived.tsv``
    * - Open
-     - 0
-     - ``dv/mutants/open.tsv`` lists none
+     - 1
+     - M47, listed with its reason in ``dv/mutants/open.tsv``
    * - Line gone
      - 6
      - M32 and M50 to M54 (``dv/mutants/gone.tsv``)
@@ -1228,15 +1228,17 @@ Notes on single rows:
 - M47 never marks a home buffer line as leaving. It was killed by
   ``top_amo_replace`` until the engine change after which the issue pick
   reads only the registered leaving lines and no atomic issues in the cycle
-  a line starts to leave. Then it survived ``top_amo_replace`` and 17 more
-  runs of the far-atomic, flush and random tests at the three sets. The
+  a line starts to leave. Since then it survives ``top_amo_replace`` and 17
+  more runs of the far-atomic, flush and random tests at the three sets. The
   mutant lets a replacement start while a line leaves, and that replacement
-  names the leaving line again. We did not decide whether this changes
-  anything at the ports. The atomic checker now follows the lines that
-  home-owned victims take out, apart from the slots' own flags, and asserts
-  that a new replacement never names one (``a_replace_not_leaving``). That
-  assertion fails on M47 in ``top_amo_replace`` at the minimum and default
-  sets, which kills it.
+  names the leaving line again. We tried an assertion in the atomic checker
+  that a new replacement never names a line that a home-owned victim is
+  taking out, followed from the victims apart from the slots' own flags. It
+  failed on M47 in ``top_amo_replace``, but it also failed on the unmutated
+  design in ``top_amo_replace_once`` at the three sets, so it was not kept.
+  Whether that is a fault of the design or of the assertion's notion of a
+  leaving line has not been analysed. M47 is listed as open, because no test
+  and no proof has decided whether its difference can be seen at the ports.
 - M01 sets every tracker's reservation-ready bit. Since the set queues
   landed it survives ``top_victim_reservation``, and its row now names
   ``top_busy_set_bound``, in which the tracker checker's wait-queue
