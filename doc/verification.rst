@@ -1175,7 +1175,9 @@ row, and a failing assertion counts as a failing test. The ALU rows run
 ``amo_ops`` and ``amo_random`` of the exec unit testbench and
 ``top_amo_ops`` and ``top_amo_random``, all at the minimum set.
 
-The last full run of ``make mutants`` gave these results for the 57 rows:
+The last full run of ``make mutants``, and the rows of ``mkh_mem_port.v``
+and the proofs of M21 and M29 run again after the memory port and op
+arbiter changes that followed it, gave these results for the 57 rows:
 
 .. list-table::
    :header-rows: 1
@@ -1185,7 +1187,7 @@ The last full run of ``make mutants`` gave these results for the 57 rows:
      - Rows
      - Which
    * - Killed
-     - 45
+     - 44
      - all rows not named below
    * - Proved equivalent
      - 3
@@ -1197,8 +1199,8 @@ The last full run of ``make mutants`` gave these results for the 57 rows:
      - 1
      - M47, listed with its reason in ``dv/mutants/open.tsv``
    * - Line gone
-     - 6
-     - M32 and M50 to M54 (``dv/mutants/gone.tsv``)
+     - 7
+     - M05, M32 and M50 to M54 (``dv/mutants/gone.tsv``)
 
 Notes on single rows:
 
@@ -1243,6 +1245,8 @@ Notes on single rows:
   landed it survives ``top_victim_reservation``, and its row now names
   ``top_busy_set_bound``, in which the tracker checker's wait-queue
   assertions fail on it at the minimum set.
+- M05's line went when the memory port stopped holding an R beat back for
+  the error log, and M05 is listed in ``dv/mutants/gone.tsv``.
 - M08's line now occurs twice in ``mkh_trk_entry.v``, so the row names its
   new line number (the sticky-event block) instead of relying on a unique
   text.
