@@ -142,10 +142,12 @@ quickly.
 The tracker side is free but legal. The busy-way mask is a free input. Each
 victim tracker becomes live when D4 creates a victim in it, keeps the victim's
 line, and frees at any later cycle. Reservations are free on victim trackers
-that are not live. The set-queue answers of the busy-way query are held low,
-so no lookup is bounced for another tracker's queue in these proofs. Such a
-bounce writes nothing, and the set queues are checked by the simulation
-assertions of ``mkh_set_queue_sva`` instead.
+that are not live. The set-queue answers of the busy-way query are held low.
+A lookup can still be bounced behind a same-set lookup that the directory
+itself bounced for want of a way or a victim tracker in the four cycles
+before, because such a bounce joins the set's queue, and the harness allows
+that cause. Such a bounce writes nothing, and the set queues are checked by
+the simulation assertions of ``mkh_set_queue_sva``.
 
 We do not serialize tracker lookups per line in the harness, which is more
 than the trackers ever issue. We do hold back a ReadShared that could take a
@@ -193,8 +195,9 @@ changes nothing.
        full, and carries the model's line, state and sharers of the replaced
        way.
    * - ``a_bounce_cause``, ``a_bounce_match``
-     - A lookup bounces only on a victim match or when it needs a victim, and
-       always bounces on a victim match.
+     - A lookup bounces only on a victim match, when it needs a victim, or
+       behind a same-set lookup bounced in the four cycles before, and always
+       bounces on a victim match.
    * - ``a_result``
      - Lookups, removes and clears give one result, 4 cycles after issue.
    * - ``a_evict_comp``

@@ -807,7 +807,34 @@ module mkh_dir_fv #(
   wire ok_victim = vc_valid == replace;
   wire ok_victim_entry = !replace || (vc_line == victim_line_now && vc_state == victim_state &&
       victim_sharers_match);
-  wire ok_bounce_cause = !bounced || victim_match4 || (needs_way && !any_free);
+  // A lookup bounced in the last four cycles for want of a way or a victim
+  // tracker joined its set's queue, and a later lookup that would take a way of
+  // that set waits behind it. The trackers' own queue query is tied off here.
+  reg [3:0] join_hist_reg;
+  reg [4*SET_W-1:0] join_set_hist_reg;
+  wire join4 = bounced && !victim_match4;
+  always @(posedge clk) begin
+    if (rst) begin
+      join_hist_reg <= 4'd0;
+    end else begin
+      join_hist_reg <= {join_hist_reg[2:0], join4};
+    end
+    join_set_hist_reg <= {join_set_hist_reg[3*SET_W-1:0], set4};
+  end
+
+  reg queue_held;
+  integer join_index;
+  always @* begin
+    queue_held = 1'b0;
+    for (join_index = 0; join_index < 4; join_index = join_index + 1) begin
+      if (join_hist_reg[join_index] && join_set_hist_reg[join_index*SET_W+:SET_W] == set4) begin
+        queue_held = 1'b1;
+      end
+    end
+  end
+
+  wire ok_bounce_cause = !bounced || victim_match4 || (needs_way && !any_free) ||
+      ((hit || needs_way) && queue_held);
   wire ok_bounce_match = !(lookup4 && victim_match4) || res_bounce;
   wire ok_result = res_valid == (lookup4 || remove4 || clear4);
   wire ok_rows = !init_done_reg || &entry_matches;

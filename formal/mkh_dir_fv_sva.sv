@@ -40,6 +40,7 @@ module mkh_dir_fv_sva #(
     replace,
     changes,
     victim_match4,
+    queue_held,
     ok_no_duplicate,
     ok_frees,
     ok_mode,
@@ -92,6 +93,7 @@ module mkh_dir_fv_sva #(
   input wire replace;
   input wire changes;
   input wire victim_match4;
+  input wire queue_held;  // a same-set lookup joined the set's queue in the last four cycles
   input wire ok_no_duplicate;
   input wire ok_frees;
   input wire ok_mode;
@@ -158,7 +160,7 @@ module mkh_dir_fv_sva #(
   assert property (vc_valid |-> replace);
 
   a_bounce_cause :
-  assert property (bounced |-> victim_match4 || (needs_way && !any_free));
+  assert property (bounced |-> victim_match4 || (needs_way && !any_free) || ((hit || needs_way) && queue_held));
 
   a_bounce_match :
   assert property (lookup4 && victim_match4 |-> res_bounce);
@@ -246,6 +248,7 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .replace         (replace),
     .changes         (changes),
     .victim_match4   (victim_match4),
+    .queue_held      (queue_held),
     .ok_no_duplicate (ok_no_duplicate),
     .ok_frees        (ok_frees),
     .ok_mode         (ok_mode),
