@@ -1284,11 +1284,12 @@ of the netlist starts unknown.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
 
-All three passed on the RTL before the RAS unit and the far-atomic engine
-joined the build, and have not been run since. As a check of the check, a copy of the
-netlist with one input of the gate that drives ``m_axi_arvalid`` tied to x
-fails ``top_reset_only`` ("a control output is unknown"). No unreset register
-was planted.
+All three passed on the RTL with the RAS unit and the far-atomic engine.
+The two gate-level runs also passed with ``GATES_NETLIST`` naming the routed
+netlist (``6_final.v``), with the clock tree and buffers of the layout. As a
+check of the check, a copy of the netlist with one input of the gate that
+drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
+output is unknown"). No unreset register was planted.
 
 Not covered yet
 ===============

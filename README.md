@@ -120,13 +120,15 @@ target is missed; see the known issues. The layout estimate of the same run
 is +15.1 ps.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the RTL before
-the RAS unit and the far-atomic engine joined): every net routed with no
-router violation, 174,209 standard cells and 148 register-file macros,
-150,083 square microns of die at 37.6 % utilization. Worst setup and hold
-slack are +310.1 and +34.4 ps at the slow corner and +778.8 and +14.7 ps at
-the fast corner. On that RTL `make equiv-pnr` proved the routed netlist
-equal to the RTL, and `make gates-pnr` (`top_flows`) and `make
-gates-pnr-reset` (`top_reset_only` from unknown state) passed.
+the last memory port and op arbiter change): the netlist of
+`make synth-pnr` meets the clock with +45.3 ps (layout estimate +15.8 ps),
+and the layout routes every net with no router violation, 239,683 standard
+cells and 158 register-file macros, 177,116 square microns of die at
+37.6 % utilization. Worst setup and hold slack are +307.5 and +25.7 ps at the
+slow corner and +787.9 and +11.4 ps at the fast corner. `make equiv-pnr`
+proved the routed netlist equal to the RTL, and `make gates-pnr`
+(`top_flows`) and `make gates-pnr-reset` (`top_reset_only` from unknown
+state) passed on the synthesized netlist.
 
 ## Known issues
 
@@ -139,9 +141,10 @@ gates-pnr-reset` (`top_reset_only` from unknown state) passed.
   and into the directory op grant, and one memory port error register. For
   the same reason, small RTL changes elsewhere move the worst slack and the
   failing set from run to run.
-- The layout, its equivalence check and the gate-level runs were made on the
-  RTL before the RAS unit and the far-atomic engine, and have not been
-  repeated on the current RTL.
+- On the current RTL `make pnr` misses hold at the fast corner by 5.9 ps at
+  one endpoint, after routing with no violation and +225.6 ps setup slack at
+  the slow corner. The router's hold repair works to a zero margin, and no
+  run with a margin has been made yet.
 - The far-atomic engine's jobs (fills, copies, merges) run one at a time,
   which costs latency under many misses.
 - Review rows TR-2 and TR-4 are fixed without a directed test of their exact
