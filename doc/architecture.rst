@@ -572,6 +572,12 @@ second victim of the line from being created. No atomic issues in the cycle
 after the creation either, in which the line is marked leaving, so the issue
 pick reads only registered leaving lines and not the victim's line compare.
 
+No replacement starts while a home-owned victim is in D4 or in the cycle
+after it, and the replacement candidate leaves out a line from its first
+leaving cycle. The leaving mark and the candidate are both registered, so
+without this a fill could send a second line out although one is already
+leaving, or send the leaving line itself, which D3 only bounces.
+
 The flush hook is ``flush_req`` in and ``flush_done`` out. While
 ``flush_req`` is high the CAM reports no resident line to admission and the
 engine replaces every resident line in turn. ``flush_done`` is high while

@@ -546,9 +546,12 @@ module mkh_amo #(
   reg repl_busy_reg;
   reg [HOLD_W-1:0] hold_reg;
 
+  // A home-owned victim in D4 and in the cycle after is not yet among the leaving
+  // lines, nor out of the registered candidate, so no replacement starts then.
+  wire leave_coming = (vc_valid && (vc_state == DIR_HOME)) || leave_start;
   wire repl_need = (fill_waiting && !free_any && !leaving_any) ||
       (flush_req && (|slot_valid));
-  wire repl_start = repl_need && cand_valid && !repl_busy_reg &&
+  wire repl_start = repl_need && cand_valid && !repl_busy_reg && !leave_coming &&
       (hold_reg == {HOLD_W{1'b0}});
   wire repl_result = res_valid && (res_kind == DOP_REPLACE);
 

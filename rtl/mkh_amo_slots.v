@@ -315,7 +315,7 @@ module mkh_amo_slots #(
 
   always @(*) begin
     for (i = 0; i < AMO_LINES; i = i + 1) begin
-      eligible[i] = valid_reg[i] && !leaving_reg[i] && !slot_busy[i] && !use_coming[i]
+      eligible[i] = valid_reg[i] && !closing[i] && !slot_busy[i] && !use_coming[i]
           && (flush_req || (use_reg[i] == {USE_W{1'b0}}));
     end
     for (i = 0; i < AMO_LINES; i = i + 1) begin
