@@ -556,6 +556,17 @@ Far atomics above, and every line ends with the memory comparison.
        written to memory at most once in the race, and exactly once up to
        the end of a ReadShared that then reads it (E from the home, no
        snoop). The atomic and the miss must complete with ``STS_OK``.
+   * - ``top_amo_replace_leaving``
+     - As ``top_amo_replace_once``, but the line that the miss takes is the
+       second least recently used, and the miss follows the new line's fill
+       read by 28 to 44 cycles, one cycle apart, 17 rounds. The taken line
+       must be written to memory exactly once, the oldest line at most once,
+       and the atomic and the miss must complete with ``STS_OK``. The
+       rounds around the start of the replacement are checked by
+       ``a_replace_not_leaving`` and ``a_replace_waits_leaving`` of the
+       atomic checker, because a replacement that starts in the cycle after
+       the victim differs at the ports from one started before it only by
+       that cycle.
    * - ``top_amo_recall_queued``
      - Two atomics queued on a home-owned line, the second with its operand
        200 to 350 cycles late, then a ReadShared. The ReadShared must end
@@ -1175,9 +1186,10 @@ row, and a failing assertion counts as a failing test. The ALU rows run
 ``amo_ops`` and ``amo_random`` of the exec unit testbench and
 ``top_amo_ops`` and ``top_amo_random``, all at the minimum set.
 
-The last full run of ``make mutants``, and the rows of ``mkh_mem_port.v``
-and the proofs of M21 and M29 run again after the memory port and op
-arbiter changes that followed it, gave these results for the 57 rows:
+The last full run of ``make mutants``, the rows of ``mkh_mem_port.v`` and
+the proofs of M21 and M29 run again after the memory port and op arbiter
+changes that followed it, and the rows of ``mkh_amo_slots.v`` run again
+after the replacement change, gave these results for the 57 rows:
 
 .. list-table::
    :header-rows: 1
@@ -1187,7 +1199,7 @@ arbiter changes that followed it, gave these results for the 57 rows:
      - Rows
      - Which
    * - Killed
-     - 44
+     - 45
      - all rows not named below
    * - Proved equivalent
      - 3
@@ -1196,8 +1208,8 @@ arbiter changes that followed it, gave these results for the 57 rows:
      - 2
      - M13 and M25, with their reasons in ``dv/mutants/waived.tsv``
    * - Open
-     - 1
-     - M47, listed with its reason in ``dv/mutants/open.tsv``
+     - 0
+     - ``dv/mutants/open.tsv`` lists none
    * - Line gone
      - 7
      - M05, M32 and M50 to M54 (``dv/mutants/gone.tsv``)
@@ -1229,18 +1241,22 @@ Notes on single rows:
   line.
 - M47 never marks a home buffer line as leaving. It was killed by
   ``top_amo_replace`` until the engine change after which the issue pick
-  reads only the registered leaving lines and no atomic issues in the cycle
-  a line starts to leave. Since then it survives ``top_amo_replace`` and 17
-  more runs of the far-atomic, flush and random tests at the three sets. The
-  mutant lets a replacement start while a line leaves, and that replacement
-  names the leaving line again. We tried an assertion in the atomic checker
-  that a new replacement never names a line that a home-owned victim is
-  taking out, followed from the victims apart from the slots' own flags. It
-  failed on M47 in ``top_amo_replace``, but it also failed on the unmutated
-  design in ``top_amo_replace_once`` at the three sets, so it was not kept.
-  Whether that is a fault of the design or of the assertion's notion of a
-  leaving line has not been analysed. M47 is listed as open, because no test
-  and no proof has decided whether its difference can be seen at the ports.
+  reads only the registered leaving lines, and then survived 18 runs of the
+  far-atomic, flush and random tests at the three sets. An assertion that a
+  new replacement never names a line that a home-owned victim is taking out
+  then failed on the design too, in ``top_amo_replace_once``. The cause was
+  in the design. The leaving mark and the replacement candidate are both
+  registered, so a replacement could start in the victim's D4 cycle or the
+  cycle after it. It named the leaving line, which D3 bounced with
+  ``BNC_SET_BUSY``, or, when the victim's line was not the least recently
+  used, it sent a second line to memory for a fill that the leaving line
+  would have served. The engine now starts no replacement in those two
+  cycles. The atomic checker follows the leaving lines from the victims
+  and asserts that a new replacement names none of them
+  (``a_replace_not_leaving``) and that one started for a fill finds none
+  (``a_replace_waits_leaving``). M47's row runs ``top_amo_replace_leaving``
+  at the minimum set, in which both assertions fail on it. Without the
+  engine change the second assertion fails in that test at the three sets.
 - M01 sets every tracker's reservation-ready bit. Since the set queues
   landed it survives ``top_victim_reservation``, and its row now names
   ``top_busy_set_bound``, in which the tracker checker's wait-queue

@@ -19,6 +19,9 @@ module mkh_amo_sva #(
     res_sent,
     job_req,
     job_done,
+    vc_valid,
+    vc_state,
+    vc_line,
     m_eop_valid,
     m_eop_ready,
     m_eop_line,
@@ -79,6 +82,9 @@ module mkh_amo_sva #(
   input wire [NUM_TRK-1:0] res_sent;
   input wire [NUM_TRK-1:0] job_req;
   input wire [NUM_TRK-1:0] job_done;
+  input wire vc_valid;
+  input wire [STATE_W-1:0] vc_state;
+  input wire [LINE_W-1:0] vc_line;
   input wire m_eop_valid;
   input wire m_eop_ready;
   input wire [LINE_W-1:0] m_eop_line;
@@ -177,6 +183,40 @@ module mkh_amo_sva #(
           slot_leaving[k] && !(release_valid && (release_slot == k)) |=> slot_leaving[k]);
     end
   endgenerate
+
+  // REPLACEMENT AND LEAVING LINES
+  // The leaving lines are followed here from the victims themselves, apart from
+  // the slots' own flags. A line leaves from the cycle after its home-owned victim
+  // is created in D4 until its release. A new replacement never names such a line,
+  // and one for a fill waits until no line is leaving.
+  reg [AMO_LINES-1:0] victim_leaving_reg;
+  reg eop_held_reg;
+  reg [AMO_LINES-1:0] eop_on_leaving;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < AMO_LINES; s++) begin
+      if (rst || (release_valid && (release_slot == s))) begin
+        victim_leaving_reg[s] <= 1'b0;
+      end else if (vc_valid && (vc_state == DIR_HOME) && slot_valid[s]
+          && (lines_flat[s*LINE_W+:LINE_W] == vc_line)) begin
+        victim_leaving_reg[s] <= 1'b1;
+      end
+    end
+    eop_held_reg <= !rst && m_eop_valid && !m_eop_ready;
+  end
+
+  always @(*) begin
+    for (int s = 0; s < AMO_LINES; s++) begin
+      eop_on_leaving[s] = victim_leaving_reg[s] && (lines_flat[s*LINE_W+:LINE_W] == m_eop_line);
+    end
+  end
+
+  a_replace_not_leaving :
+  assert property (@(posedge clk) disable iff (rst)
+      m_eop_valid && !eop_held_reg |-> eop_on_leaving == {AMO_LINES{1'b0}});
+  a_replace_waits_leaving :
+  assert property (@(posedge clk) disable iff (rst)
+      m_eop_valid && !eop_held_reg && !$past(flush_req) |-> victim_leaving_reg == {AMO_LINES{1'b0}});
 
   // ONE ACTIVE TRACKER PER LINE
   // A queued atomic holds its line through the tracker chain and never enters the

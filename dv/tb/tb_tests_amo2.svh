@@ -457,6 +457,99 @@ task automatic replace_once_round(int round, int delay);
            fills, race_writes, writes_of(line) - writes_before);
 endtask
 
+// A home-owned victim takes out a line that is not the least recently used one
+// while a fill waits, with the miss swept one cycle at a time across the start
+// of the replacement.
+task automatic test_amo_replace_leaving();
+  mesh_quiet_knobs();
+  memory.ready_rate = 1000;
+  for (int round = 0; round < 17; round++) replace_leaving_round(round, 28 + round);
+endtask
+
+task automatic replace_leaving_round(int round, int delay);
+  longint spare;
+  longint oldest;
+  longint line;
+  longint fresh;
+  longint set_lines[$];
+  int owners[$];
+  longint miss;
+  longint line_before;
+  longint oldest_before;
+  longint race_writes;
+  longint start;
+  int holds[$];
+  int key;
+  int key_miss;
+  int key_new;
+  int key_read;
+  int fills;
+  string label;
+  label = $sformatf("round %0d, miss %0d cycles after the fill read", round, delay);
+
+  // the oldest line is next to be replaced, and the line comes after it
+  spare = fresh_line();
+  oldest = fresh_line();
+  line = fresh_line();
+  miss = line_in_set(line_set(line));
+  amo_run(amo_free_agent(spare), 0, amo_addr(spare, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+  amo_run(amo_free_agent(oldest), 0, amo_addr(oldest, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0,
+          key);
+  amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+  fill_set(line_set(line), NUM_WAYS - 1, set_lines, owners);
+  fills = 0;
+  while (writes_of(spare) == 0 && fills < 2 * HOME_BUFFER_LINES && !test_over) begin
+    fresh = fresh_line();
+    amo_run(amo_free_agent(fresh), 0, amo_addr(fresh, AMO_SIZE_32), AMO_OR, AMO_SIZE_32, random_operand(), '0, key);
+    wait_quiet();
+    wait_cycles(20);
+    fills++;
+  end
+  if (writes_of(spare) == 0) begin
+    fail($sformatf("%s: the sacrificial line was not replaced after %0d fills", label, fills));
+    return;
+  end
+  if (writes_of(oldest) != 0 || writes_of(line) != 0)
+    fail($sformatf("%s: a line was written back before the race", label));
+
+  // the miss can take only the line's way, and the new line's fill waits for a line
+  answer_delay = 300;
+  holds.delete();
+  foreach (set_lines[i]) holds.push_back(issue(amo_free_agent(set_lines[i], 0), REQ_READ_SHARED, set_lines[i]));
+  wait_cycles(20);
+  answer_delay = 0;
+  line_before = writes_of(line);
+  oldest_before = writes_of(oldest);
+  fresh = fresh_line();
+  key_new = issue_atomic(io_agent(), 0, amo_addr(fresh, AMO_SIZE_32), AMO_ADD, AMO_SIZE_32, -1, random_operand());
+  start = now;
+  while (!line_reads.exists(fresh) && now - start < 2000 && !test_over) @(negedge clk);
+  wait_cycles(delay);
+  key_miss = issue(amo_free_agent(miss, 0), REQ_READ_SHARED, miss);
+  wait_done(key_new);
+  wait_done(key_miss);
+  foreach (holds[i]) wait_done(holds[i]);
+  wait_quiet();
+  race_writes = writes_of(oldest) - oldest_before;
+
+  if (!reqs[key_new].got_data || reqs[key_new].rstatus != STS_OK)
+    fail($sformatf("%s: the atomic that waited for a line ended with status %0d", label, reqs[key_new].rstatus));
+  if (!reqs[key_miss].got_data || reqs[key_miss].rstatus != STS_OK)
+    fail($sformatf("%s: the miss in the set ended with status %0d", label, reqs[key_miss].rstatus));
+  if (writes_of(line) - line_before != 1)
+    fail($sformatf("%s: %0d memory writes of the line taken by the miss, expected exactly 1", label,
+                   writes_of(line) - line_before));
+  if (race_writes > 1)
+    fail($sformatf("%s: %0d memory writes of the oldest line, at most 1 allowed", label, race_writes));
+
+  // both lines read back their values
+  run(amo_free_agent(line, 0), REQ_READ_SHARED, line, key_read);
+  run(amo_free_agent(oldest, 0), REQ_READ_SHARED, oldest, key_read);
+  wait_quiet();
+  $display("  %s: %0d fills to the threshold, %0d writes of the oldest line in the race", label, fills,
+           race_writes);
+endtask
+
 // TEST SELECTION
 task automatic run_test_amo2(string name, output bit found);
   found = 1'b1;
@@ -465,6 +558,7 @@ task automatic run_test_amo2(string name, output bit found);
     "top_amo_rready_operand": test_amo_rready_operand();
     "top_writeback_snoop_inv": test_writeback_snoop_inv();
     "top_amo_replace_once": test_amo_replace_once();
+    "top_amo_replace_leaving": test_amo_replace_leaving();
     default: found = 1'b0;
   endcase
 endtask

@@ -160,12 +160,6 @@ state) passed on the synthesized netlist.
   does not reach victim creation; the sharer encoder's proof is complete. No
   formal proof covers the far-atomic engine or the RAS unit, whose
   properties run only as assertions in simulation.
-- Mutant M47 (a home buffer line never marked leaving) survives its tests
-  since the engine's leaving-line change and has no equivalence proof. It is
-  listed in `dv/mutants/open.tsv`. A trial assertion that a new home buffer
-  replacement never names a line that a home-owned victim is taking out
-  failed on the unmutated design in `top_amo_replace_once` at the three
-  sets; it was not kept, and the cause has not been analysed.
 - ECC count saturation, two errors in one directory row, and an event in the
   same cycle as a clearing write are not tested (see the test plan).
 
