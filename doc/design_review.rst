@@ -244,8 +244,10 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        three sets. It also found ``RREADY`` held low for an atomic's operand
        beat alone, which the data buffer no longer does, and
        ``top_amo_rready_operand`` aims at that case. In
-       ``top_err_count_saturate`` and ``top_err_count_clear`` it finds
-       ``RREADY`` low with no data flit at all, listed as known issues.
+       ``top_err_count_saturate`` and ``top_err_count_clear`` it found
+       ``RREADY`` low with no data flit at all, where the memory port held an
+       R beat in error back so that a B error could take the log. An R error
+       now always takes the log first and the B waits, and both tests pass.
    * - TR-5
      - A request that meets a flush has no stated completion bound, because
        the flush's length is not stated and its drain waits for granted

@@ -221,13 +221,14 @@ Port checks
   the default set the top-level lines that were not known issues ran with
   it under Verilator in the coverage steps below, before the flush
   changes.
-- Outside those runs the checker fails ``top_err_count_saturate`` at the
-  three sets, and ``top_err_count_clear`` at the minimum set, its only
-  line. In their phase of failing reads and writes against a 4-cycle
-  memory, ``RREADY`` is low for one cycle on beat 0 of many reads with no
-  data flit in (12,482 cycles at the default set, 1,866 at the minimum
-  set). Both are listed as known issues until the slice or the stall list
-  changes.
+- The checker failed ``top_err_count_saturate`` at the three sets, and
+  ``top_err_count_clear`` at the minimum set. In their phase of failing
+  reads and writes against a 4-cycle memory, ``RREADY`` was low for one
+  cycle on beat 0 of many reads with no data flit in, where the memory port
+  held an R beat in error back so that a B error could take the error log.
+  An R error now always takes the log first and the B waits with
+  ``BREADY`` low. Both tests pass, and in ``make test`` on that RTL every
+  error test of the list passed at the three sets (38 lines).
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
 
@@ -1121,8 +1122,8 @@ steps of ``make coverage`` run one by one (the same Verilator build, then
 ``dv/coverage_run.sh`` and ``dv/coverage.py``), after the data buffer fix
 for operand beats and with the tests of ``dv/tb/tb_tests_amo2.svh``. Of its
 79 runs, 78 passed. ``top_err_count_saturate`` stopped at the first error of
-the ``RREADY`` check and left no coverage data, and it is now listed as a
-known issue, which ``make coverage`` does not run.
+the ``RREADY`` check and left no coverage data. It passes since the memory
+port change above and runs in ``make coverage`` again.
 
 .. list-table::
    :header-rows: 1
