@@ -43,5 +43,10 @@ export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/reset_timed.tcl
 
+# HOLD REPAIR
+# Repair to 20 ps of hold slack. With no margin the fast corner was left one
+# endpoint 5.9 ps short after routing.
+export HOLD_SLACK_MARGIN = 20
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/route_checks.tcl
