@@ -86,16 +86,16 @@ runs each step is in `tools/README.rst`.
 
 ## Measured results
 
-Measured by `make test` (performance tests, seed 1), in the run in which all
-269 lines of `dv/regress.list` ran (266 pass, the 3 listed known
-issues fail).
+Measured by `make test` (performance tests, seed 1), in the run in which 306
+lines of `dv/regress.list` ran and passed (the list then had no known
+issue; the three lines of `top_amo_replace_leaving` were added after it).
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
 | Read-miss flit to ARVALID | at most 8 cycles | 5 | 5 | 5 |
 | Dirty read to forward snoop | at most 6 cycles | 6 | 6 | 6 |
 | Directory acceptance, clean evicts and upgrades, 20,000 cycles | at least 0.9 per cycle | 1.000 | 0.292 | 1.000 |
-| AXI R busy, random read misses, 40-cycle memory | at least 90 % | 100 % | 25.4 % | 100 % |
+| AXI R busy, random read misses, 40-cycle memory | at least 90 % | 100 % | 25.7 % | 100 % |
 | Atomic throughput, 64 agents adding to one resident line | at least 0.5 per cycle | 0.969 | not run | not run |
 
 The minimum set has 16 trackers, 14 reads in flight and 256 directory
@@ -103,65 +103,73 @@ entries, and its two throughput figures are printed as information. The
 atomic throughput test (`top_amo_throughput`) runs at the default set only.
 
 Measured by `make coverage` (top-level tests at the default set, Verilator):
-RTL lines 2,108 of 2,110 (99.9 %), branches 1,042 of
-1,044 (99.8 %), and 250 of the 251 cover bins that are not excluded, against
-a goal of 90 %. The bin not hit then (a SnpInv to an agent with a WriteBack
-outstanding) is reached by `top_writeback_snoop_inv`, added after that run.
-The steps of `make coverage` run one by one on a later tree, with that test
-and without `top_err_count_saturate` (a known issue), measured 2,106 of 2,110
-lines, 1,042 of 1,044 branches and all 251 bins (see the test plan). The
-exclusions and their reasons are in `dv/coverage_exclusions.tsv`.
+RTL lines 2,108 of 2,110 (99.9 %), branches 1,042 of 1,044 (99.8 %), and
+250 of the 251 cover bins that are not excluded, against a goal of 90 %, on
+the RTL before the set queues and the far-atomic review fixes. The bin not
+hit then (a SnpInv to an agent with a WriteBack outstanding) is reached by
+`top_writeback_snoop_inv`. The exclusions and their reasons are in
+`dv/coverage_exclusions.tsv`.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
-clock, constraints in `syn/mkh_home.sdc`): 287,017 cells, 42,556 registers
-and 1,106 register-file macros in 293,186 square microns. Worst setup slack
-is -112.5 ps with 76 failing endpoints (total -1,746 ps), so the 400 MHz
-target is missed; see the known issues. The layout estimate of the same run
-is +15.1 ps.
+clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
+period): 298,533 cells, 43,660 registers and 1,106 register-file macros in
+294,559 square microns. Worst setup slack is -21.4 ps with 25 failing
+endpoints (total -264 ps), so the 400 MHz target is missed by a small
+margin; see the known issues. No failing endpoint lies in the far-atomic
+engine or the RAS unit. The layout estimate of the same run is +3.1 ps.
 
-Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the RTL before
-the last memory port and op arbiter change): the netlist of
-`make synth-pnr` meets the clock with +45.3 ps (layout estimate +15.8 ps),
-and the layout routes every net with no router violation, 239,683 standard
-cells and 158 register-file macros, 177,116 square microns of die at
-37.6 % utilization. Worst setup and hold slack are +307.5 and +25.7 ps at the
-slow corner and +787.9 and +11.4 ps at the fast corner. `make equiv-pnr`
-proved the routed netlist equal to the RTL, and `make gates-pnr`
-(`top_flows`) and `make gates-pnr-reset` (`top_reset_only` from unknown
-state) passed on the synthesized netlist.
+Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the current
+RTL): the netlist of `make synth-pnr` meets the clock with +106.0 ps (layout
+estimate +3.5 ps), and the layout routes every net with no router
+violation, 245,523 standard cells and 158 register-file macros, 178,557
+square microns of die at 37.6 % utilization. Worst setup and hold slack are
++138.5 and +34.0 ps at the slow corner and +656.2 and +12.7 ps at the fast
+corner. `make equiv-pnr` proved the routed netlist equal to the RTL, and
+`make gates-pnr` (`top_flows`) and `make gates-pnr-reset` (`top_reset_only`
+from unknown state) passed on the netlist of `make synth-pnr`.
 
 ## Known issues
 
-- Full-size synthesis misses the 2.5 ns clock by 112.5 ps (76 endpoints,
-  `make synth`) after three rounds of RTL fixes. The failing paths are the
-  far-atomic ALU's forwarded lane into its commit register, where synthesis
-  builds the 64-bit sum as a ripple chain because its own layout estimate
-  shows the time (`make synth-unit UNIT=mkh_amo_exec` meets with 71.3 ps),
-  the trackers' line locks through the chain head into the atomic issue pick
-  and into the directory op grant, and one memory port error register. For
-  the same reason, small RTL changes elsewhere move the worst slack and the
-  failing set from run to run.
-- On the current RTL `make pnr` misses hold at the fast corner by 5.9 ps at
-  one endpoint, after routing with no violation and +225.6 ps setup slack at
-  the slow corner. The router's hold repair works to a zero margin, and no
-  run with a margin has been made yet.
+- Full-size synthesis misses the 2.5 ns clock by 21.4 ps (25 endpoints,
+  `make synth`) on the current RTL. The failing paths are the trackers'
+  output stage pointer into the memory request payload and the directory's
+  D4 way into the snoop engine's skip flags. Over the last runs of the
+  current RTL and its two predecessors the miss moved between 13.5 and
+  52.1 ps and between paths from admission's allocation into the tracker
+  grants and data buffer masks, and from tracker state into the output
+  stages, so we list it after the rounds of RTL fixes rather than chase
+  each run.
+- `make gates-pnr` runs `top_flows`, which sends no atomics, so the
+  far-atomic engine is not exercised on the netlist by a make target.
 - The far-atomic engine's jobs (fills, copies, merges) run one at a time,
   which costs latency under many misses.
-- Review rows TR-2 and TR-4 are fixed without a directed test of their exact
-  cases.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
-  AXI R busy (25.4 %) figures are below the targets, which are met at the
+  AXI R busy (25.7 %) figures are below the targets, which are met at the
   default and maximum sets.
-- `make model-pipeline` does not finish within its five-minute limit (12
-  minutes on the shared machine) since home-owned entries and the clear pass
-  were added to the pipeline model, and the five-minute runs of both models
-  leave out parts of the atomic flows (see "Protocol and pipeline models").
+- `make model-pipeline` took 613 s (`MODEL_TIMEOUT=5400`, 4 threads, load
+  39 to 47 on 8 cores) against its five-minute limit, most of it in the
+  single-threaded liveness step, and it runs a cut model (one request per
+  agent, one atomic in the slice). The protocol model finishes in 248 s and
+  still models the second line in reduced form. Neither model contains the
+  set queues, the fill queue or the flush (see "Protocol and pipeline models").
 - The directory pipeline's slot-allocation proof is bounded at depth 18 and
-  does not reach victim creation; the sharer encoder's proof is complete. No
-  formal proof covers the far-atomic engine or the RAS unit, whose
-  properties run only as assertions in simulation.
-- ECC count saturation, two errors in one directory row, and an event in the
-  same cycle as a clearing write are not tested (see the test plan).
+  does not reach victim creation, and its harness ties off the trackers'
+  set-queue query; the sharer encoder's proof is complete. No formal proof
+  covers the far-atomic engine or the RAS unit, whose properties run only as
+  assertions in simulation.
+- A home buffer replacement that the directory refuses because the line's
+  entry is held (for example during a recall) may name the same line again
+  after each hold, since it stays the least recently used. This was found
+  by reading and is not tested.
+- The flush bound stated in the interface is far above what
+  `top_flush_bound` measures (1,958 cycles against 13.6 million at the
+  minimum set), so the test catches a flush that never ends rather than a
+  slow one. A granted request is retried by every flush it meets.
+- Without its fix, `top_amo_replace_leaving` fails only through the atomic
+  checker's assertions. At the ports the faulty case differs from a legal
+  race by one cycle.
+- `top_ecc_count_saturate` took 883 s in the Verilator coverage build on the
+  loaded machine, against the 1,200 s limit of each coverage run.
 
 ## Running
 
