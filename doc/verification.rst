@@ -1110,7 +1110,12 @@ and covergroup coverage), runs the top-level lines of ``dv/regress.list`` at
 the default set, except listed known issues, merges the results and reads
 them with ``dv/coverage.py``. The minimum and maximum sets and the directory
 unit tests are not part of it. Every run must pass as it does in the
-simulator. The step fails when line or branch coverage of ``rtl/`` is under
+simulator, except a line marked ``known-coverage``, whose failure under
+Verilator is a listed known issue. The line still runs and must pass in
+``make test``. ``top_busy_set_bound`` at the default set is the one such
+line: under Verilator, seed 1, ``a_set_no_overtake`` of the set queue
+checker fails in cycle 13,259 (the simulator's run of the same line
+passes), and the cause has not been analysed. The step fails when line or branch coverage of ``rtl/`` is under
 90 %, when a cover bin was never hit and is not excluded, or when an
 exclusion matches nothing. Unreached lines, branches and bins are listed in
 ``build/coverage/merged.dat.missed.txt``.

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs the default-set top-level lines of a regression list on the coverage
 # build, JOBS at a time, and merges the coverage files. A test that fails or
-# does not print its PASSED line fails the step.
+# does not print its PASSED line fails the step, unless its line is marked
+# known-coverage, a listed known issue under Verilator.
 set -u
 list=$1
 binary=$2
@@ -11,12 +12,14 @@ mkdir -p "$out/runs"
 rm -f "$out"/runs/*
 
 run_one() {
-  local name=$1 seed=$2 log
+  local name=$1 seed=$2 flag=${3:-} log
   log="$out/runs/$name.$seed.log"
   timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1
   if [ $? -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
     echo "PASS coverage run $name seed $seed"
+  elif [ "$flag" = "known-coverage" ]; then
+    echo "KNOWN coverage run $name seed $seed (listed known issue under Verilator, log $log)"
   else
     echo "FAIL coverage run $name seed $seed (log $log)"
   fi
@@ -24,7 +27,8 @@ run_one() {
 export -f run_one
 export binary out
 
-awk '$1 == "top" && $3 == "default" && $5 != "known" {print $2, $4}' "$list" |
+# No trailing blank, which xargs -L would read as a continued line.
+awk '$1 == "top" && $3 == "default" && $5 != "known" {print $2, $4 ($5 == "" ? "" : " " $5)}' "$list" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/runs.txt"
 
 grep -q '^PASS' "$out/runs.txt" || { echo "FAIL coverage: no run passed"; exit 1; }

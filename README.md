@@ -168,6 +168,12 @@ from unknown state) passed on the netlist of `make synth-pnr`.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
+- Under Verilator (`make coverage`, default set, seed 1) the set queue
+  checker's `a_set_no_overtake` fails in `top_busy_set_bound` in cycle
+  13,259, while the simulator's run of the same line passes. The cause has
+  not been analysed, so a lookup overtaking the head of its set's queue is
+  possible. The line is marked `known-coverage` in `dv/regress.list`, which
+  keeps it in `make test` and reports it without failing the coverage step.
 - `top_ecc_count_saturate` took 883 s in the Verilator coverage build on the
   loaded machine, against the 1,200 s limit of each coverage run.
 
