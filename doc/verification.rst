@@ -941,6 +941,17 @@ target fails the test.
        flight on one resident line, results per cycle over 5,000 cycles
        after 500 cycles of warm-up. It runs at the default set only.
 
+``top_amo_miss_stream`` measures figures that have no target. Agents 0 to 63
+(every agent at the minimum set) each keep one atomic in flight, each to a
+line that the slice has not seen, against the 40-cycle memory with the memory
+always ready. Once the home buffer is full, every fill replaces a line. After
+1,000 cycles of warm-up the test prints ``PERF_INFO`` lines with the results
+per cycle over 5,000 cycles, each result being one fill, and the mean and
+worst latency from the request flit to the result on the home's port of the
+atomics first sent in that window. Every result is checked against the
+model, every result must follow the last R beat of its line's fill read, and
+the stream must read memory once per atomic. It runs at the three sets.
+
 The two throughput targets are stated for the default sizes. At the minimum
 corner the directory holds 256 entries and ``MAX_RD`` is 14, which cannot
 carry 0.45 lines per cycle against 40 cycles of latency, so there the tests

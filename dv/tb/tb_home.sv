@@ -214,6 +214,7 @@ module tb_home #(
   `include "tb_tests_ras2.svh"
   `include "tb_tests_corner.svh"
   `include "tb_tests_bounds.svh"
+  `include "tb_tests_amo_stream.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP

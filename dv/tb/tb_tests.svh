@@ -1454,6 +1454,9 @@ task automatic run_test();
     "top_write_beat_gap": test_write_beat_gap();
     "top_fixup_single_pointer": test_fixup_single_pointer();
     "top_mem_line_order": test_mem_line_order();
+    "top_amo_miss_stream": test_amo_miss_stream();
+    "top_amo_copy_behind_queue": test_amo_copy_behind_queue();
+    "top_amo_apb_gates": test_amo_apb_gates();
     default: begin
       bit found;
       run_test_amo(test_name, found);
