@@ -601,6 +601,19 @@ Far atomics above, and every line ends with the memory comparison.
        delay. One round has both ready for issue in the same cycle, where the
        round-robin assertion of the atomic checker requires tracker 1 to go
        first. Both result orders must occur in the sweep.
+   * - ``top_amo_apb_gates``
+     - A short run for the netlist that checks only at the ports. APB reads
+       of ``ID``, ``PARAM0``, ``PARAM1``, ``STATUS``, ``SCRUB_STATUS`` and the
+       empty logs and counts. An ADD that fills from memory, a SWAP hit from
+       an I/O agent, a 128-bit CAS that succeeds and one that fails, a MAXU
+       that fills from a dirty owner's data and a MIN behind two sharers,
+       each with the snoops the model predicts. A fill with SLVERR must end
+       in ``STS_DATA_ERR`` and a misaligned atomic in ``STS_REQ_ERR``, and the
+       memory and request logs, their counts and ``IRQ_STATUS`` must show
+       them and clear. Scrub with ``INTERVAL`` 0 must move ``SCRUB_STATUS``
+       within 200 idle cycles and log no ECC event, a ReadShared recalls the
+       resident line, and ``QOS`` is written and read back. It runs at the
+       three sets and at the layout set, in about 1,500 cycles there.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
@@ -1320,6 +1333,12 @@ of the netlist starts unknown.
   RTL at the same parameters. The register files are compared at their pins.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
+
+- ``top_amo_apb_gates`` reads no internal signal, so the far-atomic engine
+  and the RAS unit can run on the netlist. No make target runs it yet. With
+  the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it passed
+  on the netlist of ``make synth-pnr`` (not the routed one), 1,532 cycles
+  after reset.
 
 All three passed on the RTL with the RAS unit and the far-atomic engine.
 The two gate-level runs also passed with ``GATES_NETLIST`` naming the routed

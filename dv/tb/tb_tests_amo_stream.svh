@@ -149,10 +149,12 @@ task automatic test_amo_miss_stream();
 endtask
 
 // FILLS BESIDE A QUEUED LINE
-// A line taken from a dirty owner gets a long queue of atomics whose operands come late and
-// one after another, then a recall, then atomics to new lines. The new lines' fills have
-// nothing to wait for on the queued line, so their results must be on the port before the
-// queued line's last result.
+// A line gets a long queue of atomics whose operands come late, then a recall, then atomics
+// to new lines. The new lines' fills have nothing to wait for on the queued line, so their
+// results must be on the port before the queued line's last result. In the first four
+// rounds the line is resident and the operands come one after another, in the next four the
+// line is still dirty at its owner when the queue is sent, and in the last four the line is
+// resident and every operand is 300 cycles late.
 task automatic test_amo_copy_behind_queue();
   int recall_ops[4] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_SHARED};
   longint line;
@@ -164,9 +166,11 @@ task automatic test_amo_copy_behind_queue();
   int other_count;
   int owner;
   int requester;
+  int recall_op;
   int recall_key;
   int key;
   int agent;
+  int mode;
   longint recall_sent;
   longint last_queued;
   longint first_queued;
@@ -175,34 +179,39 @@ task automatic test_amo_copy_behind_queue();
   mesh_quiet_knobs();
   memory.ready_rate = 1000;
   data_delay_max = 0;
-  queue_length = NUM_AGENTS_TB - 1 < 12 ? NUM_AGENTS_TB - 1 : 12;
+  queue_length = NUM_AGENTS_TB - 2 < 12 ? NUM_AGENTS_TB - 2 : 12;
   other_count = NUM_TRK - 4 - queue_length < 4 ? NUM_TRK - 4 - queue_length : 4;
 
-  foreach (recall_ops[round]) begin
+  for (int round = 0; round < 12; round++) begin
+    mode = round / 4;
+    recall_op = recall_ops[round%4];
     line = fresh_line();
     owner = other_agent(-1);
     make_owner(owner, line, 1);
     do_store(owner, line);
-    amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
-    if (reqs[key].snoops != 1 || snoop_type_count[line] != (1 << SNP_INV_DATA))
-      fail($sformatf("round %0d: the fill from the dirty owner sent %0d snoops, types %b", round, reqs[key].snoops,
-                     snoop_type_count[line]));
-    wait_quiet();
-    wait_cycles(20);
+    if (mode != 1) begin
+      amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
+      if (reqs[key].snoops != 1 || snoop_type_count[line] != (1 << SNP_INV_DATA))
+        fail($sformatf("round %0d: the fill from the dirty owner sent %0d snoops, types %b", round, reqs[key].snoops,
+                       snoop_type_count[line]));
+      wait_quiet();
+      wait_cycles(20);
+    end
 
-    // queue, operands 40 cycles late and 25 cycles apart
-    requester = recall_ops[round] == REQ_READ_ONCE ? io_agent() : other_agent(-1);
+    // the queue
+    requester = recall_op == REQ_READ_ONCE ? io_agent() : other_agent(owner);
     members.delete();
     members.push_back(requester);
+    members.push_back(owner);
     queue_keys.delete();
     for (int k = 0; k < queue_length; k++) begin
       do agent = $urandom_range(NUM_AGENTS_TB - 1, 0); while (agent inside {members});
       members.push_back(agent);
       queue_keys.push_back(stream_atomic(agent, line, 1));
-      reqs[queue_keys[k]].data_delay = 40 + 25 * k;
+      reqs[queue_keys[k]].data_delay = mode == 2 ? 300 : 40 + 25 * k;
     end
     wait_cycles(queue_length + 4);
-    recall_key = issue(requester, recall_ops[round], line, 1);
+    recall_key = issue(requester, recall_op, line, 1);
 
     // new lines behind the recall
     wait_cycles(5 + 10 * (round % 2));
@@ -227,7 +236,8 @@ task automatic test_amo_copy_behind_queue();
         fail($sformatf("round %0d: no result of queued atomic %0d on the port", round, k));
         continue;
       end
-      if (first_queued < 0 || amo_result_stamp[queue_keys[k]] < first_queued) first_queued = amo_result_stamp[queue_keys[k]];
+      if (first_queued < 0 || amo_result_stamp[queue_keys[k]] < first_queued)
+        first_queued = amo_result_stamp[queue_keys[k]];
       if (amo_result_stamp[queue_keys[k]] > last_queued) last_queued = amo_result_stamp[queue_keys[k]];
     end
     last_other = -1;
@@ -239,19 +249,20 @@ task automatic test_amo_copy_behind_queue();
       if (fill_read_done.exists(others[k]) && fill_read_done[others[k]] > last_read)
         last_read = fill_read_done[others[k]];
     end
-    $display("  round %0d, %s recall sent in cycle %0d: queued results %0d to %0d, new lines read by %0d, their results by %0d",
-             round, op_name(recall_ops[round]), recall_sent - reset_end, first_queued - reset_end,
-             last_queued - reset_end, last_read - reset_end, last_other - reset_end);
+    $display("  round %0d, %s recall sent in cycle %0d: queued results %0d to %0d, new lines read by %0d, %s",
+             round, op_name(recall_op), recall_sent - reset_end, first_queued - reset_end, last_queued - reset_end,
+             last_read - reset_end, $sformatf("their results by %0d", last_other - reset_end));
     if (last_other < 0 || last_queued < 0 || last_other >= last_queued)
-      fail($sformatf("round %0d: the last atomic on a new line has its result in cycle %0d, not before the queued line's last result in cycle %0d (fill reads ended by cycle %0d)",
-                     round, last_other - reset_end, last_queued - reset_end, last_read - reset_end));
+      fail($sformatf("round %0d: the last atomic on a new line has its result in cycle %0d, %s %0d (%s %0d)", round,
+                     last_other - reset_end, "not before the queued line's last result in cycle",
+                     last_queued - reset_end, "fill reads ended by cycle", last_read - reset_end));
 
     // the recall ends behind the queue with data from the home
     if (!reqs[recall_key].got_data || reqs[recall_key].rforwarded || reqs[recall_key].rstatus != STS_OK ||
-        reqs[recall_key].rstate != (recall_ops[round] == REQ_READ_SHARED ? LST_E :
-                                    recall_ops[round] == REQ_READ_UNIQUE ? LST_M : LST_I))
+        reqs[recall_key].rstate != (recall_op == REQ_READ_SHARED ? LST_E : recall_op == REQ_READ_UNIQUE ? LST_M :
+                                    LST_I))
       fail($sformatf("round %0d: %s recall got data %0d forwarded %0d state %0d status %0d", round,
-                     op_name(recall_ops[round]), reqs[recall_key].got_data, reqs[recall_key].rforwarded,
+                     op_name(recall_op), reqs[recall_key].got_data, reqs[recall_key].rforwarded,
                      reqs[recall_key].rstate, reqs[recall_key].rstatus));
     if (reqs[recall_key].done_cycle <= last_queued)
       fail($sformatf("round %0d: the recall completed in cycle %0d, before the queued result in cycle %0d", round,
@@ -348,4 +359,5 @@ task automatic test_amo_apb_gates();
   set_qos(5, 3);
   apb_expect(MKH_QOS, 32'h0003_0005, "QOS written");
   set_qos(4, 2);
+  $display("  SCRUB_STATUS %h to %h, %0d cycles after reset", scrub_before, rdata, now - reset_end);
 endtask
