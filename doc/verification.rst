@@ -1334,18 +1334,18 @@ of the netlist starts unknown.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
 
-- ``top_amo_apb_gates`` reads no internal signal, so the far-atomic engine
-  and the RAS unit can run on the netlist. No make target runs it yet. With
-  the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it passed
-  on the netlist of ``make synth-pnr`` (not the routed one), 1,532 cycles
-  after reset.
-
 All three passed on the RTL with the RAS unit and the far-atomic engine.
 The two gate-level runs also passed with ``GATES_NETLIST`` naming the routed
 netlist (``6_final.v``), with the clock tree and buffers of the layout. As a
 check of the check, a copy of the netlist with one input of the gate that
 drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
 output is unknown"). No unreset register was planted.
+
+``top_amo_apb_gates`` reads no internal signal, so that the far-atomic
+engine and the RAS unit run on the netlist too. No make target runs it yet.
+With the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it
+passed on the netlist of ``make synth-pnr`` (not the routed one), 1,532
+cycles after reset.
 
 Not covered yet
 ===============
