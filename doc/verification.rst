@@ -601,6 +601,21 @@ Far atomics above, and every line ends with the memory comparison.
        delay. One round has both ready for issue in the same cycle, where the
        round-robin assertion of the atomic checker requires tracker 1 to go
        first. Both result orders must occur in the sweep.
+   * - ``top_amo_copy_behind_queue``
+     - A line gets a queue of 12 atomics (7 at the minimum set) whose
+       operands come late, then a ReadShared, ReadUnique or ReadOnce of a
+       third agent, then atomics to four new lines. In rounds 0 to 3 the
+       line is resident and the operands arrive 40 cycles after DBIDResp and
+       25 cycles apart, in rounds 4 to 7 the line is still dirty at its owner
+       when the queue is sent, and in rounds 8 to 11 it is resident and every
+       operand is 300 cycles late. Each new line's result must be on the
+       port after its fill read and before the queued line's last result,
+       and the recall must end after the queue with E, M or I from the home.
+       The interface states no order between a fill and a copy for another
+       line. The check is what a job unit that serves several lines at once
+       must show, and a unit whose copy held the fills behind the queue would
+       fail it. In a copy of the test with the new lines' operands held 400
+       cycles, the check failed as expected.
    * - ``top_amo_apb_gates``
      - A short run for the netlist that checks only at the ports. APB reads
        of ``ID``, ``PARAM0``, ``PARAM1``, ``STATUS``, ``SCRUB_STATUS`` and the
