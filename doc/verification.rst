@@ -608,9 +608,12 @@ Far atomics above, and every line ends with the memory comparison.
        line is resident and the operands arrive 40 cycles after DBIDResp and
        25 cycles apart, in rounds 4 to 7 the line is still dirty at its owner
        when the queue is sent, and in rounds 8 to 11 it is resident and every
-       operand is 300 cycles late. Each new line's result must be on the
-       port after its fill read and before the queued line's last result,
-       and the recall must end after the queue with E, M or I from the home.
+       operand is 300 cycles late. In rounds 12 to 15 ``NUM_WAYS`` + 2
+       ReadUnique misses in the line's set take the place of the recall, the
+       queue is shortened to fit the trackers, and the line must be written
+       to memory by a victim. Each new line's result must be on the port
+       after its fill read and before the queued line's last result, and the
+       recall must end after the queue with E, M or I from the home.
        The interface states no order between a fill and a copy for another
        line. The check is what a job unit that serves several lines at once
        must show, and a unit whose copy held the fills behind the queue would

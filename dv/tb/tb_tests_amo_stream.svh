@@ -154,7 +154,8 @@ endtask
 // results must be on the port before the queued line's last result. In the first four
 // rounds the line is resident and the operands come one after another, in the next four the
 // line is still dirty at its owner when the queue is sent, and in the last four the line is
-// resident and every operand is 300 cycles late.
+// resident and every operand is 300 cycles late. In the last four the copy is a directory
+// victim's instead of a recall's: misses in the line's set take its way.
 task automatic test_amo_copy_behind_queue();
   int recall_ops[4] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_SHARED};
   longint line;
@@ -171,6 +172,8 @@ task automatic test_amo_copy_behind_queue();
   int key;
   int agent;
   int mode;
+  int misses;
+  int miss_keys[$];
   longint recall_sent;
   longint last_queued;
   longint first_queued;
@@ -182,13 +185,18 @@ task automatic test_amo_copy_behind_queue();
   queue_length = NUM_AGENTS_TB - 2 < 12 ? NUM_AGENTS_TB - 2 : 12;
   other_count = NUM_TRK - 4 - queue_length < 4 ? NUM_TRK - 4 - queue_length : 4;
 
-  for (int round = 0; round < 12; round++) begin
+  misses = NUM_WAYS + 2;
+  for (int round = 0; round < 16; round++) begin
     mode = round / 4;
     recall_op = recall_ops[round%4];
     line = fresh_line();
     owner = other_agent(-1);
     make_owner(owner, line, 1);
     do_store(owner, line);
+    if (mode == 3 && NUM_TRK - 3 - misses - other_count < 2) begin
+      $display("  round %0d skipped: too few trackers for the misses beside the queue", round);
+      continue;
+    end
     if (mode != 1) begin
       amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
       if (reqs[key].snoops != 1 || snoop_type_count[line] != (1 << SNP_INV_DATA))
@@ -204,14 +212,21 @@ task automatic test_amo_copy_behind_queue();
     members.push_back(requester);
     members.push_back(owner);
     queue_keys.delete();
-    for (int k = 0; k < queue_length; k++) begin
+    for (int k = 0; k < (mode == 3 && NUM_TRK - 3 - misses - other_count < queue_length ?
+                         NUM_TRK - 3 - misses - other_count : queue_length); k++) begin
       do agent = $urandom_range(NUM_AGENTS_TB - 1, 0); while (agent inside {members});
       members.push_back(agent);
       queue_keys.push_back(stream_atomic(agent, line, 1));
       reqs[queue_keys[k]].data_delay = mode == 2 ? 300 : 40 + 25 * k;
     end
     wait_cycles(queue_length + 4);
-    recall_key = issue(requester, recall_op, line, 1);
+    miss_keys.delete();
+    recall_key = -1;
+    counted_line = line;
+    counted_writes = 0;
+    if (mode == 3) for (int i = 0; i < misses; i++)
+      miss_keys.push_back(issue(other_agent(owner), REQ_READ_UNIQUE, line_in_set(line_set(line)), 1));
+    else recall_key = issue(requester, recall_op, line, 1);
 
     // new lines behind the recall
     wait_cycles(5 + 10 * (round % 2));
@@ -224,11 +239,12 @@ task automatic test_amo_copy_behind_queue();
 
     foreach (queue_keys[k]) wait_done(queue_keys[k]);
     foreach (other_keys[k]) wait_done(other_keys[k]);
-    wait_done(recall_key);
+    foreach (miss_keys[k]) wait_done(miss_keys[k]);
+    if (recall_key >= 0) wait_done(recall_key);
     wait_quiet();
 
     // order at the port
-    recall_sent = reqs[recall_key].first_send;
+    recall_sent = recall_key >= 0 ? reqs[recall_key].first_send : reqs[miss_keys[0]].first_send;
     first_queued = -1;
     last_queued = -1;
     foreach (queue_keys[k]) begin
@@ -249,8 +265,8 @@ task automatic test_amo_copy_behind_queue();
       if (fill_read_done.exists(others[k]) && fill_read_done[others[k]] > last_read)
         last_read = fill_read_done[others[k]];
     end
-    $display("  round %0d, %s recall sent in cycle %0d: queued results %0d to %0d, new lines read by %0d, %s",
-             round, op_name(recall_op), recall_sent - reset_end, first_queued - reset_end, last_queued - reset_end,
+    $display("  round %0d, %s sent in cycle %0d: queued results %0d to %0d, new lines read by %0d, %s",
+             round, mode == 3 ? "first miss" : $sformatf("%s recall", op_name(recall_op)), recall_sent - reset_end, first_queued - reset_end, last_queued - reset_end,
              last_read - reset_end, $sformatf("their results by %0d", last_other - reset_end));
     if (last_other < 0 || last_queued < 0 || last_other >= last_queued)
       fail($sformatf("round %0d: the last atomic on a new line has its result in cycle %0d, %s %0d (%s %0d)", round,
@@ -258,6 +274,14 @@ task automatic test_amo_copy_behind_queue();
                      last_queued - reset_end, "fill reads ended by cycle", last_read - reset_end));
 
     // the recall ends behind the queue with data from the home
+    if (recall_key < 0) begin
+      if (counted_writes == 0) fail($sformatf("round %0d: the misses wrote line %h to memory %0d times, no victim took it",
+                                              round, line, counted_writes));
+      counted_line = -1;
+      foreach (others[k]) run(amo_free_agent(others[k], 0), REQ_READ_SHARED, others[k], key);
+      wait_quiet();
+      continue;
+    end
     if (!reqs[recall_key].got_data || reqs[recall_key].rforwarded || reqs[recall_key].rstatus != STS_OK ||
         reqs[recall_key].rstate != (recall_op == REQ_READ_SHARED ? LST_E : recall_op == REQ_READ_UNIQUE ? LST_M :
                                     LST_I))
