@@ -151,11 +151,10 @@ endtask
 // FILLS BESIDE A QUEUED LINE
 // A line gets a long queue of atomics whose operands come late, then a recall, then atomics
 // to new lines. The new lines' fills have nothing to wait for on the queued line, so their
-// results must be on the port before the queued line's last result. In the first four
-// rounds the line is resident and the operands come one after another, in the next four the
-// line is still dirty at its owner when the queue is sent, and in the last four the line is
-// resident and every operand is 300 cycles late. In the last four the copy is a directory
-// victim's instead of a recall's: misses in the line's set take its way.
+// results must be on the port before the queued line's last result. Rounds 0 to 3 queue on
+// a resident line with the operands one after another, rounds 4 to 7 on a line still dirty
+// at its owner, and rounds 8 to 11 on a resident line with every operand 300 cycles late.
+// In rounds 12 to 15 misses in the line's set make a directory victim take the recall's place.
 task automatic test_amo_copy_behind_queue();
   int recall_ops[4] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_SHARED};
   longint line;
@@ -266,8 +265,9 @@ task automatic test_amo_copy_behind_queue();
         last_read = fill_read_done[others[k]];
     end
     $display("  round %0d, %s sent in cycle %0d: queued results %0d to %0d, new lines read by %0d, %s",
-             round, mode == 3 ? "first miss" : $sformatf("%s recall", op_name(recall_op)), recall_sent - reset_end, first_queued - reset_end, last_queued - reset_end,
-             last_read - reset_end, $sformatf("their results by %0d", last_other - reset_end));
+             round, mode == 3 ? "first miss" : $sformatf("%s recall", op_name(recall_op)), recall_sent - reset_end,
+             first_queued - reset_end, last_queued - reset_end, last_read - reset_end,
+             $sformatf("their results by %0d", last_other - reset_end));
     if (last_other < 0 || last_queued < 0 || last_other >= last_queued)
       fail($sformatf("round %0d: the last atomic on a new line has its result in cycle %0d, %s %0d (%s %0d)", round,
                      last_other - reset_end, "not before the queued line's last result in cycle",
@@ -275,8 +275,8 @@ task automatic test_amo_copy_behind_queue();
 
     // the recall ends behind the queue with data from the home
     if (recall_key < 0) begin
-      if (counted_writes == 0) fail($sformatf("round %0d: the misses wrote line %h to memory %0d times, no victim took it",
-                                              round, line, counted_writes));
+      if (counted_writes == 0)
+        fail($sformatf("round %0d: the misses never wrote line %h to memory, so no victim took it", round, line));
       counted_line = -1;
       foreach (others[k]) run(amo_free_agent(others[k], 0), REQ_READ_SHARED, others[k], key);
       wait_quiet();
