@@ -601,6 +601,37 @@ Far atomics above, and every line ends with the memory comparison.
        delay. One round has both ready for issue in the same cycle, where the
        round-robin assertion of the atomic checker requires tracker 1 to go
        first. Both result orders must occur in the sweep.
+   * - ``top_amo_copy_behind_queue``
+     - A line gets a queue of 12 atomics (7 at the minimum set) whose
+       operands come late, then a ReadShared, ReadUnique or ReadOnce of a
+       third agent, then atomics to four new lines. In rounds 0 to 3 the
+       line is resident and the operands arrive 40 cycles after DBIDResp and
+       25 cycles apart, in rounds 4 to 7 the line is still dirty at its owner
+       when the queue is sent, and in rounds 8 to 11 it is resident and every
+       operand is 300 cycles late. In rounds 12 to 15 ``NUM_WAYS`` + 2
+       ReadUnique misses in the line's set take the place of the recall, the
+       queue is shortened to fit the trackers, and the line must be written
+       to memory by a victim. Each new line's result must be on the port
+       after its fill read and before the queued line's last result, and the
+       recall must end after the queue with E, M or I from the home.
+       The interface states no order between a fill and a copy for another
+       line. The check is what a job unit that serves several lines at once
+       must show, and a unit whose copy held the fills behind the queue would
+       fail it. In a copy of the test with the new lines' operands held 400
+       cycles, the check failed as expected.
+   * - ``top_amo_apb_gates``
+     - A short run for the netlist that checks only at the ports. APB reads
+       of ``ID``, ``PARAM0``, ``PARAM1``, ``STATUS``, ``SCRUB_STATUS`` and the
+       empty logs and counts. An ADD that fills from memory, a SWAP hit from
+       an I/O agent, a 128-bit CAS that succeeds and one that fails, a MAXU
+       that fills from a dirty owner's data and a MIN behind two sharers,
+       each with the snoops the model predicts. A fill with SLVERR must end
+       in ``STS_DATA_ERR`` and a misaligned atomic in ``STS_REQ_ERR``, and the
+       memory and request logs, their counts and ``IRQ_STATUS`` must show
+       them and clear. Scrub with ``INTERVAL`` 0 must move ``SCRUB_STATUS``
+       within 200 idle cycles and log no ECC event, a ReadShared recalls the
+       resident line, and ``QOS`` is written and read back. It runs at the
+       three sets and at the layout set, in about 1,500 cycles there.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
@@ -940,6 +971,17 @@ target fails the test.
      - ``top_amo_throughput``, agents 0 to 63 each keeping one 64-bit ADD in
        flight on one resident line, results per cycle over 5,000 cycles
        after 500 cycles of warm-up. It runs at the default set only.
+
+``top_amo_miss_stream`` measures figures that have no target. Agents 0 to 63
+(every agent at the minimum set) each keep one atomic in flight, each to a
+line that the slice has not seen, against the 40-cycle memory with the memory
+always ready. Once the home buffer is full, every fill replaces a line. After
+1,000 cycles of warm-up the test prints ``PERF_INFO`` lines with the results
+per cycle over 5,000 cycles, each result being one fill, and the mean and
+worst latency from the request flit to the result on the home's port of the
+atomics first sent in that window. Every result is checked against the
+model, every result must follow the last R beat of its line's fill read, and
+the stream must read memory once per atomic. It runs at the three sets.
 
 The two throughput targets are stated for the default sizes. At the minimum
 corner the directory holds 256 entries and ``MAX_RD`` is 14, which cannot
@@ -1316,6 +1358,12 @@ netlist (``6_final.v``), with the clock tree and buffers of the layout. As a
 check of the check, a copy of the netlist with one input of the gate that
 drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
 output is unknown"). No unreset register was planted.
+
+``top_amo_apb_gates`` reads no internal signal, so that the far-atomic
+engine and the RAS unit run on the netlist too. No make target runs it yet.
+With the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it
+passed on the netlist of ``make synth-pnr`` (not the routed one), 1,532
+cycles after reset.
 
 Not covered yet
 ===============
