@@ -106,6 +106,9 @@ gates-pnr:
 	$(call step,gates-pnr-flows,$(GATES_SIM) +test=top_flows)
 	@grep -q '^TEST top_flows PASSED' $(BUILD)/logs/gates-pnr-flows.log || \
 	  { echo "FAIL gates-pnr-flows: no pass line in $(BUILD)/logs/gates-pnr-flows.log"; exit 1; }
+	$(call step,gates-pnr-amo,$(GATES_SIM) +test=top_amo_apb_gates)
+	@grep -q '^TEST top_amo_apb_gates PASSED' $(BUILD)/logs/gates-pnr-amo.log || \
+	  { echo "FAIL gates-pnr-amo: no pass line in $(BUILD)/logs/gates-pnr-amo.log"; exit 1; }
 
 gates-pnr-reset:
 	@test -f $(GATES_NETLIST) || { echo "FAIL gates-pnr-reset: no netlist $(GATES_NETLIST), run make synth-pnr"; exit 1; }
