@@ -63,14 +63,10 @@ module mkh_amo_job #(
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam STATE_W2 = 3;
-  localparam [STATE_W2-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W2-1:0] ST_LINE = 3'd1;
-  localparam [STATE_W2-1:0] ST_LOOK = 3'd2;
-  localparam [STATE_W2-1:0] ST_WAIT = 3'd3;
-  localparam [STATE_W2-1:0] ST_MOVE = 3'd4;
-  localparam [STATE_W2-1:0] ST_DONE = 3'd5;
-  localparam SKID_DEPTH = 2;
+  localparam JOB_ENTRIES = 4;  // jobs past the lookup
+  localparam JOB_ENTRY_W = 2;
+  localparam SKID_DEPTH = 4;
+  localparam CREDIT_W = 3;
 
   input wire clk;
   input wire rst;
@@ -133,10 +129,14 @@ module mkh_amo_job #(
   // REQUEST PICK
   // A fill is passed over while every line is taken, so it never blocks the
   // copy that frees one. While fills wait in the fill queue, only its head may
-  // take a line.
+  // take a line. A fill is not picked while another fill is ahead of its line
+  // take, because free_any does not yet count that take.
   reg [NUM_TRK-1:0] is_fill;
+  reg [NUM_TRK-1:0] serving_reg;  // picked and not yet done
   wire [NUM_TRK-1:0] fill_allowed;
+  wire fill_ahead;
   integer t;
+  integer e;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
@@ -144,16 +144,9 @@ module mkh_amo_job #(
     end
   end
 
-  wire [NUM_TRK-1:0] eligible = job_req & ~(is_fill & ~fill_allowed);
+  wire [NUM_TRK-1:0] eligible = job_req & ~serving_reg & ~(is_fill & ~fill_allowed);
 
-  reg [STATE_W2-1:0] state_reg;
   reg [TRK_W-1:0] base_reg;
-  reg [TRK_W-1:0] trk_reg;
-  reg [AJOB_W-1:0] kind_reg;
-  reg [LINE_W-1:0] line_reg;
-  reg [AMO_SLOT_W-1:0] slot_reg;
-  reg [1:0] req_cnt_reg;  // beats requested
-  reg [1:0] put_cnt_reg;  // beats written
   wire pick_found;
   wire [TRK_W-1:0] pick_idx;
 
@@ -166,41 +159,261 @@ module mkh_amo_job #(
       .idx  (pick_idx)
   );
 
-  wire start = (state_reg == ST_IDLE) && pick_found;
+  // LOOKUP STAGES
+  // The line stage reads the tracker's line, and the lookup stage probes the
+  // resident lines and picks the free one for a fill.
+  reg line_valid_reg;
+  reg [TRK_W-1:0] line_trk_reg;
+  reg [AJOB_W-1:0] line_kind_reg;
+  reg look_valid_reg;
+  reg [TRK_W-1:0] trk_reg;
+  reg [AJOB_W-1:0] kind_reg;
+  reg [LINE_W-1:0] line_reg;
+  wire look_advance;
+
+  wire look_free = !look_valid_reg || look_advance;
+  wire line_free = !line_valid_reg || look_free;
+  wire start = pick_found && line_free;
+
+  assign fill_ahead = (line_valid_reg && (line_kind_reg == AJOB_FILL)) ||
+      (look_valid_reg && (kind_reg == AJOB_FILL));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      line_valid_reg <= 1'b0;
+      look_valid_reg <= 1'b0;
+      base_reg <= {TRK_W{1'b0}};
+    end else begin
+      if (line_free) begin
+        line_valid_reg <= start;
+      end
+      if (look_free) begin
+        look_valid_reg <= line_valid_reg;
+      end
+      if (start) begin
+        base_reg <= pick_idx + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      line_trk_reg  <= pick_idx;
+      line_kind_reg <= job_kind[pick_idx*AJOB_W+:AJOB_W];
+    end
+    if (look_free && line_valid_reg) begin
+      trk_reg  <= line_trk_reg;
+      kind_reg <= line_kind_reg;
+      line_reg <= trk_line[line_trk_reg*LINE_W+:LINE_W];
+    end
+  end
+
+  // JOB TABLE
+  // Fills, copies and merges wait here from the lookup until done. A copy or
+  // merge stays until no atomic is in flight on its line, and other jobs pass it.
+  reg [JOB_ENTRIES-1:0] entry_valid_reg;
+  reg [JOB_ENTRIES-1:0] entry_issued_reg;  // beats requested or being requested
+  reg [JOB_ENTRIES-1:0] entry_moved_reg;  // both beats written
+  reg [TRK_W-1:0] entry_trk_reg[0:JOB_ENTRIES-1];
+  reg [AJOB_W-1:0] entry_kind_reg[0:JOB_ENTRIES-1];
+  reg [LINE_W-1:0] entry_line_reg[0:JOB_ENTRIES-1];
+  reg [AMO_SLOT_W-1:0] entry_slot_reg[0:JOB_ENTRIES-1];
+  reg [JOB_ENTRIES-1:0] entry_same_line;
+  reg [JOB_ENTRIES-1:0] entry_ready;
+  reg [JOB_ENTRIES-1:0] entry_to_home;
+
+  always @(*) begin
+    for (e = 0; e < JOB_ENTRIES; e = e + 1) begin
+      entry_same_line[e] = entry_valid_reg[e] && (entry_line_reg[e] == line_reg);
+      entry_to_home[e] = (entry_kind_reg[e] == AJOB_FILL) || (entry_kind_reg[e] == AJOB_MERGE);
+      entry_ready[e] = entry_valid_reg[e] && !entry_issued_reg[e] &&
+          ((entry_kind_reg[e] == AJOB_FILL) || !slot_busy[entry_slot_reg[e]]);
+    end
+  end
+
+  reg [JOB_ENTRY_W-1:0] free_entry;
+
+  always @(*) begin
+    free_entry = {JOB_ENTRY_W{1'b0}};
+    for (e = JOB_ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (!entry_valid_reg[e]) free_entry = e[JOB_ENTRY_W-1:0];
+    end
+  end
+
+  wire entry_room = !(&entry_valid_reg);
+
+  // LOOKUP
+  // A job waits in the lookup stage while an earlier job of its line is in the
+  // table, which keeps the jobs of a line in order and the probe current. It
+  // also waits for room in the table and in the short-job stage, whatever it
+  // turns out to be, to keep the probe result off the stall.
   wire kind_bind = kind_reg == AJOB_BIND;
   wire kind_fill = kind_reg == AJOB_FILL;
-  wire kind_merge = kind_reg == AJOB_MERGE;
-  wire kind_release = kind_reg == AJOB_COPY_RELEASE;
-  wire to_home = kind_fill || kind_merge;  // data buffer to home buffer
+  wire look_data = kind_fill || (!kind_bind && job_hit);
+  wire quick_free;
+  wire drain_fill;
 
-  // DATA MOVES
-  wire moving = state_reg == ST_MOVE;
-  wire want_beat = moving && (req_cnt_reg != 2'd2);
+  assign look_advance = look_valid_reg && !(|entry_same_line) && entry_room && quick_free &&
+      !(kind_bind && drain_fill);
 
-  assign m_erd_valid = want_beat && to_home;
-  assign m_erd_trk = trk_reg;
-  assign m_erd_beat = req_cnt_reg[0];
-  assign m_wr_valid = s_erd_valid;
-  assign m_wr_slot = slot_reg;
-  assign m_wr_beat = put_cnt_reg[0];
-  assign m_wr_data = s_erd_data;
+  wire look_entry = look_advance && look_data;
+  wire look_quick = look_advance && !look_data;
+  wire [AMO_SLOT_W-1:0] look_slot = kind_fill ? free_slot : job_slot;
+
+  // SHORT JOBS
+  // Binds, and copies or merges of a line that is not resident, end at the lookup.
+  reg quick_valid_reg;
+  reg [TRK_W-1:0] quick_trk_reg;
+  wire drain_quick;
+
+  assign quick_free = !quick_valid_reg || drain_quick;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quick_valid_reg <= 1'b0;
+    end else if (look_quick) begin
+      quick_valid_reg <= 1'b1;
+    end else if (drain_quick) begin
+      quick_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (look_quick) begin
+      quick_trk_reg <= trk_reg;
+    end
+  end
+
+  // BEAT REQUESTS
+  // One job at a time requests its two beats, one per cycle, from the data
+  // buffer toward the home buffer or from the home buffer toward the data buffer.
+  reg cur_valid_reg;
+  reg [JOB_ENTRY_W-1:0] cur_reg;
+  reg cur_beat_reg;
+  reg [JOB_ENTRY_W-1:0] next_base_reg;
+  reg [CREDIT_W-1:0] credit_reg;  // home buffer reads not yet written on
+  wire next_found;
+  wire [JOB_ENTRY_W-1:0] next_idx;
+
+  mkh_find_first #(
+      .N(JOB_ENTRIES)
+  ) u_next (
+      .req  (entry_ready),
+      .base (next_base_reg),
+      .found(next_found),
+      .idx  (next_idx)
+  );
+
+  wire cur_to_home = entry_to_home[cur_reg];
+  wire [AMO_SLOT_W-1:0] cur_slot = entry_slot_reg[cur_reg];
+  wire credit_ok = credit_reg < SKID_DEPTH[CREDIT_W-1:0];
+
+  assign m_erd_valid = cur_valid_reg && cur_to_home;
+  assign m_erd_trk = entry_trk_reg[cur_reg];
+  assign m_erd_beat = cur_beat_reg;
+
+  // The issue block comes from registers alone, which keeps the exec pipeline's
+  // busy lines off the issue pick. A read of a busy line blocks issue until its
+  // line drains.
+  wire read_turn = cur_valid_reg && !cur_to_home && credit_ok;
+
+  assign m_rd_valid = read_turn && !slot_busy[cur_slot];
+  assign m_rd_slot = cur_slot;
+  assign m_rd_beat = cur_beat_reg;
+  assign m_rd_tag = {{(TRK_W - 1) {1'b0}}, cur_beat_reg};
+  assign rd_want = read_turn;
+
+  wire erd_take = m_erd_valid && m_erd_ready;
+  wire rd_take = m_rd_valid && m_rd_ready;
+  wire beat_req = erd_take || rd_take;
+  wire cur_free = !cur_valid_reg || (beat_req && cur_beat_reg);
+  wire cur_start = cur_free && next_found;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cur_valid_reg <= 1'b0;
+      cur_beat_reg  <= 1'b0;
+      next_base_reg <= {JOB_ENTRY_W{1'b0}};
+    end else begin
+      if (cur_free) begin
+        cur_valid_reg <= next_found;
+      end
+      if (cur_start) begin
+        cur_beat_reg  <= 1'b0;
+        next_base_reg <= next_idx + 1'b1;
+      end else if (beat_req) begin
+        cur_beat_reg <= !cur_beat_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cur_start) begin
+      cur_reg <= next_idx;
+    end
+  end
+
+  // WRITES INTO THE HOME BUFFER
+  // Data buffer reads return in request order, so a queue of jobs in that order
+  // gives each beat its slot.
+  wire [JOB_ENTRY_W-1:0] home_head;
+  reg home_beat_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  wire home_head_valid;
+  wire home_queue_ready;
+  wire [$clog2(JOB_ENTRIES+1)-1:0] home_queue_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire wr_take = m_wr_valid && m_wr_ready;
+  wire home_last = wr_take && home_beat_reg;
+
+  mkh_fifo #(
+      .WIDTH(JOB_ENTRY_W),
+      .DEPTH(JOB_ENTRIES)
+  ) u_home_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(erd_take && !cur_beat_reg),
+      .s_ready(home_queue_ready),
+      .s_data (cur_reg),
+      .m_valid(home_head_valid),
+      .m_ready(home_last),
+      .m_data (home_head),
+      .count  (home_queue_count)
+  );
+
+  assign m_wr_valid  = s_erd_valid;
+  assign m_wr_slot   = entry_slot_reg[home_head];
+  assign m_wr_beat   = home_beat_reg;
+  assign m_wr_data   = s_erd_data;
   assign s_erd_ready = m_wr_ready;
 
-  assign m_rd_valid = want_beat && !to_home;
-  assign m_rd_slot = slot_reg;
-  assign m_rd_beat = req_cnt_reg[0];
-  assign m_rd_tag = {{(TRK_W - 1) {1'b0}}, req_cnt_reg[0]};
-  assign rd_want = m_rd_valid;
+  always @(posedge clk) begin
+    if (rst) begin
+      home_beat_reg <= 1'b0;
+    end else if (wr_take) begin
+      home_beat_reg <= !home_beat_reg;
+    end
+  end
 
+  // WRITES INTO THE DATA BUFFER
   // Read data arrives a fixed time after the read and cannot wait, so it lands
-  // in a skid queue with room for the two beats of one job.
+  // in a skid queue. Reads are only requested while the queue has room for
+  // every read on its way.
   wire skid_valid;
   wire [DATA_W:0] skid_head;
+  wire [JOB_ENTRY_W-1:0] copy_head;
   // verilator lint_off UNUSEDSIGNAL
+  wire copy_head_valid;
   wire skid_ready;
   wire [$clog2(SKID_DEPTH+1)-1:0] skid_count;
+  wire copy_queue_ready;
+  wire [$clog2(JOB_ENTRIES+1)-1:0] copy_queue_count;
   wire [TRK_W-2:0] unused_tag = s_rd_tag[TRK_W-1:1];
   // verilator lint_on UNUSEDSIGNAL
+
+  wire ewr_take = m_ewr_valid && m_ewr_ready;
+  wire copy_last = ewr_take && m_ewr_beat;
 
   mkh_fifo #(
       .WIDTH(DATA_W + 1),
@@ -217,106 +430,146 @@ module mkh_amo_job #(
       .count  (skid_count)
   );
 
+  mkh_fifo #(
+      .WIDTH(JOB_ENTRY_W),
+      .DEPTH(JOB_ENTRIES)
+  ) u_copy_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rd_take && !cur_beat_reg),
+      .s_ready(copy_queue_ready),
+      .s_data (cur_reg),
+      .m_valid(copy_head_valid),
+      .m_ready(copy_last),
+      .m_data (copy_head),
+      .count  (copy_queue_count)
+  );
+
   assign m_ewr_valid = skid_valid;
-  assign m_ewr_trk = trk_reg;
-  assign m_ewr_beat = skid_head[DATA_W];
-  assign m_ewr_data = skid_head[DATA_W-1:0];
-
-  wire beat_req = (m_erd_valid && m_erd_ready) || (m_rd_valid && m_rd_ready);
-  wire beat_put = (m_wr_valid && m_wr_ready) || (m_ewr_valid && m_ewr_ready);
-  wire move_done = moving && (put_cnt_reg == 2'd2);
-
-  // STATE
-  wire look = state_reg == ST_LOOK;
-  wire slot_idle = !slot_busy[slot_reg];
+  assign m_ewr_trk   = entry_trk_reg[copy_head];
+  assign m_ewr_beat  = skid_head[DATA_W];
+  assign m_ewr_data  = skid_head[DATA_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
-      base_reg <= {TRK_W{1'b0}};
+      credit_reg <= {CREDIT_W{1'b0}};
+    end else if (rd_take && !ewr_take) begin
+      credit_reg <= credit_reg + 1'b1;
+    end else if (ewr_take && !rd_take) begin
+      credit_reg <= credit_reg - 1'b1;
+    end
+  end
+
+  // DONE
+  // One job ends per cycle: its slot update goes out, and the tracker sees it
+  // done one cycle later. Moved jobs go ahead of the short ones, which can
+  // wait because moved jobs end at most every other cycle.
+  wire drain_found;
+  reg [JOB_ENTRY_W-1:0] drain_idx;
+
+  always @(*) begin
+    drain_idx = {JOB_ENTRY_W{1'b0}};
+    for (e = JOB_ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (entry_moved_reg[e]) drain_idx = e[JOB_ENTRY_W-1:0];
+    end
+  end
+
+  assign drain_found = |entry_moved_reg;
+  assign drain_quick = quick_valid_reg && !drain_found;
+
+  wire [AJOB_W-1:0] drain_kind = entry_kind_reg[drain_idx];
+  assign drain_fill = drain_found && (drain_kind == AJOB_FILL);
+
+  reg done_valid_reg;
+  reg [TRK_W-1:0] done_trk_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_valid_reg <= 1'b0;
     end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (pick_found) begin
-            state_reg <= ST_LINE;
-            base_reg  <= pick_idx + 1'b1;
-          end
+      done_valid_reg <= drain_found || drain_quick;
+    end
+    done_trk_reg <= drain_found ? entry_trk_reg[drain_idx] : quick_trk_reg;
+  end
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      job_done[t] = done_valid_reg && (done_trk_reg == t[TRK_W-1:0]);
+    end
+  end
+
+  // TABLE UPDATES
+  always @(posedge clk) begin
+    for (e = 0; e < JOB_ENTRIES; e = e + 1) begin
+      if (rst) begin
+        entry_valid_reg[e]  <= 1'b0;
+        entry_issued_reg[e] <= 1'b0;
+        entry_moved_reg[e]  <= 1'b0;
+      end else begin
+        if (look_entry && (free_entry == e[JOB_ENTRY_W-1:0])) begin
+          entry_valid_reg[e] <= 1'b1;
+        end else if (drain_found && (drain_idx == e[JOB_ENTRY_W-1:0])) begin
+          entry_valid_reg[e] <= 1'b0;
         end
-        ST_LINE: state_reg <= ST_LOOK;
-        ST_LOOK: begin
-          if (kind_bind || (!kind_fill && !job_hit)) begin
-            state_reg <= ST_DONE;
-          end else if (kind_fill) begin
-            state_reg <= ST_MOVE;
-          end else begin
-            state_reg <= ST_WAIT;
-          end
+        if (cur_start && (next_idx == e[JOB_ENTRY_W-1:0])) begin
+          entry_issued_reg[e] <= 1'b1;
+        end else if (drain_found && (drain_idx == e[JOB_ENTRY_W-1:0])) begin
+          entry_issued_reg[e] <= 1'b0;
         end
-        ST_WAIT: begin
-          if (slot_idle) state_reg <= ST_MOVE;
+        if ((home_last && (home_head == e[JOB_ENTRY_W-1:0])) ||
+            (copy_last && (copy_head == e[JOB_ENTRY_W-1:0]))) begin
+          entry_moved_reg[e] <= 1'b1;
+        end else if (drain_found && (drain_idx == e[JOB_ENTRY_W-1:0])) begin
+          entry_moved_reg[e] <= 1'b0;
         end
-        ST_MOVE: begin
-          if (move_done) state_reg <= ST_DONE;
-        end
-        default: state_reg <= ST_IDLE;
-      endcase
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (start) begin
-      trk_reg  <= pick_idx;
-      kind_reg <= job_kind[pick_idx*AJOB_W+:AJOB_W];
-    end
-    if (state_reg == ST_LINE) begin
-      line_reg <= trk_line[trk_reg*LINE_W+:LINE_W];
-    end
-    if (look) begin
-      slot_reg <= kind_fill ? free_slot : job_slot;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst || look) begin
-      req_cnt_reg <= 2'd0;
-      put_cnt_reg <= 2'd0;
-    end else begin
-      if (beat_req) req_cnt_reg <= req_cnt_reg + 2'd1;
-      if (beat_put) put_cnt_reg <= put_cnt_reg + 2'd1;
+    for (e = 0; e < JOB_ENTRIES; e = e + 1) begin
+      if (look_entry && (free_entry == e[JOB_ENTRY_W-1:0])) begin
+        entry_trk_reg[e]  <= trk_reg;
+        entry_kind_reg[e] <= kind_reg;
+        entry_line_reg[e] <= line_reg;
+        entry_slot_reg[e] <= look_slot;
+      end
     end
   end
 
   // SLOT UPDATES
+  wire bind_look = look_advance && kind_bind && job_hit;
+
   assign job_line = line_reg;
-  assign take_valid = look && kind_fill;
-  assign fill_valid = move_done && kind_fill;
-  assign fill_slot = slot_reg;
-  assign fill_line = line_reg;
-  assign release_valid = move_done && kind_release;
-  assign release_slot = slot_reg;
-  assign bind_valid = (look && kind_bind && job_hit) || fill_valid;
-  assign bind_trk = trk_reg;
-  assign bind_slot = look ? job_slot : slot_reg;
+  assign take_valid = look_advance && kind_fill;
+  assign fill_valid = drain_fill;
+  assign fill_slot = entry_slot_reg[drain_idx];
+  assign fill_line = entry_line_reg[drain_idx];
+  assign release_valid = drain_found && (drain_kind == AJOB_COPY_RELEASE);
+  assign release_slot = entry_slot_reg[drain_idx];
+  assign bind_valid = bind_look || drain_fill;
+  assign bind_trk = bind_look ? trk_reg : entry_trk_reg[drain_idx];
+  assign bind_slot = bind_look ? job_slot : fill_slot;
 
-  // DONE
-  always @(*) begin
+  // TRACKERS IN THE UNIT
+  // A fill that has been started holds its line, so it no longer waits for one.
+  // Counted as waiting, it would send a replacement whenever it took the last
+  // free line.
+  wire [NUM_TRK-1:0] serving = serving_reg;
+
+  always @(posedge clk) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
-      job_done[t] = (state_reg == ST_DONE) && (trk_reg == t[TRK_W-1:0]);
+      if (rst) begin
+        serving_reg[t] <= 1'b0;
+      end else if (start && (pick_idx == t[TRK_W-1:0])) begin
+        serving_reg[t] <= 1'b1;
+      end else if (job_done[t]) begin
+        serving_reg[t] <= 1'b0;
+      end
     end
   end
 
-  assign job_idle = state_reg == ST_IDLE;
-
-  // A fill that has been started holds its line, so it no longer waits for one. Counted
-  // as waiting, it would send a replacement whenever it took the last free line.
-  reg [NUM_TRK-1:0] serving;
-
-  always @(*) begin
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      serving[t] = !job_idle && (trk_reg == t[TRK_W-1:0]);
-    end
-  end
-
+  assign job_idle = !(|serving_reg);
   assign fill_waiting = |(job_req & is_fill & ~serving);
 
   // FILL QUEUE
@@ -369,12 +622,12 @@ module mkh_amo_job #(
     end
   end
 
-  assign fill_allowed = {NUM_TRK{free_any}} & (fill_head_valid ? fill_head : {NUM_TRK{1'b1}});
+  assign fill_allowed = {NUM_TRK{free_any && !fill_ahead}} & (fill_head_valid ? fill_head : {NUM_TRK{1'b1}});
 
   always @(posedge clk) begin
     if (rst) begin
       fill_queued_reg <= {NUM_TRK{1'b0}};
-      join_base_reg <= {TRK_W{1'b0}};
+      join_base_reg   <= {TRK_W{1'b0}};
     end else begin
       for (t = 0; t < NUM_TRK; t = t + 1) begin
         if (join_push && (join_idx == t[TRK_W-1:0])) begin
