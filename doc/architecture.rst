@@ -514,11 +514,60 @@ cycle with a place in the result queue already reserved. Results come back in
 issue order, take the requester fields from a queue kept in the same order,
 and alternate with the data buffer's CompData beats toward the mesh port.
 
-``mkh_amo_job`` runs one job at a time between the data buffer and the home
-buffer. Jobs are bind, fill, copy, copy and release, and merge. A copy or
-merge waits until no atomic is in flight on the line. A fill is passed over
-while no home buffer line is free, so it never blocks the copy that frees
-one. Recalls use them as follows.
+``mkh_amo_job`` moves data between the data buffer and the home buffer for
+the trackers. Jobs are bind, fill, copy, copy and release, and merge. The
+unit is a pipeline, so the next job's lookup overlaps the current job's
+beats:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Pick
+     - Round robin over the trackers that request a job and are not in the
+       unit.
+   * - Line
+     - Reads the tracker's line.
+   * - Lookup
+     - Probes the resident lines, or takes a free line for a fill. Binds,
+       and copies or merges of a line that is not resident, end here.
+   * - Table
+     - Four entries hold fills, copies and merges until they are done. A
+       copy or merge waits in its entry until no atomic is in flight on its
+       line.
+   * - Beats
+     - One job at a time requests its two beats, one per cycle, from the
+       data buffer (fill, merge) or from the home buffer (copy).
+   * - Done
+     - One job per cycle sends its slot update (fill, release, bind), and
+       its tracker sees it done one cycle later.
+
+A copy or merge that waits for its line does not hold up the jobs behind
+it, because any entry with a ready job can request its beats next. The beat
+requests go round robin over the ready entries. A waiting job starts its
+beats once its line has no atomic in flight, and a copy checks this again at
+each home buffer read. While a copy has its turn at the read port, atomic
+issue is blocked, so the read gets the port and a busy line drains.
+Back-to-back fills take a line every three cycles, and their beats take two.
+
+We keep the jobs of one line in order by holding a job in the lookup stage
+while the table holds a job of the same line. The probe then also sees the
+line as the earlier job leaves it. A job in the lookup stage also waits for a
+free table entry and for room in the stage that ends short jobs.
+
+Each stream of beats is in order. Data buffer reads return in request order,
+so a queue of table entries in that order gives each returning beat its home
+buffer slot. Home buffer reads return a fixed time later and cannot wait,
+so they land in a four-beat skid queue, and a read is requested only while
+the queue has room for every read on its way. Each port has one user in the
+unit, so two jobs never meet on a port.
+
+A fill is passed over while no home buffer line is free, so it never blocks
+the copy that frees one. A fill is also not picked while another fill is in
+the line or lookup stage, because the free-line flag does not yet count that
+fill's line. Recalls use the jobs as follows.
 
 .. list-table::
    :header-rows: 1

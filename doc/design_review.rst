@@ -12,6 +12,9 @@ below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
 that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
 in ``make test`` at the default, minimum and maximum parameter sets.
 
+JU-1 was found in the RTL of the far-atomic job unit, against the rule that
+no one-request-at-a-time state machine sits where throughput is specified.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -281,3 +284,17 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        window that the D1 query did not see, so no later op takes a way that
        frees. The interface promises the ways in the order of first waiting.
      - ``top_busy_set_bound``, ``a_set_no_overtake``
+   * - JU-1
+     - Many atomics miss on distinct lines while a recall's copy waits for
+       the atomics in flight on its line. The job unit ran one job at a time,
+       so the waiting copy held every fill behind it, and each fill waited
+       for the whole job ahead of it.
+     - medium
+     - The job unit is a pipeline of pick, line and lookup stages and a
+       four-entry job table. A copy or merge waits in its entry, and jobs of
+       other lines pass it. A line's jobs stay in order, because a job waits
+       in the lookup stage while the table holds a job of its line. A fill
+       can take a line every third cycle.
+     - ``mkh_amo_job_sva`` in the atomic tests (``top_amo_*``) and the random
+       tests. None of them yet holds a copy behind atomics in flight while
+       fills pass it.
