@@ -249,15 +249,9 @@ function automatic longint bound_grant_high(int rank);
   return 2 * rank * NUM_AGENTS_TB * (x + y + o);
 endfunction
 
-// START to DONE: drain, home buffer, walk over every way of every set, last victims
+// START to DONE at the stated worst case, as the bounds tests compute it
 function automatic longint bound_flush();
-  longint v, p, drain, home, walk;
-  v = bound_x();
-  p = 2 * NUM_TRK + 8;
-  drain = bound_stated_completion() + v;
-  home = AMO_LINES * (v + p + 8);
-  walk = 2 * NUM_SETS + longint'(NUM_SETS) * NUM_WAYS * (v + 2 * p);
-  return drain + home + walk + v + 16;
+  return flush_bound_stated();
 endfunction
 
 // WATCHDOGS

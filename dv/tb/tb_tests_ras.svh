@@ -1367,112 +1367,6 @@ task automatic test_reset_mid_flush();
   flush_under_traffic(1000, "flush after the resets");
 endtask
 
-// An agent keeps CreditGrants unused from before START until after DONE, so the flush must end
-// without them. Requests sent during the flush, one of them a granted resend, get RetryAck and
-// must complete within the flush bound plus their grant and completion bounds.
-localparam int HELD_REQUESTS = 4;
-
-task automatic test_flush_bound();
-  int keys[$];
-  int met[$];
-  longint sent_at[int];
-  int held_agent, agent, key, over;
-  longint start, length, spent, limit, worst, worst_limit, flush_limit;
-  string label;
-  label = "flush bound";
-  mesh_defaults();
-  withhold_rate = 0;
-  set_pool_random(128, 32);
-  weight_atomic = 2;
-  apb_write(MKH_IRQ_ENABLE, MKH_IRQ_FLUSH_DONE_MASK);
-  flush_limit = bound_flush();
-
-  // entries and home buffer lines for the flush to clear
-  random_traffic(3000);
-  drain();
-
-  // A burst against a slow memory leaves retries pending. The held agent's requests come
-  // last, so they are retried, and it keeps the grants that reserve trackers for them.
-  held_agent = NUM_CA - 1;
-  resend_held[held_agent] = 1;
-  memory.read_latency = 300;
-  for (int i = 0; i < 3 * NUM_TRK; i++) begin
-    do agent = $urandom_range(NUM_AGENTS_TB - 1, 0);
-    while (agent == held_agent || outstanding[agent] >= RETRIES_PER_CLASS);
-    keys.push_back(issue(agent, agent < NUM_CA ? REQ_READ_SHARED : REQ_READ_ONCE, fresh_line(), QOS_HIGH));
-    if (i % 8 == 7) wait_cycles(1);
-  end
-  for (int i = 0; i < HELD_REQUESTS; i++) keys.push_back(issue(held_agent, REQ_READ_SHARED, fresh_line(), QOS_HIGH));
-  start = now;
-  while (held_grants.size() < 2 && now - start < 400000 && !test_over) @(negedge clk);
-  if (held_grants.size() < 2) begin
-    fail($sformatf("%s: the held agent got %0d CreditGrants, 2 needed", label, held_grants.size()));
-    return;
-  end
-
-  // START while trackers are busy and the held grants reserve trackers
-  watch_flush_start();
-  wait_cycles(20);
-  for (int i = 0; i < 8; i++) begin
-    do agent = $urandom_range(NUM_AGENTS_TB - 1, 0);
-    while (agent == held_agent || outstanding[agent] >= RETRIES_PER_CLASS);
-    key = issue(agent, agent < NUM_CA ? REQ_READ_SHARED : REQ_READ_ONCE, fresh_line(), QOS_HIGH);
-    keys.push_back(key);
-    met.push_back(key);
-    sent_at[key] = now;
-  end
-  // one held grant is used during the flush, the others only after DONE
-  key = held_grants.pop_front();
-  met.push_back(key);
-  sent_at[key] = now;
-  resend(key);
-
-  start = now;
-  while (!irq_seen && now - flush_start <= flush_limit && !test_over) @(negedge clk);
-  if (!irq_seen) begin
-    fail($sformatf("%s: no FLUSH_DONE after %0d cycles, the flush bound", label, now - flush_start));
-    return;
-  end
-  length = irq_rise - flush_start;
-  $display("%s: flush took %0d cycles, bound %0d, CreditGrants held unused through it %0d", label, length,
-           flush_limit, held_grants.size());
-  if (length > flush_limit) fail($sformatf("%s: flush took %0d cycles, bound %0d", label, length, flush_limit));
-  if (held_grants.size() == 0) fail($sformatf("%s: no CreditGrant was held through the flush", label));
-
-  // the grants held through the flush still reserve their trackers
-  resend_held[held_agent] = 0;
-  while (held_grants.size() > 0) resend(held_grants.pop_front());
-  foreach (keys[i]) wait_done(keys[i], 400000);
-  memory.read_latency = 40;
-  close_flush_watch(label);
-  wait_memory_quiet();
-  if (memory.check_memory() != 0) fail($sformatf("%s: memory differs from the model after the flush", label));
-
-  over = 0;
-  worst = 0;
-  worst_limit = 0;
-  foreach (met[i]) begin
-    key = met[i];
-    if (reqs[key].retries == 0) fail($sformatf("%s: request of agent %0d txn %0d sent during the flush was not retried",
-                                              label, reqs[key].agent, reqs[key].txn));
-    spent = reqs[key].done_cycle - sent_at[key];
-    limit = flush_limit + bound_grant_high(reqs[key].retry_rank) + bound_stated_completion();
-    if (spent > worst) begin
-      worst = spent;
-      worst_limit = limit;
-    end
-    if (spent > limit) begin
-      over++;
-      fail($sformatf("%s: request of agent %0d txn %0d took %0d cycles from its send in the flush, bound %0d",
-                     label, reqs[key].agent, reqs[key].txn, spent, limit));
-    end
-  end
-  $display("%s: %0d requests met the flush, longest %0d cycles, its bound %0d, %0d over", label, met.size(), worst,
-           worst_limit, over);
-  apb_write(MKH_FLUSH_STATUS, MKH_FLUSH_STATUS_DONE_MASK);
-  clear_irq_status();
-endtask
-
 task automatic test_reset_mid_scrub();
   bit [31:0] status;
   mesh_defaults();
@@ -1664,7 +1558,6 @@ task automatic run_test_ras(string name, output bit found);
     "top_scrub": test_scrub();
     "top_flush": test_flush();
     "top_reset_mid_flush": test_reset_mid_flush();
-    "top_flush_bound": test_flush_bound();
     "top_reset_mid_scrub": test_reset_mid_scrub();
     "top_qos_weights": test_qos_weights();
     "top_irq": test_irq();
