@@ -7,7 +7,8 @@ and saw only the requirements and the plan. They worked concrete cases through
 it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
 A second review of the revised plan found SR-1 to SR-5. A third review, of
 the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
-fully busy sets, found TR-1 to TR-7 from the documents alone. Every fix
+fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 comes
+from comparing a stated bound with the figure that its test measures. Every fix
 below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
 that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
 in ``make test`` at the default, minimum and maximum parameter sets.
@@ -281,3 +282,17 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        window that the D1 query did not see, so no later op takes a way that
        frees. The interface promises the ways in the order of first waiting.
      - ``top_busy_set_bound``, ``a_set_no_overtake``
+   * - BR-1
+     - The stated flush bound was about 7,000 times the measured flush at
+       the minimum set (13.6 million cycles against 1,958), because every
+       step was charged a whole transaction ``X`` and every way of every set
+       a victim. A walk that went back to set 0 after each rewind, or a
+       replacement hold eight times as long, stayed far inside it.
+     - medium
+     - "Manukau-HN interface" now bounds each step after the drain by the
+       work that the flush finds and the design's own step times (``Pf``,
+       ``Ve``, ``Vh``, ``Fh``, ``Fw``, ``Ff``). The drain keeps the
+       completion bound and must end within ``P`` + 8 of the last answer.
+     - ``top_flush_bound``, which checks each step against its term. The
+       walk fault fails it at the default set and the long hold at the
+       minimum set.

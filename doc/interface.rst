@@ -2100,8 +2100,19 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
 A flush (see "Manukau-HN registers", section Flush) waits only for trackers
 and memory, never for an agent to resend a granted request, because admission
 retries every request that arrives while it runs. Its length from the
-``START`` write to ``DONE`` is bounded by ``F`` below, where ``AMO_LINES`` =
-32 is the size of the home buffer.
+``START`` write to ``DONE`` is bounded by ``F`` below. The bound counts the
+work that the flush finds:
+
+- ``H`` home buffer lines resident when the drain ends, at most
+  ``AMO_LINES`` = 32.
+- ``E`` valid directory entries when the walk starts, at most ``NUM_SETS``
+  ``NUM_WAYS``. Entry *k* needs *n_k* snoops (1 for an owner, one per listed
+  sharer, ``NUM_CA`` for a counted entry) and is dirty when its owner
+  returns data.
+- ``Ne`` Evicts reaching the home during the walk.
+
+The agent, mesh and memory figures are the assumptions above. The design's
+own step times are constants.
 
 .. list-table::
    :header-rows: 1
@@ -2110,28 +2121,55 @@ retries every request that arrives while it runs. Its length from the
    * - Term
      - Bound
      - Derivation
+   * - ``Pf``
+     - 12
+     - One pass during a flush. Only the two victim trackers send tracker
+       ops (two each ahead), and the pass has five stages.
+   * - ``Ve`` (*k*)
+     - 10 + 2 *n_k* (``Tc`` + 1) + ``Ts``, plus 8 + 3 ``Tm`` + ``Tw`` if
+       dirty
+     - One walk victim from creation to free. It takes 10 cycles of its own
+       for the snoop job, the answer summary and the free. The two victim
+       jobs alternate on the snoop channel, so each snoop leaves within two
+       cycles while the home holds a snoop credit, and within 2 (``Tc`` + 1)
+       in any case. The write of a dirty line adds 8 cycles of its own
+       (request, two W beats, B to free) to its handshakes and its B.
+   * - ``Vh``
+     - 16 + ``Jc`` + 3 ``Tm`` + ``Tw``
+     - One home-owned victim. ``Jc`` = 8 is the copy and release job of the
+       far-atomic engine.
    * - ``Fd``
-     - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V``
+     - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V`` + ``P`` + 8
      - Drain. Admission gives no request a tracker, so the trackers busy at
        ``START`` finish within the completion bound of their requests, and
-       the victims they created within ``V`` after that.
+       the victims they created within ``V`` after that. The drain ends
+       within ``P`` + 8 of the last snoop answer, data beat or memory
+       response of these transactions.
    * - ``Fh``
-     - ``AMO_LINES`` (``V`` + ``P`` + 8)
+     - ``H`` (``Pf`` + 8) + ``H`` ``Vh`` / 2 + ``Vh`` + 8
      - Home buffer. One replacement op at a time, each through a pass and a
-       hold of 8 cycles, then a victim tracker that writes the line back. A
-       replacement that finds no free victim tracker is tried again after the
-       hold, and one frees within ``V``.
+       hold of 8 cycles. The two victim trackers write the lines back, and a
+       replacement waits for one only while both are busy.
    * - ``Fw``
-     - 2 ``NUM_SETS`` + ``NUM_SETS`` ``NUM_WAYS`` (``V`` + 2 ``P``)
-     - Walk. Without valid entries a flush op issues at least every other
-       cycle, because only Evicts compete for the directory. Every valid
-       entry adds the wait for a victim tracker (one frees within ``V``), the
-       pass that takes the entry, and the rewind behind it with the victim
-       trackers' own passes.
+     - ``NUM_SETS`` + 2 ``Ne`` + 12 ``E`` + (sum of ``Ve``) / 2 + 8
+     - Walk. A flush op issues in every cycle that no Evict takes, and each
+       Evict costs at most two. Every valid entry adds its op's pass and one
+       rewind (12 cycles), and the walk waits for a victim tracker only
+       while both are busy.
+   * - ``Ff``
+     - max ``Ve`` + 8
+     - Finish. The last victims of the walk.
    * - ``F``
-     - ``Fd`` + ``Fh`` + ``Fw`` + ``V`` + 16
-     - Whole flush. The last victims of the walk, and the sequencer's
-       sampling, which takes up to three cycles in each of its states.
+     - ``Fd`` + ``Fh`` + ``Fw`` + ``Ff``
+     - Whole flush. Each term includes the sequencer's sampling, up to three
+       cycles in each of its states.
+
+With every term at its worst (``H`` = ``AMO_LINES``, ``E`` = ``NUM_SETS``
+``NUM_WAYS`` counted and dirty entries, ``Ne`` = ``NUM_SETS``), ``F`` is
+millions of cycles at the minimum set and more at the others, almost all of
+it in the drain and in the walk over a full directory. The terms after the drain depend on
+the work found and not on the load that came before, so a flush of a lightly
+used directory is short.
 
 A request that reaches admission while a flush runs gets RetryAck, whether
 or not it carries ``granted``, and no CreditGrant is sent until the flush

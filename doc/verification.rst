@@ -311,6 +311,74 @@ follow from the mesh and memory settings of the test). Evicts are held to the
 Evict bound. A global watchdog fails a test that runs past its cycle limit or
 in which no request completes for 100,000 cycles while some are open.
 
+The table gives the worst measured figure beside each stated bound, from
+``top_flush_bound``, ``top_busy_set_bound`` and ``top_amo_replace_order``
+at seed 1, run through ``dv/regress.sh`` with ``JOBS=3`` as ``make test``
+runs them. The flush rows are cycles of the step against its term, with the
+term taken at the work found and the agent and memory times seen (see the
+test). The completion rows compare the longest miss with the completion
+bound at the test's assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Bound
+     - Default
+     - Minimum
+     - Maximum
+   * - Flush drain, after the last answer
+     - 7 of 144
+     - 7 of 48
+     - 7 of 272
+   * - Flush home buffer ``Fh``
+     - 634 of 1,248
+     - 632 of 1,242
+     - 632 of 1,236
+   * - Flush walk ``Fw``
+     - 6,266 of 8,877
+     - 1,189 of 2,337
+     - 8,526 of 13,653
+   * - Flush finish ``Ff``
+     - 3 of 196
+     - 29 of 54
+     - 3 of 682
+   * - Whole flush, against ``F`` at the stated worst case
+     - 7,404 of 1.8e9
+     - 2,175 of 4.5e6
+     - 9,492 of 4.1e10
+   * - Miss behind a held set (``top_busy_set_bound``), against the
+       completion bound
+     - 2,854 of 1.5e11
+     - 1,795 of 9.6e7
+     - 2,882 of 8.5e12
+   * - Atomic behind the fill queue (``top_amo_replace_order``), against
+       the test's own limit of 9,000 cycles per atomic ahead
+     - 5,282 of 27,000
+     - 1,777 of 18,000
+     - MAXAMO
+
+Only the flush steps after the drain are bounds that a slow design can
+break. We checked that with faults applied to copies of ``rtl/`` in the
+build folder, never to the product:
+
+- The walk rewinds to set 0 instead of the set that asked again
+  (``walk_set_reg <= rres_set`` in ``mkh_ras_seq.v`` made
+  ``walk_set_reg <= {SET_W{1'b0}}``). At the default set the walk took
+  80,042 cycles against 8,845 and the test failed. At the minimum set, with
+  64 sets, it took 1,935 against 2,316 and passed.
+- The replacement hold of the far-atomic engine is 63 cycles instead of 7
+  (``HOLD_W`` 3 made 6 in ``mkh_amo.v``). At the minimum set the home
+  buffer step took 2,172 cycles against 1,223 and the test failed. With a
+  hold of 31 (``HOLD_W`` 5) it took 1,184 against 1,233 and passed.
+
+Each fault ran once, at seed 1. Neither the whole-flush check against ``F``
+at the stated worst case nor the old bound would have caught either of them.
+The set queue wait ``Q``, the fill queue wait ``A`` and the request
+completion bound are still built from the whole-transaction term ``X``, which
+charges every tracker a serial memory access, so they stay far above the
+measurements, and no planted fault has been run against them.
+
 Tests
 =====
 
@@ -779,24 +847,28 @@ table.
        flush, scrub paused during the second flush, and traffic after each
        flush.
    * - ``top_flush_bound``
-     - Random traffic with atomics leaves entries and home buffer lines. A
-       burst of high-class reads against a 300-cycle memory fills the
-       trackers, and one agent keeps the CreditGrants of its retried reads
-       unused. ``START`` comes while the trackers are busy and two of those
-       grants are held. Eight new reads and one held grant's resend during
-       the flush must get RetryAck. The flush, from ``START`` to the
-       interrupt, must end within ``F`` of "Manukau-HN interface" (section
-       Bounds) while the other held grant stays unused, and that grant's
-       resend after ``DONE`` must be accepted, and memory must equal the
-       model afterwards. Each request sent during the
-       flush must complete within ``F`` + ``Gh`` + (``C`` + 1) (``X`` +
-       ``Y`` + ``P``) of its send, with *j* its place at its last RetryAck.
-       The same test on the design before that section was written, whose
-       drain waited for the grant, stopped at the cycle watchdog (run once
-       at the minimum set, seed 1). ``F`` is far above the measured lengths
-       (1,958 cycles against 13,597,770 at the minimum set, 6,518 against
-       some 4.5e10 at the default set), so the test catches a flush that
-       does not end, through the watchdog, rather than a slow one.
+     - The test fills the home buffer with atomics and leaves 48 dirty
+       owners, 16 pointer lists of 1 to ``NUM_PTRS`` sharers and 4 counted
+       entries. A burst of high-class reads against a 300-cycle memory fills
+       the trackers, and one agent keeps the CreditGrants of its retried
+       reads unused. ``START`` comes while the trackers are busy and two of
+       those grants are held. Eight new reads and one held grant's resend
+       during the flush must get RetryAck. Every line cached at ``START``
+       must be snooped in the walk and no other, and the engine must write
+       back exactly the 32 home buffer lines. The test reads the flush
+       sequencer's state only to split the measured length into drain, home
+       buffer, walk and finish, and checks each against its term of the
+       flush bound of "Manukau-HN interface" (section Bounds). The terms
+       take the work that the flush found (``H``, ``E``, *n_k*, dirty lines,
+       ``Ne``) and, for each victim, the snoop answer, ready waits and B
+       delay seen at the ports for its own line, each of which is within the
+       stated assumption. The snoop send term takes two cycles per snoop
+       plus the walk cycles in which the home held no snoop credit. The whole
+       flush must also end within ``F`` at the stated worst case, the other
+       held grant's resend after ``DONE`` must be accepted, and memory must
+       equal the model afterwards. Each request sent during the flush must
+       complete within ``F`` + ``Gh`` + (``C`` + 1) (``X`` + ``Y`` + ``P``)
+       of its send, with *j* its place at its last RetryAck.
    * - ``top_reset_mid_flush``
      - Three resets 5 to ``NUM_SETS`` cycles after ``START`` under traffic,
        every register at its reset value afterwards, traffic, and a whole
