@@ -356,7 +356,7 @@ bound at the test's assumptions.
        the test's own limit of 9,000 cycles per atomic ahead
      - 5,282 of 27,000
      - 1,777 of 18,000
-     - MAXAMO
+     - 4,774 of 27,000
 
 Only the flush steps after the drain are bounds that a slow design can
 break. We checked that with faults applied to copies of ``rtl/`` in the

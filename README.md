@@ -162,9 +162,9 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   after each hold, since it stays the least recently used. This was found
   by reading and is not tested.
 - The flush steps after the drain are bounded by the work that the flush
-  finds, and `top_flush_bound` checks each step. The bounds are 1.3 to 2
-  times what it measures (walk 1,189 cycles against 2,337 at the minimum
-  set), so a flush slowed by less than that passes: a walk that rewinds to
+  finds, and `top_flush_bound` checks each step. The home buffer and walk
+  bounds are 1.4 to 2 times what it measures (walk 1,189 cycles against
+  2,337 at the minimum set), so a flush slowed by less than that passes: a walk that rewinds to
   set 0 fails the test at the default set but passes at the minimum set.
   The drain is bounded only by the completion bound of the transactions in
   flight, which stays in the millions of cycles. A granted request is
