@@ -501,8 +501,8 @@ function automatic longint flush_bound_stated();
   vh = FLUSH_KH + FLUSH_JC + 3 * tm + tw;
   entries = longint'(NUM_SETS) * NUM_WAYS;
   drain = bound_stated_completion() + bound_x() + 2 * NUM_TRK + 8 + FLUSH_SETTLE;
-  home = AMO_LINES * (flush_pass() + 8) + ((AMO_LINES - 1) * vh) / 2 + vh + FLUSH_SETTLE;
-  walk = 2 * NUM_SETS + entries * FLUSH_LW + (entries * ve) / 2 + FLUSH_SETTLE;
+  home = AMO_LINES * (flush_pass() + 8) + (AMO_LINES * vh) / 2 + vh + FLUSH_SETTLE;
+  walk = 3 * NUM_SETS + entries * FLUSH_LW + (entries * ve) / 2 + FLUSH_SETTLE;  // Evicts in every other cycle
   return drain + home + walk + ve + FLUSH_SETTLE;
 endfunction
 
