@@ -163,6 +163,18 @@ longint fb_engine_lines[$];  // lines written back while the engine emptied the 
 longint fb_aw_lines[$];  // writes whose W beats are still to come
 longint fb_b_line[int][$];  // writes waiting for B, by AXI ID
 longint fb_w_line;
+longint fb_htxn_line[int];  // line of each tracker's last snoop or CompData
+longint fb_cd_out[int];  // last CompData beat out, by tracker
+longint fb_line_ta[longint];  // per line: CompData out to CompAck in
+longint fb_line_acked[longint];  // per line: CompAck in
+longint fb_line_answered[longint];  // per line: first snoop answer in
+longint fb_line_ar[longint];  // per line: AR handshake
+longint fb_line_arwait[longint];
+longint fb_line_tr[longint];  // per line: AR handshake to the last R beat
+longint fb_ar_id_line[int];
+int fb_victim_snoops[longint];  // snoops of victim trackers per line
+longint fb_victim_first[longint];  // first snoop of the victim of a line
+longint fb_victim_ts[longint];  // per line: latest answer to a victim snoop
 longint fb_snp_starved;  // walk cycles in which the home held no snoop credit
 longint fb_walk_evicts;
 longint fb_drain_last;
@@ -191,10 +203,30 @@ always @(posedge clk)
       key = fb_snoop_key(int'(m_snp_flit[SNP_TGT_LSB+:AGENT_W]), int'(m_snp_flit[SNP_HTXN_LSB+:TRK_W]));
       fb_snp_sent[key] = now;
       fb_snp_line[key] = longint'(m_snp_flit[SNP_LINE_LSB+:LINE_W]);
+      line = longint'(m_snp_flit[SNP_LINE_LSB+:LINE_W]);
+      fb_htxn_line[int'(m_snp_flit[SNP_HTXN_LSB+:TRK_W])] = line;
+      if (int'(m_snp_flit[SNP_HTXN_LSB+:TRK_W]) >= NUM_TRK - 2) begin
+        fb_victim_snoops[line]++;
+        if (!fb_victim_first.exists(line)) fb_victim_first[line] = now;
+      end
       fb_credit_due.push_back(now);
       if (fb_state == 3 || fb_state == 4) fb_walk_snoops[longint'(m_snp_flit[SNP_LINE_LSB+:LINE_W])]++;
     end
     if (m_snp_credit && fb_credit_due.size() > 0) fb_tc = max_long(fb_tc, now - fb_credit_due.pop_front());
+    if (m_dat_valid && m_dat_flit[DATO_BEAT_LSB]) begin
+      key = req_key(int'(m_dat_flit[DATO_TGT_LSB+:AGENT_W]), int'(m_dat_flit[DATO_TXN_LSB+:TXN_W]));
+      if (reqs.exists(int'(key))) begin
+        fb_cd_out[int'(m_dat_flit[DATO_HTXN_LSB+:TRK_W])] = now;
+        fb_htxn_line[int'(m_dat_flit[DATO_HTXN_LSB+:TRK_W])] = reqs[int'(key)].line;
+      end
+    end
+    if (s_rsp_valid && s_rsp_flit[RSPI_OP_LSB+:RSPI_OP_W] == RSPI_COMP_ACK &&
+        fb_htxn_line.exists(int'(s_rsp_flit[RSPI_HTXN_LSB+:TRK_W]))) begin
+      line = fb_htxn_line[int'(s_rsp_flit[RSPI_HTXN_LSB+:TRK_W])];
+      fb_line_acked[line] = now;
+      if (fb_cd_out.exists(int'(s_rsp_flit[RSPI_HTXN_LSB+:TRK_W])))
+        fb_line_ta[line] = now - fb_cd_out[int'(s_rsp_flit[RSPI_HTXN_LSB+:TRK_W])];
+    end
     if (s_rsp_valid) begin
       fb_last_event = now;
       if (s_rsp_flit[RSPI_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP)
@@ -207,7 +239,14 @@ always @(posedge clk)
     end
 
     // memory ready waits, write answers
-    fb_tm = max_long(fb_tm, fb_wait(0, m_axi_arvalid, m_axi_arready));
+    waited = fb_wait(0, m_axi_arvalid, m_axi_arready);
+    fb_tm = max_long(fb_tm, waited);
+    if (m_axi_arvalid && m_axi_arready) begin
+      line = longint'(m_axi_araddr[ADDR_W-1:OFFSET_W]);
+      fb_line_arwait[line] = waited;
+      fb_line_ar[line] = now;
+      fb_ar_id_line[int'(m_axi_arid)] = line;
+    end
     waited = fb_wait(1, m_axi_awvalid, m_axi_awready);
     fb_tm = max_long(fb_tm, waited);
     if (m_axi_awvalid && m_axi_awready) begin
@@ -233,7 +272,13 @@ always @(posedge clk)
       if (fb_b_line.exists(int'(m_axi_bid)) && fb_b_line[int'(m_axi_bid)].size() > 0 && fb_wlast.exists(int'(m_axi_bid)))
         fb_line_tw[fb_b_line[int'(m_axi_bid)].pop_front()] = now - fb_wlast[int'(m_axi_bid)];
     end
-    if (m_axi_rvalid && m_axi_rready && m_axi_rlast) fb_last_event = now;
+    if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+      fb_last_event = now;
+      if (fb_ar_id_line.exists(int'(m_axi_rid))) begin
+        line = fb_ar_id_line[int'(m_axi_rid)];
+        if (fb_line_ar.exists(line)) fb_line_tr[line] = now - fb_line_ar[line];
+      end
+    end
   end
 
 function automatic longint max_long(longint a, longint b);
@@ -244,8 +289,11 @@ function automatic void fb_answer(longint key);
   longint line;
   if (!fb_snp_sent.exists(key)) return;
   line = fb_snp_line[key];
+  if (!fb_line_answered.exists(line)) fb_line_answered[line] = now;
   fb_ts = max_long(fb_ts, now - fb_snp_sent[key]);
   fb_line_ts[line] = max_long(fb_line_ts.exists(line) ? fb_line_ts[line] : 0, now - fb_snp_sent[key]);
+  if (key % 4096 >= NUM_TRK - 2)
+    fb_victim_ts[line] = max_long(fb_victim_ts.exists(line) ? fb_victim_ts[line] : 0, now - fb_snp_sent[key]);
   fb_snp_sent.delete(key);
   fb_snp_line.delete(key);
 endfunction
@@ -269,6 +317,18 @@ function automatic void fb_reset();
   fb_line_tm.delete();
   fb_line_tw.delete();
   fb_engine_lines.delete();
+  fb_htxn_line.delete();
+  fb_cd_out.delete();
+  fb_line_ta.delete();
+  fb_line_acked.delete();
+  fb_line_answered.delete();
+  fb_line_ar.delete();
+  fb_line_arwait.delete();
+  fb_line_tr.delete();
+  fb_ar_id_line.delete();
+  fb_victim_snoops.delete();
+  fb_victim_first.delete();
+  fb_victim_ts.delete();
   fb_snp_starved = 0;
   fb_walk_evicts = 0;
   fb_aw_lines.delete();
@@ -506,12 +566,191 @@ function automatic longint flush_bound_stated();
   return drain + home + walk + ve + FLUSH_SETTLE;
 endfunction
 
+// MISSES ON A HELD SET
+// Every way of a set is held by a forward whose answer is slow, and a stream of misses
+// to new lines of the set follows. Each miss waits in the set's queue, so the misses
+// must read memory in the order in which the home accepted them, each within its place
+// in the queue, and every request must complete within the completion bound. Once the
+// holders are done, the queue must pass its misses at the rate that its ways and the
+// victim trackers allow.
+longint corner_ar[longint];
+bit corner_ar_on;
+
+always @(posedge clk)
+  if (!rst && corner_ar_on && m_axi_arvalid && !corner_ar.exists(longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])))
+    corner_ar[longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])] = now - 1;
+
+task automatic test_busy_set_bound();
+  longint filled[$];
+  int owners[$];
+  longint misses[$];
+  int miss_keys[$];
+  int holder_keys[$];
+  int set, base, key;
+  longint worst, limit;
+  int over;
+  int order[$];
+  int late;
+
+  mesh_quiet_knobs();
+  fb_reset();
+  fb_on = 1'b1;
+  set = $urandom_range(NUM_SETS - 1, 0);
+  fill_set(set, NUM_WAYS, filled, owners);
+
+  // hold every way with a forward answered late
+  answer_delay = 800;
+  foreach (filled[i]) begin
+    base = snoops_of(filled[i]);
+    holder_keys.push_back(issue(other_agent(owners[i]), REQ_READ_SHARED, filled[i]));
+    wait_snoops(filled[i], base + 1);
+  end
+  wait_cycles(2);
+  answer_delay = 0;
+
+  corner_ar.delete();
+  corner_ar_on = 1;
+  for (int i = 0; i < 20 * NUM_WAYS; i++) begin
+    misses.push_back(line_in_set(set));
+    miss_keys.push_back(issue(i % NUM_CA, REQ_READ_SHARED, misses[i]));
+    wait_cycles(2);
+  end
+  foreach (miss_keys[i]) wait_done(miss_keys[i], 400000);
+  wait_quiet();
+  corner_ar_on = 0;
+  fb_on = 1'b0;
+  check_queue_rate(holder_keys, misses);
+
+  // ways go to the misses in the order of acceptance, the send of the copy that was not retried
+  foreach (misses[i]) begin
+    int place;
+    if (!corner_ar.exists(misses[i])) fail($sformatf("miss %0d read no memory", i));
+    place = order.size();
+    while (place > 0 && reqs[miss_keys[order[place-1]]].send_cycle > reqs[miss_keys[i]].send_cycle) place--;
+    order.insert(place, i);
+  end
+  late = 0;
+  for (int n = 1; n < order.size(); n++)
+    if (corner_ar.exists(misses[order[n]]) && corner_ar.exists(misses[order[n-1]]) &&
+        corner_ar[misses[order[n]]] < corner_ar[misses[order[n-1]]]) begin
+      if (late < 5)
+        $display("  miss accepted in cycle %0d read memory in cycle %0d, before the one accepted in cycle %0d at %0d",
+                 reqs[miss_keys[order[n]]].send_cycle - reset_end, corner_ar[misses[order[n]]] - reset_end,
+                 reqs[miss_keys[order[n-1]]].send_cycle - reset_end, corner_ar[misses[order[n-1]]] - reset_end);
+      late++;
+    end
+  if (late) fail($sformatf("%0d misses took a way of the held set ahead of an older waiting miss", late));
+
+  // the n-th miss to wait has at most n waiting ahead of it
+  foreach (order[n]) begin
+    key = miss_keys[order[n]];
+    limit = (n + 1) * bound_queue_head() + 2 * NUM_TRK + 8;
+    if (corner_ar.exists(misses[order[n]]) && corner_ar[misses[order[n]]] - reqs[key].send_cycle > limit)
+      fail($sformatf("miss %0d of the queue read memory %0d cycles after it was accepted, bound %0d", n,
+                     corner_ar[misses[order[n]]] - reqs[key].send_cycle, limit));
+  end
+
+  worst = 0;
+  over = 0;
+  foreach (miss_keys[i]) begin
+    key = miss_keys[i];
+    limit = bound_request(reqs[key].retries);
+    if (reqs[key].done_cycle - reqs[key].first_send > worst) worst = reqs[key].done_cycle - reqs[key].first_send;
+    if (reqs[key].done_cycle - reqs[key].first_send > limit) over++;
+  end
+  $display("misses %0d, longest %0d cycles, bound without retries %0d", miss_keys.size(), worst, bound_request(0));
+  if (over) fail($sformatf("%0d misses exceeded the completion bound", over));
+endtask
+
+
+// Once the holders are done, the queue's k-th acceptance is bounded by the latest of
+// three events: the acceptance before it, the end of the victim that took the
+// acceptance two before it (two victim trackers), and the release of the way taken
+// NUM_WAYS acceptances before it, each followed by the design's own latency. Each
+// victim and each way hold takes the agent and memory times seen for its own lines.
+localparam int QUEUE_L1 = 8;  // next head after an acceptance
+localparam int QUEUE_L2 = 10;  // freed victim tracker to the reserved head's acceptance
+localparam int QUEUE_L3 = 10;  // released way to the head's acceptance
+localparam int QUEUE_DAR = 4;  // acceptance to AR valid
+localparam int QUEUE_KH = 12;  // a miss's own steps around its read and CompAck
+
+function automatic longint queue_hold(longint line);
+  return QUEUE_KH + fb_of(fb_line_arwait, line) + fb_of(fb_line_tr, line) + fb_of(fb_line_ta, line);
+endfunction
+
+// the victim that a miss displaced, with no write since the holders are clean
+function automatic longint queue_victim(longint line);
+  return FLUSH_KS + 2 * fb_of_int(fb_victim_snoops, line) + fb_of(fb_victim_ts, line);
+endfunction
+
+function automatic longint fb_of_int(int counts[longint], longint line);
+  return counts.exists(line) ? counts[line] : 0;
+endfunction
+
+task automatic check_queue_rate(int holder_keys[$], longint misses[$]);
+  longint start, read_order[$], victims[$], victim_at[$], accept[$];
+  longint due, slack, worst_slack, worst_at, worst_due, done, released[$];
+  int place, over;
+
+  // each holder done, with its CompAck and its owner's answer in, in order
+  foreach (holder_keys[i]) begin
+    if (!fb_line_acked.exists(reqs[holder_keys[i]].line)) begin
+      fail($sformatf("held set: no CompAck seen for holder %0d", i));
+      return;
+    end
+    done = max_long(fb_line_acked[reqs[holder_keys[i]].line], fb_of(fb_line_answered, reqs[holder_keys[i]].line));
+    place = released.size();
+    while (place > 0 && released[place-1] > done) place--;
+    released.insert(place, done);
+  end
+  start = released[0];
+
+  // misses in the order of their reads, victims in the order of their first snoop
+  foreach (misses[i]) begin
+    if (!fb_line_ar.exists(misses[i])) continue;
+    place = read_order.size();
+    while (place > 0 && fb_line_ar[read_order[place-1]] > fb_line_ar[misses[i]]) place--;
+    read_order.insert(place, misses[i]);
+  end
+  foreach (fb_victim_first[line]) begin
+    place = victim_at.size();
+    while (place > 0 && victim_at[place-1] > fb_victim_first[line]) place--;
+    victim_at.insert(place, fb_victim_first[line]);
+    victims.insert(place, line);
+  end
+  if (victims.size() != read_order.size())
+    fail($sformatf("held set: %0d misses read memory and %0d victims snooped, one each expected", read_order.size(),
+                   victims.size()));
+
+  over = 0;
+  worst_slack = -1;
+  foreach (read_order[k]) begin
+    due = released[k < released.size() ? k : released.size() - 1] + QUEUE_L3;
+    if (k >= NUM_WAYS) due = accept[k-NUM_WAYS] + queue_hold(read_order[k-NUM_WAYS]) + QUEUE_L3;
+    if (k >= 1) due = max_long(due, accept[k-1] + QUEUE_L1);
+    if (k >= 2 && k - 2 < victims.size()) due = max_long(due, accept[k-2] + queue_victim(victims[k-2]) + QUEUE_L2);
+    accept.push_back(due);
+    due += QUEUE_DAR + fb_of(fb_line_arwait, read_order[k]);
+    slack = due - fb_line_ar[read_order[k]];
+    if (slack < worst_slack || worst_slack < 0) begin
+      worst_slack = slack;
+      worst_at = fb_line_ar[read_order[k]] - start;
+      worst_due = due - start;
+    end
+    if (slack < 0) over++;
+  end
+  $display("held set: %0d misses, last read %0d cycles after the first holder was done, bound %0d; closest %0d of %0d",
+           read_order.size(), fb_line_ar[read_order[$]] - start, accept[$] + QUEUE_DAR - start, worst_at, worst_due);
+  if (over) fail($sformatf("held set: %0d misses read memory later than the queue's rate allows", over));
+endtask
+
 // TEST SELECTION
 task automatic run_test_bounds(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_amo_replace_order": test_amo_replace_order();
     "top_flush_bound": test_flush_bound();
+    "top_busy_set_bound": test_busy_set_bound();
     default: found = 1'b0;
   endcase
 endtask

@@ -165,96 +165,6 @@ task automatic test_fifth_sharer_broadcast();
   fifth_sharer_case(1, NUM_PTRS + 1);
 endtask
 
-// MISSES ON A HELD SET
-// Every way of a set is held by a forward whose answer is slow, and a stream of misses
-// to new lines of the set follows. Each miss waits in the set's queue, so the misses
-// must read memory in the order in which the home accepted them, each within its place
-// in the queue, and every request must complete within the completion bound.
-longint corner_ar[longint];
-bit corner_ar_on;
-
-always @(posedge clk)
-  if (!rst && corner_ar_on && m_axi_arvalid && !corner_ar.exists(longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])))
-    corner_ar[longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])] = now - 1;
-
-task automatic test_busy_set_bound();
-  longint filled[$];
-  int owners[$];
-  longint misses[$];
-  int miss_keys[$];
-  int holder_keys[$];
-  int set, base, key;
-  longint worst, limit;
-  int over;
-  int order[$];
-  int late;
-
-  mesh_quiet_knobs();
-  set = $urandom_range(NUM_SETS - 1, 0);
-  fill_set(set, NUM_WAYS, filled, owners);
-
-  // hold every way with a forward answered late
-  answer_delay = 800;
-  foreach (filled[i]) begin
-    base = snoops_of(filled[i]);
-    holder_keys.push_back(issue(other_agent(owners[i]), REQ_READ_SHARED, filled[i]));
-    wait_snoops(filled[i], base + 1);
-  end
-  wait_cycles(2);
-  answer_delay = 0;
-
-  corner_ar.delete();
-  corner_ar_on = 1;
-  for (int i = 0; i < 20 * NUM_WAYS; i++) begin
-    misses.push_back(line_in_set(set));
-    miss_keys.push_back(issue(i % NUM_CA, REQ_READ_SHARED, misses[i]));
-    wait_cycles(2);
-  end
-  foreach (miss_keys[i]) wait_done(miss_keys[i], 400000);
-  wait_quiet();
-  corner_ar_on = 0;
-
-  // ways go to the misses in the order of acceptance, the send of the copy that was not retried
-  foreach (misses[i]) begin
-    int place;
-    if (!corner_ar.exists(misses[i])) fail($sformatf("miss %0d read no memory", i));
-    place = order.size();
-    while (place > 0 && reqs[miss_keys[order[place-1]]].send_cycle > reqs[miss_keys[i]].send_cycle) place--;
-    order.insert(place, i);
-  end
-  late = 0;
-  for (int n = 1; n < order.size(); n++)
-    if (corner_ar.exists(misses[order[n]]) && corner_ar.exists(misses[order[n-1]]) &&
-        corner_ar[misses[order[n]]] < corner_ar[misses[order[n-1]]]) begin
-      if (late < 5)
-        $display("  miss accepted in cycle %0d read memory in cycle %0d, before the one accepted in cycle %0d at %0d",
-                 reqs[miss_keys[order[n]]].send_cycle - reset_end, corner_ar[misses[order[n]]] - reset_end,
-                 reqs[miss_keys[order[n-1]]].send_cycle - reset_end, corner_ar[misses[order[n-1]]] - reset_end);
-      late++;
-    end
-  if (late) fail($sformatf("%0d misses took a way of the held set ahead of an older waiting miss", late));
-
-  // the n-th miss to wait has at most n waiting ahead of it
-  foreach (order[n]) begin
-    key = miss_keys[order[n]];
-    limit = (n + 1) * bound_queue_head() + 2 * NUM_TRK + 8;
-    if (corner_ar.exists(misses[order[n]]) && corner_ar[misses[order[n]]] - reqs[key].send_cycle > limit)
-      fail($sformatf("miss %0d of the queue read memory %0d cycles after it was accepted, bound %0d", n,
-                     corner_ar[misses[order[n]]] - reqs[key].send_cycle, limit));
-  end
-
-  worst = 0;
-  over = 0;
-  foreach (miss_keys[i]) begin
-    key = miss_keys[i];
-    limit = bound_request(reqs[key].retries);
-    if (reqs[key].done_cycle - reqs[key].first_send > worst) worst = reqs[key].done_cycle - reqs[key].first_send;
-    if (reqs[key].done_cycle - reqs[key].first_send > limit) over++;
-  end
-  $display("misses %0d, longest %0d cycles, bound without retries %0d", miss_keys.size(), worst, bound_request(0));
-  if (over) fail($sformatf("%0d misses exceeded the completion bound", over));
-endtask
-
 // The owner evicts and the snoop is held until its Comp is in. The owner must
 // then answer I without forwarding, even though it forwards whenever it may.
 task automatic test_evict_comp_first_forward();
@@ -375,7 +285,6 @@ task automatic run_test_corner(string name, output bit found);
   found = 1'b1;
   case (name)
     "top_fifth_sharer_broadcast": test_fifth_sharer_broadcast();
-    "top_busy_set_bound": test_busy_set_bound();
     "top_evict_comp_first_forward": test_evict_comp_first_forward();
     "top_counted_evict_to_zero": test_counted_evict_to_zero();
     "top_writeback_retried": test_writeback_retried();
