@@ -2097,6 +2097,30 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
        the channel with credits it takes ``Nb`` cycles.
 
+The wait ``Q`` covers any load. Under a stream of lookups that take ways of
+one set, the set's queue also keeps a rate that follows from its mechanism:
+lookups are accepted in queue order, each takes one of ``NUM_WAYS`` ways and,
+when the set is full, one of the two victim trackers. Number the lookups in
+the order of acceptance. Lookup *k* is accepted no later than the latest of
+these times:
+
+- the acceptance of lookup *k* - 1, plus 8 cycles for the next head's
+  replay;
+- the acceptance of lookup *k* - 2 plus ``Vq`` (*k* - 2), the life of the
+  victim it created, plus 10 cycles for the freed victim tracker to reach the
+  reserved head and its pass;
+- the acceptance of lookup *k* - ``NUM_WAYS`` plus ``Hq`` (*k* -
+  ``NUM_WAYS``), the time it held its way, plus 10 cycles for the release to
+  be announced and the head's pass. For the first ``NUM_WAYS`` lookups this
+  is the release of the *k*-th way by the transactions that held the set.
+
+A miss reads memory within 4 cycles of its acceptance plus its AR wait.
+``Vq`` is ``Ve`` below. For a miss, ``Hq`` = 12 + ``Tm`` + ``Tr`` + ``Ta``:
+12 cycles of its own (acceptance to AR, last R beat to CompData, CompAck to
+release) and its AR wait, read and CompAck. The latencies hold while only the
+queue's head and the victim trackers send tracker ops, as in a stream to one
+set. With other tracker ops each of the three grows by up to ``P``.
+
 A flush (see "Manukau-HN registers", section Flush) waits only for trackers
 and memory, never for an agent to resend a granted request, because admission
 retries every request that arrives while it runs. Its length from the

@@ -176,6 +176,7 @@ int fb_victim_snoops[longint];  // snoops of victim trackers per line
 longint fb_victim_first[longint];  // first snoop of the victim of a line
 longint fb_victim_ts[longint];  // per line: latest answer to a victim snoop
 longint fb_snp_starved;  // walk cycles in which the home held no snoop credit
+bit fb_starve_always;  // count them outside a flush too
 longint fb_walk_evicts;
 longint fb_drain_last;
 longint fb_last_event;  // last answer, data or memory response at the ports
@@ -197,7 +198,7 @@ always @(posedge clk)
     end
 
     // snoops out, answers in
-    if ((fb_state == 3 || fb_state == 4) && home_credits[IN_SNP] == 0) fb_snp_starved++;
+    if ((fb_state == 3 || fb_state == 4 || fb_starve_always) && home_credits[IN_SNP] == 0) fb_snp_starved++;
     if (fb_state == 3 && s_req_valid && s_req_flit[REQ_OP_LSB+:REQ_OP_W] == REQ_EVICT) fb_walk_evicts++;
     if (m_snp_valid) begin
       key = fb_snoop_key(int'(m_snp_flit[SNP_TGT_LSB+:AGENT_W]), int'(m_snp_flit[SNP_HTXN_LSB+:TRK_W]));
@@ -595,6 +596,7 @@ task automatic test_busy_set_bound();
   mesh_quiet_knobs();
   fb_reset();
   fb_on = 1'b1;
+  fb_starve_always = 1'b1;
   set = $urandom_range(NUM_SETS - 1, 0);
   fill_set(set, NUM_WAYS, filled, owners);
 
@@ -619,6 +621,7 @@ task automatic test_busy_set_bound();
   wait_quiet();
   corner_ar_on = 0;
   fb_on = 1'b0;
+  fb_starve_always = 1'b0;
   check_queue_rate(holder_keys, misses);
 
   // ways go to the misses in the order of acceptance, the send of the copy that was not retried
@@ -680,7 +683,7 @@ endfunction
 
 // the victim that a miss displaced, with no write since the holders are clean
 function automatic longint queue_victim(longint line);
-  return FLUSH_KS + 2 * fb_of_int(fb_victim_snoops, line) + fb_of(fb_victim_ts, line);
+  return FLUSH_KS + 2 * fb_of_int(fb_victim_snoops, line) + fb_snp_starved + fb_of(fb_victim_ts, line);
 endfunction
 
 function automatic longint fb_of_int(int counts[longint], longint line);
@@ -741,6 +744,7 @@ task automatic check_queue_rate(int holder_keys[$], longint misses[$]);
   end
   $display("held set: %0d misses, last read %0d cycles after the first holder was done, bound %0d; closest %0d of %0d",
            read_order.size(), fb_line_ar[read_order[$]] - start, accept[$] + QUEUE_DAR - start, worst_at, worst_due);
+  $display("held set: %0d cycles without a snoop credit", fb_snp_starved);
   if (over) fail($sformatf("held set: %0d misses read memory later than the queue's rate allows", over));
 endtask
 
