@@ -76,6 +76,9 @@ task automatic test_amo_replace_order();
   memory.read_latency_max = 400;
   bounds_rlast.delete();
   bounds_trace_on = 1'b1;
+  fb_reset();
+  fb_on = 1'b1;
+  fb_starve_always = 1'b1;
   start = now;
   stream_end = start + 2000 + (ORDER_ATOMICS + 1) * limit;
   next_set = 0;
@@ -96,6 +99,8 @@ task automatic test_amo_replace_order();
   answer_delay = 0;
   foreach (atomic_keys[i]) wait_done(atomic_keys[i], 400000);
   bounds_trace_on = 1'b0;
+  fb_on = 1'b0;
+  fb_starve_always = 1'b0;
   foreach (stream[i]) wait_done(stream[i], 400000);
   wait_quiet();
 
@@ -127,6 +132,7 @@ task automatic test_amo_replace_order();
       fail($sformatf("atomic %0d, whose fill data came in cycle %0d, completed before atomic %0d, whose data came in cycle %0d",
                      order[n], bounds_rlast[lines[order[n]]] - reset_end, order[n-1],
                      bounds_rlast[lines[order[n-1]]] - reset_end));
+  check_fill_rate(lines, atomic_keys, order);
 endtask
 
 // FLUSH
@@ -746,6 +752,43 @@ task automatic check_queue_rate(int holder_keys[$], longint misses[$]);
            read_order.size(), fb_line_ar[read_order[$]] - start, accept[$] + QUEUE_DAR - start, worst_at, worst_due);
   $display("held set: %0d cycles without a snoop credit", fb_snp_starved);
   if (over) fail($sformatf("held set: %0d misses read memory later than the queue's rate allows", over));
+endtask
+
+// FILL QUEUE RATE
+// Fills wait in the order of their data. Each one needs a replacement, which waits in
+// the victim trackers' queue behind at most one lookup per set of the stream, and the
+// two trackers each free one victim within the longest victim life seen.
+localparam int FILL_KD = 4;  // last R beat to the fill waiting for a line
+localparam int FILL_KF = 24;  // line taken to the result at the agent: fill job, issue, ALU, reply
+
+task automatic check_fill_rate(longint lines[$], int keys[$], int order[$]);
+  longint pass, life, longest, turn, due, prev, spent, worst_spent, worst_due;
+  int over, n;
+  pass = 2 * NUM_TRK + 8;
+  longest = 0;
+  foreach (fb_victim_first[line]) longest = max_long(longest, queue_victim(line));
+  foreach (fb_line_tw[line]) if (!fb_victim_first.exists(line)) longest = max_long(longest, flush_vh(line));
+  turn = 2 * pass + 8 + ((ORDER_SETS + 2) / 2) * (longest + QUEUE_L2) + FLUSH_KH + FLUSH_JC + FILL_KF;
+  prev = 0;
+  over = 0;
+  worst_spent = 0;
+  worst_due = 0;
+  foreach (order[k]) begin
+    n = order[k];
+    due = max_long(bounds_rlast[lines[n]] + FILL_KD, prev - FILL_KF) + turn;
+    prev = due;
+    spent = reqs[keys[n]].done_cycle - reqs[keys[n]].send_cycle;
+    if (spent * (due - reqs[keys[n]].send_cycle + 1) >= worst_spent * (worst_due + 1) || k == 0) begin
+      worst_spent = spent;
+      worst_due = due - reqs[keys[n]].send_cycle;
+    end
+    $display("  fill %0d (atomic %0d): done %0d cycles after its send, bound %0d", k, n, spent,
+             due - reqs[keys[n]].send_cycle);
+    if (reqs[keys[n]].done_cycle > due) over++;
+  end
+  $display("fill queue: longest victim %0d cycles, %0d per fill ahead; closest %0d of %0d", longest, turn, worst_spent,
+           worst_due);
+  if (over) fail($sformatf("%0d atomics completed later than the fill queue's rate allows", over));
 endtask
 
 // TEST SELECTION
