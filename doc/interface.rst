@@ -2121,6 +2121,26 @@ release) and its AR wait, read and CompAck. The latencies hold while only the
 queue's head and the victim trackers send tracker ops, as in a stream to one
 set. With other tracker ops each of the three grows by up to ``P``.
 
+The wait ``A`` likewise covers any load. Under a stream of misses to ``Ns``
+full sets that keeps both victim trackers busy, fills that wait for a home
+buffer line also keep a rate. Fills are served in the order in which their
+data arrived (the last R beat), and each needs a replacement. The
+replacement waits in the victim trackers' queue behind at most one lookup
+per set of the stream, and each tracker frees within ``Vs`` + 10, where
+``Vs`` is the longest life of a victim in the stream (``Ve``, or ``Vh`` for
+a home-owned line). Fill *n* in data order therefore completes, with its
+result at the requester, within ``Rf`` of the later of its data arrival plus
+4 and the completion of fill *n* - 1, where
+
+``Rf`` = 2 ``P`` + 8 + ``ceil((Ns+1)/2)`` (``Vs`` + 10) + ``Vh`` - 3 ``Tm``
+- ``Tw`` + 24.
+
+The two passes are the replacement's bounce and its retry, 8 is the hold
+between them, the home-owned victim copies and releases the line within
+``Vh`` less its memory write, and 24 cycles take the line to the result at
+the requester (fill job, issue, ALU and reply). These figures depend on the
+latency of the far-atomic engine's job unit, which also sets ``Jc``.
+
 A flush (see "Manukau-HN registers", section Flush) waits only for trackers
 and memory, never for an agent to resend a granted request, because admission
 retries every request that arrives while it runs. Its length from the

@@ -775,8 +775,8 @@ task automatic check_fill_rate(longint lines[$], int keys[$], int order[$]);
   worst_due = 0;
   foreach (order[k]) begin
     n = order[k];
-    due = max_long(bounds_rlast[lines[n]] + FILL_KD, prev - FILL_KF) + turn;
-    prev = due;
+    due = max_long(bounds_rlast[lines[n]] + FILL_KD, prev) + turn;
+    prev = reqs[keys[n]].done_cycle;
     spent = reqs[keys[n]].done_cycle - reqs[keys[n]].send_cycle;
     if (spent * (due - reqs[keys[n]].send_cycle + 1) >= worst_spent * (worst_due + 1) || k == 0) begin
       worst_spent = spent;
