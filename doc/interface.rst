@@ -2190,16 +2190,18 @@ own step times are constants.
        within ``P`` + 8 of the last snoop answer, data beat or memory
        response of these transactions.
    * - ``Fh``
-     - ``H`` (``Pf`` + 8) + ``H`` ``Vh`` / 2 + ``Vh`` + 8
-     - Home buffer. One replacement op at a time, each through a pass and a
-       hold of 8 cycles. The two victim trackers write the lines back, and a
-       replacement waits for one only while both are busy.
+     - ``H`` (``Pf`` + 9) + ``H`` (``Vh`` + ``Pf`` + 10) / 2 + ``Vh`` +
+       ``Pf`` + 18
+     - Home buffer, worst case of the chain below. One replacement op at a
+       time, each through a pass and a hold of 8 cycles. The two victim
+       trackers write the lines back, and a replacement refused for want of
+       one is served first when one frees.
    * - ``Fw``
-     - ``NUM_SETS`` + 2 ``Ne`` + 12 ``E`` + (sum of ``Ve``) / 2 + 8
-     - Walk. A flush op issues in every cycle that no Evict takes, and each
-       Evict costs at most two. Every valid entry adds its op's pass and one
-       rewind (12 cycles), and the walk waits for a victim tracker only
-       while both are busy.
+     - ``NUM_SETS`` + 2 ``Ne`` + ``E`` (12 + ``Ve`` / 2) + 16
+     - Walk, worst case of the chain below. A flush op issues in every
+       cycle that no Evict takes, and each Evict costs at most two. Every
+       valid entry adds its op's pass and one rewind, and waits for a victim
+       tracker.
    * - ``Ff``
      - max ``Ve`` + 8
      - Finish. The last victims of the walk.
@@ -2207,6 +2209,24 @@ own step times are constants.
      - ``Fd`` + ``Fh`` + ``Fw`` + ``Ff``
      - Whole flush. Each term includes the sequencer's sampling, up to three
        cycles in each of its states.
+
+The steps after the drain are bounded more closely by chains over the work
+found. Number the home buffer lines in the order of their write-backs and the
+valid entries in walk order (by set), and let *s_k* be the set of entry *k*.
+
+- Replacement *k* creates its victim no later than the latest of: the end of
+  the drain plus ``Pf`` + 2; the creation of replacement *k* - 1 plus
+  ``Pf`` + 9 (its pass, result and hold); the creation of replacement *k* - 2
+  plus its ``Vh`` plus ``Pf`` + 10 (the freed tracker, the hold and a pass).
+  The home buffer step ends within 8 of the latest end (creation plus
+  ``Vh``) of its victims.
+- Entry *k* gets its victim no later than the latest of: the start of the
+  walk plus 2 ``Ne`` + *s_k* + 6; the victim of entry *k* - 1 plus *s_k* -
+  *s_(k-1)* + 6; the victim of entry *k* - 2 plus its ``Ve`` plus 12 (the
+  freed tracker and a rewind). The walk ends within ``NUM_SETS`` - 1 -
+  *s_last* + 16 of the last victim's creation.
+- ``DONE`` is set within 8 of the later of the walk's end and the latest
+  end (creation plus ``Ve``) of its victims.
 
 With every term at its worst (``H`` = ``AMO_LINES``, ``E`` = ``NUM_SETS``
 ``NUM_WAYS`` counted and dirty entries, ``Ne`` = ``NUM_SETS``), ``F`` is

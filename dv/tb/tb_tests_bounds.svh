@@ -372,6 +372,51 @@ function automatic longint flush_vh(longint line);
   return FLUSH_KH + FLUSH_JC + fb_of(fb_line_tm, line) + fb_of(fb_line_tw, line);
 endfunction
 
+// Home buffer step: one replacement at a time, each a pass and a hold, and a victim
+// tracker for each, one of the two freed by the replacement two before it.
+function automatic longint flush_engine_end(longint start);
+  longint made[$];
+  longint made_at, done;
+  done = start;
+  foreach (fb_engine_lines[k]) begin
+    made_at = start + flush_pass() + 2;
+    if (k >= 1) made_at = max_long(made_at, made[k-1] + flush_pass() + 9);
+    if (k >= 2) made_at = max_long(made_at, made[k-2] + flush_vh(fb_engine_lines[k-2]) + 8 + flush_pass() + 2);
+    made.push_back(made_at);
+    done = max_long(done, made_at + flush_vh(fb_engine_lines[k]));
+  end
+  return done + FLUSH_SETTLE;
+endfunction
+
+// Walk: one op per set and cycle, a rewind for each valid entry, and a victim tracker
+// for each entry, one of the two freed by the entry two before it. last_free is when
+// the last victim frees.
+function automatic longint flush_walk_end(longint lines[$], longint start, output longint last_free);
+  longint order[$];
+  longint made[$];
+  longint made_at, walk_end;
+  int place, set, last_set;
+  foreach (lines[i]) begin
+    if (!fb_victim_first.exists(lines[i])) continue;
+    place = order.size();
+    while (place > 0 && fb_victim_first[order[place-1]] > fb_victim_first[lines[i]]) place--;
+    order.insert(place, lines[i]);
+  end
+  last_set = 0;
+  last_free = start;
+  foreach (order[k]) begin
+    set = line_set(order[k]);
+    made_at = start + 2 * fb_walk_evicts + set + FLUSH_LW / 2;
+    if (k >= 1) made_at = max_long(made_at, made[k-1] + (set > last_set ? set - last_set : 0) + FLUSH_LW / 2);
+    if (k >= 2) made_at = max_long(made_at, made[k-2] + flush_ve(order[k-2]) + FLUSH_LW);
+    made.push_back(made_at);
+    last_free = max_long(last_free, made_at + flush_ve(order[k]));
+    last_set = set;
+  end
+  walk_end = order.size() > 0 ? made[$] + (NUM_SETS - 1 - last_set) : start + 2 * fb_walk_evicts + NUM_SETS;
+  return walk_end + 8 + FLUSH_SETTLE;
+endfunction
+
 // pass of an op while only the victim trackers and Evicts compete for D0
 function automatic longint flush_pass();
   return 2 * 2 + 8;
@@ -388,7 +433,7 @@ task automatic test_flush_bound();
   longint line;
   int held_agent, agent, key, over, entries, widest;
   longint start, length, spent, limit, worst, worst_limit, stated;
-  longint drain, engine, walk, finish, sum_ve, max_ve, sum_vh, max_vh, bound_engine, bound_walk, bound_finish;
+  longint drain, engine, walk, finish, bound_engine, bound_walk, bound_finish, last_free;
   string label;
   label = "flush bound";
   mesh_defaults();
@@ -471,16 +516,12 @@ task automatic test_flush_bound();
     if (reqs[keys[i]].agent < NUM_CA && reqs[keys[i]].phase == RQ_DONE && reqs[keys[i]].done_cycle < fb_state_cycle[2])
       walk_lines.push_back(reqs[keys[i]].line);
   entries = walk_lines.size();
-  sum_ve = 0;
-  max_ve = 0;
   widest = 0;
   foreach (walk_lines[i]) begin
     if (!fb_walk_snoops.exists(walk_lines[i])) begin
       fail($sformatf("%s: line %h, cached at START, was not snooped in the walk", label, walk_lines[i]));
       continue;
     end
-    sum_ve += flush_ve(walk_lines[i]);
-    max_ve = max_long(max_ve, flush_ve(walk_lines[i]));
     if (fb_walk_snoops[walk_lines[i]] > widest) widest = fb_walk_snoops[walk_lines[i]];
   end
   if (fb_walk_snoops.size() != entries)
@@ -488,12 +529,6 @@ task automatic test_flush_bound();
   if (fb_engine_lines.size() != HOME_BUFFER_LINES)
     fail($sformatf("%s: %0d memory writes while the engine emptied the home buffer, %0d lines were resident", label,
                    fb_engine_lines.size(), HOME_BUFFER_LINES));
-  sum_vh = 0;
-  max_vh = 0;
-  foreach (fb_engine_lines[i]) begin
-    sum_vh += flush_vh(fb_engine_lines[i]);
-    max_vh = max_long(max_vh, flush_vh(fb_engine_lines[i]));
-  end
   if (fb_state_cycle[2] < 0 || fb_state_cycle[3] < 0 || fb_state_cycle[4] < 0)
     fail($sformatf("%s: the sequencer skipped a step", label));
 
@@ -502,9 +537,9 @@ task automatic test_flush_bound();
   engine = fb_state_cycle[3] - fb_state_cycle[2];
   walk = fb_state_cycle[4] - fb_state_cycle[3];
   finish = irq_rise - fb_state_cycle[4];
-  bound_engine = HOME_BUFFER_LINES * (flush_pass() + 8) + sum_vh / 2 + max_vh + FLUSH_SETTLE;
-  bound_walk = NUM_SETS + 2 * fb_walk_evicts + entries * FLUSH_LW + sum_ve / 2 + FLUSH_SETTLE;
-  bound_finish = max_ve + FLUSH_SETTLE;
+  bound_engine = flush_engine_end(fb_state_cycle[2]) - fb_state_cycle[2];
+  bound_walk = flush_walk_end(walk_lines, fb_state_cycle[3], last_free) - fb_state_cycle[3];
+  bound_finish = max_long(fb_state_cycle[4], last_free) + FLUSH_SETTLE - fb_state_cycle[4];
   $display("%s: Ts %0d, Tc %0d, Tm %0d, Tw %0d seen; %0d entries, widest %0d snoops, %0d home buffer lines", label,
            fb_ts, fb_tc, fb_tm, fb_tw, entries, widest, fb_engine_lines.size());
   $display("%s: %0d walk cycles without a snoop credit, %0d Evicts in the walk", label, fb_snp_starved, fb_walk_evicts);
@@ -512,8 +547,8 @@ task automatic test_flush_bound();
   $display("%s: home buffer %0d cycles, bound %0d", label, engine, bound_engine);
   $display("%s: walk %0d cycles, bound %0d", label, walk, bound_walk);
   $display("%s: finish %0d cycles, bound %0d", label, finish, bound_finish);
-  $display("%s: flush took %0d cycles, %0d after its drain, bound %0d; stated bound %0d", label, length,
-           length - (fb_state_cycle[2] - flush_start), bound_engine + bound_walk + bound_finish, stated);
+  $display("%s: flush took %0d cycles, %0d after its drain; stated bound %0d", label, length,
+           length - (fb_state_cycle[2] - flush_start), stated);
   if (drain > 2 * NUM_TRK + 8 + FLUSH_SETTLE)
     fail($sformatf("%s: drain ended %0d cycles after the last answer", label, drain));
   if (engine > bound_engine) fail($sformatf("%s: home buffer step took %0d cycles, bound %0d", label, engine,
@@ -568,8 +603,9 @@ function automatic longint flush_bound_stated();
   vh = FLUSH_KH + FLUSH_JC + 3 * tm + tw;
   entries = longint'(NUM_SETS) * NUM_WAYS;
   drain = bound_stated_completion() + bound_x() + 2 * NUM_TRK + 8 + FLUSH_SETTLE;
-  home = AMO_LINES * (flush_pass() + 8) + (AMO_LINES * vh) / 2 + vh + FLUSH_SETTLE;
-  walk = 3 * NUM_SETS + entries * FLUSH_LW + (entries * ve) / 2 + FLUSH_SETTLE;  // Evicts in every other cycle
+  home = AMO_LINES * (flush_pass() + 9) + (AMO_LINES * (vh + flush_pass() + 10)) / 2 + vh + flush_pass() + 10 +
+      FLUSH_SETTLE;
+  walk = 3 * NUM_SETS + entries * FLUSH_LW + (entries * ve) / 2 + 8 + FLUSH_SETTLE;  // Evicts in every other cycle
   return drain + home + walk + ve + FLUSH_SETTLE;
 endfunction
 
