@@ -7,8 +7,8 @@ and saw only the requirements and the plan. They worked concrete cases through
 it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
 A second review of the revised plan found SR-1 to SR-5. A third review, of
 the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
-fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 comes
-from comparing a stated bound with the figure that its test measures. Every fix
+fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 to BR-3
+come from comparing stated bounds with the figures that their tests measure. Every fix
 below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
 that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
 in ``make test`` at the default, minimum and maximum parameter sets.
@@ -287,12 +287,28 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        the minimum set (13.6 million cycles against 1,958), because every
        step was charged a whole transaction ``X`` and every way of every set
        a victim. A walk that went back to set 0 after each rewind, or a
-       replacement hold eight times as long, stayed far inside it.
+       replacement hold four times as long, stayed far inside it.
      - medium
-     - "Manukau-HN interface" now bounds each step after the drain by the
-       work that the flush finds and the design's own step times (``Pf``,
-       ``Ve``, ``Vh``, ``Fh``, ``Fw``, ``Ff``). The drain keeps the
-       completion bound and must end within ``P`` + 8 of the last answer.
-     - ``top_flush_bound``, which checks each step against its term. The
-       walk fault fails it at the default set and the long hold at the
-       minimum set.
+     - "Manukau-HN interface" now bounds each step after the drain by chains
+       over the work that the flush finds, with the design's own step times
+       (``Pf``, ``Ve``, ``Vh``). The drain keeps the completion bound and
+       must end within ``P`` + 8 of the last answer.
+     - ``top_flush_bound``, which checks each step against its chain. Both
+       faults fail it at the minimum set.
+   * - BR-2
+     - The set queue's only stated bound was the wait ``Q``, over 10^7
+       cycles at the minimum set, so a queue that passed its misses at a
+       fraction of its rate met it.
+     - medium
+     - "Manukau-HN interface" states the queue's rate under a stream to one
+       set, from its order, its ways and the two victim trackers.
+     - ``top_busy_set_bound``, which fails when lookups reach the directory
+       in one cycle of eight.
+   * - BR-3
+     - The fill queue's only stated bound was the wait ``A``, and its test
+       used a limit of its own.
+     - medium
+     - "Manukau-HN interface" states the fill queue's rate under a stream of
+       misses that keeps the victim trackers busy.
+     - ``top_amo_replace_order``, which fails when a replacement takes no
+       place in the victim trackers' queue.

@@ -314,10 +314,11 @@ in which no request completes for 100,000 cycles while some are open.
 The table gives the worst measured figure beside each stated bound, from
 ``top_flush_bound``, ``top_busy_set_bound`` and ``top_amo_replace_order``
 at seed 1, run through ``dv/regress.sh`` with ``JOBS=3`` as ``make test``
-runs them. The flush rows are cycles of the step against its term, with the
-term taken at the work found and the agent and memory times seen (see the
-test). The completion rows compare the longest miss with the completion
-bound at the test's assumptions.
+runs them. The flush rows are cycles of each step against its chain, and the
+queue rows the last read or completion against its rate, each taken at the
+work found and the agent and memory times seen (see the tests). The
+completion row compares the longest miss with the completion bound at the
+test's assumptions.
 
 .. list-table::
    :header-rows: 1
@@ -331,53 +332,95 @@ bound at the test's assumptions.
      - 7 of 144
      - 7 of 48
      - 7 of 272
-   * - Flush home buffer ``Fh``
-     - 634 of 1,248
-     - 632 of 1,242
-     - 632 of 1,236
-   * - Flush walk ``Fw``
-     - 6,266 of 8,877
-     - 1,189 of 2,337
-     - 8,526 of 13,653
-   * - Flush finish ``Ff``
-     - 3 of 196
-     - 29 of 54
-     - 3 of 682
+   * - Flush home buffer
+     - 634 of 944
+     - 632 of 950
+     - 632 of 929
+   * - Flush walk
+     - 6,266 of 7,638
+     - 1,189 of 1,837
+     - 8,526 of 12,156
+   * - Flush finish
+     - 3 of 8
+     - 29 of 668
+     - 3 of 664
    * - Whole flush, against ``F`` at the stated worst case
      - 7,404 of 1.8e9
      - 2,175 of 4.5e6
      - 9,492 of 4.1e10
-   * - Miss behind a held set (``top_busy_set_bound``), against the
-       completion bound
+   * - Set queue rate, last read after the first holder is done
+     - 3,335 of 4,152
+     - 1,513 of 1,628
+     - 3,450 of 4,306
+   * - Fill queue rate, last atomic from its send
+     - 5,282 of 6,333
+     - 1,777 of 2,923
+     - 4,774 of 6,211
+   * - Miss behind a held set, against the completion bound
      - 2,854 of 1.5e11
      - 1,795 of 9.6e7
      - 2,882 of 8.5e12
-   * - Atomic behind the fill queue (``top_amo_replace_order``), against
-       the test's own limit of 9,000 cycles per atomic ahead
-     - 5,282 of 27,000
-     - 1,777 of 18,000
-     - 4,774 of 27,000
 
-Only the flush steps after the drain are bounds that a slow design can
-break. We checked that with faults applied to copies of ``rtl/`` in the
-build folder, never to the product:
+We checked that these bounds can be broken with faults applied to copies of
+``rtl/`` in the build folder, never to the product. Each ran once, at seed
+1, against the test named.
 
-- The walk rewinds to set 0 instead of the set that asked again
-  (``walk_set_reg <= rres_set`` in ``mkh_ras_seq.v`` made
-  ``walk_set_reg <= {SET_W{1'b0}}``). At the default set the walk took
-  80,042 cycles against 8,845 and the test failed. At the minimum set, with
-  64 sets, it took 1,935 against 2,316 and passed.
-- The replacement hold of the far-atomic engine is 63 cycles instead of 7
-  (``HOLD_W`` 3 made 6 in ``mkh_amo.v``). At the minimum set the home
-  buffer step took 2,172 cycles against 1,223 and the test failed. With a
-  hold of 31 (``HOLD_W`` 5) it took 1,184 against 1,233 and passed.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
 
-Each fault ran once, at seed 1. Neither the whole-flush check against ``F``
-at the stated worst case nor the old bound would have caught either of them.
-The set queue wait ``Q``, the fill queue wait ``A`` and the request
-completion bound are still built from the whole-transaction term ``X``, which
-charges every tracker a serial memory access, so they stay far above the
-measurements, and no planted fault has been run against them.
+   * - Fault
+     - Test, set
+     - Result
+   * - The flush walk rewinds to set 0 instead of the set that asked again
+       (``walk_set_reg <= rres_set`` made ``{SET_W{1'b0}}`` in
+       ``mkh_ras_seq.v``)
+     - ``top_flush_bound``, minimum
+     - Fails: walk 1,935 cycles against 1,746, and the finish after it
+   * - Same
+     - ``top_flush_bound``, default
+     - Fails: walk 80,042 cycles against 7,473
+   * - The far-atomic engine's replacement hold is 31 cycles instead of 7
+       (``HOLD_W`` 3 made 5 in ``mkh_amo.v``)
+     - ``top_flush_bound``, minimum
+     - Fails: home buffer 1,184 cycles against 939
+   * - The same hold is 15 cycles (``HOLD_W`` 4)
+     - ``top_flush_bound``, minimum
+     - Passes: home buffer 683 cycles against 918
+   * - The set queue's order removed (``bw_held`` tied to 0 in
+       ``mkh_trk.v``)
+     - ``top_busy_set_bound``, minimum
+     - Fails: a miss took a way ahead of an older waiting miss
+   * - Lookups and replays offered to the directory in one cycle of eight
+       (``req_lo`` of ``u_top`` gated by a free-running counter in
+       ``mkh_trk.v``)
+     - ``top_busy_set_bound``, default and minimum
+     - Fails: 3 and 2 misses read memory later than the queue's rate
+   * - Way releases announced in one cycle of eight (``m_ready`` of
+       ``u_rel`` gated the same way)
+     - ``top_busy_set_bound``, minimum
+     - Passes, with the same timing: replays here do not wait for the
+       announcement
+   * - The fill queue's order removed (``fill_allowed`` without the head
+       term in ``mkh_amo_job.v``)
+     - ``top_amo_replace_order``, default and minimum
+     - Fails: atomics complete out of fill order, the fill queue checker's
+       assertions fire, and at the default set one atomic misses the rate
+   * - A replacement refused for want of a victim tracker takes no place in
+       the trackers' queue (``eop_push`` tied to 0 in ``mkh_trk.v``)
+     - ``top_amo_replace_order``, default and minimum
+     - Fails: the atomics wait for the end of the stream (63,562 cycles)
+   * - Replacement hold of 63 cycles (``HOLD_W`` 6 in ``mkh_amo.v``)
+     - ``top_amo_replace_order``, default
+     - Passes: 5,380 cycles against 6,356
+
+The flush, set queue and fill queue bounds are thus within 1.2 to 2 times
+the measurements, so a slowdown smaller than that can pass, as the last row
+and the 15-cycle hold show. Neither the whole-flush check against ``F`` at
+the stated worst case nor the completion bound would have caught any of the
+faults. The completion bound and the waits ``Q`` and ``A`` are still built
+from the whole-transaction term ``X``, which charges every tracker a serial
+memory access, and no fault has been run against them.
 
 Tests
 =====
@@ -516,7 +559,12 @@ Directed tests
        order of their accepted request flits, the *n*-th within
        (*n* + 1) ``R`` + ``P`` of its flit, and every miss must complete
        within the completion bound, which includes the wait ``Q`` in a set's
-       queue.
+       queue. The reads must also keep the set queue's rate of "Manukau-HN
+       interface" (section Bounds), computed from each holder's release and,
+       for each miss and each victim, the AR wait, read, CompAck and snoop
+       answer times seen for its own line. Each miss is paired with the
+       victim whose first snoop has the same rank, and the counts must
+       match.
 
 Far-atomic tests
 ----------------
@@ -565,7 +613,11 @@ Far atomics above, and every line ends with the memory comparison.
        then need replacements, with random memory read latency. Atomic *i*
        must complete within (*i* + 1) times (8 + 2) (300 + 300) + 3,000
        cycles, far ahead of the stream's end, and the atomics must complete
-       in the order of their fills' last read beats.
+       in the order of their fills' last read beats. In that order, each
+       atomic must also complete within the fill queue's rate of
+       "Manukau-HN interface" (section Bounds), with ``Ns`` = 8 and ``Vs``
+       the longest victim life computed from the snoop answers, ready waits
+       and B delays seen for each victim's own line.
    * - ``top_amo_errors``
      - Fill read errors with no entry, a pointer S entry and a clean owner.
        The atomic must end with ``STS_DATA_ERR`` and no change, and a
@@ -857,12 +909,13 @@ table.
        must be snooped in the walk and no other, and the engine must write
        back exactly the 32 home buffer lines. The test reads the flush
        sequencer's state only to split the measured length into drain, home
-       buffer, walk and finish, and checks each against its term of the
-       flush bound of "Manukau-HN interface" (section Bounds). The terms
-       take the work that the flush found (``H``, ``E``, *n_k*, dirty lines,
-       ``Ne``) and, for each victim, the snoop answer, ready waits and B
-       delay seen at the ports for its own line, each of which is within the
-       stated assumption. The snoop send term takes two cycles per snoop
+       buffer, walk and finish, and checks each against the chains of the
+       flush bound of "Manukau-HN interface" (section Bounds). The chains
+       take the work that the flush found (``H``, ``E``, *n_k*, *s_k*, dirty
+       lines, ``Ne``) and, for each victim, the snoop answer, ready waits
+       and B delay seen at the ports for its own line, each of which is
+       within the stated assumption. Entries are put in walk order by their
+       victims' first snoops. The snoop send term takes two cycles per snoop
        plus the walk cycles in which the home held no snoop credit. The whole
        flush must also end within ``F`` at the stated worst case, the other
        held grant's resend after ``DONE`` must be accepted, and memory must

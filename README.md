@@ -161,20 +161,18 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   entry is held (for example during a recall) may name the same line again
   after each hold, since it stays the least recently used. This was found
   by reading and is not tested.
-- The flush steps after the drain are bounded by the work that the flush
-  finds, and `top_flush_bound` checks each step. The home buffer and walk
-  bounds are 1.4 to 2 times what it measures (walk 1,189 cycles against
-  2,337 at the minimum set), so a flush slowed by less than that passes: a walk that rewinds to
-  set 0 fails the test at the default set but passes at the minimum set.
-  The drain is bounded only by the completion bound of the transactions in
-  flight, which stays in the millions of cycles. A granted request is
-  retried by every flush it meets.
-- The set queue wait, the fill queue wait and the request completion bound
-  of the interface are built from a whole-transaction term that charges
-  every tracker a serial memory access, so they are 10^4 to 10^9 times the
-  longest miss that `top_busy_set_bound` measures, and
-  `top_amo_replace_order` checks the fill queue against a limit of its own
-  rather than the stated formula. They catch a request that never
+- The flush steps after the drain, the set queue's rate and the fill
+  queue's rate are bounded by chains over the work found, and
+  `top_flush_bound`, `top_busy_set_bound` and `top_amo_replace_order` check
+  them. The bounds are 1.2 to 2 times what the tests measure, so a slowdown
+  smaller than that passes (a replacement hold of 15 cycles instead of 7
+  passes `top_flush_bound`, one of 63 passes `top_amo_replace_order`). The
+  flush's drain is bounded only by the completion bound of the transactions
+  in flight. A granted request is retried by every flush it meets.
+- The request completion bound and the waits `Q` and `A` of the interface
+  are built from a whole-transaction term that charges every tracker a
+  serial memory access, so they are 10^4 to 10^9 times the longest miss
+  that `top_busy_set_bound` measures. They catch a request that never
   completes, not a slow one.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
