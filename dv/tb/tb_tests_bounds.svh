@@ -170,6 +170,8 @@ longint fb_aw_lines[$];  // writes whose W beats are still to come
 longint fb_b_line[int][$];  // writes waiting for B, by AXI ID
 longint fb_w_line;
 longint fb_htxn_line[int];  // line of each tracker's last snoop or CompData
+longint fb_req_in[int];  // request flit in, by request key
+longint fb_reply_out[int];  // last CompData beat out, by request key
 longint fb_cd_out[int];  // last CompData beat out, by tracker
 longint fb_line_ta[longint];  // per line: CompData out to CompAck in
 longint fb_line_acked[longint];  // per line: CompAck in
@@ -179,6 +181,7 @@ longint fb_line_arwait[longint];
 longint fb_line_tr[longint];  // per line: AR handshake to the last R beat
 longint fb_ar_id_line[int];
 int fb_victim_snoops[longint];  // snoops of victim trackers per line
+int fb_line_snoop_count[longint];
 longint fb_victim_first[longint];  // first snoop of the victim of a line
 longint fb_victim_ts[longint];  // per line: latest answer to a victim snoop
 longint fb_snp_starved;  // walk cycles in which the home held no snoop credit
@@ -212,6 +215,7 @@ always @(posedge clk)
       fb_snp_line[key] = longint'(m_snp_flit[SNP_LINE_LSB+:LINE_W]);
       line = longint'(m_snp_flit[SNP_LINE_LSB+:LINE_W]);
       fb_htxn_line[int'(m_snp_flit[SNP_HTXN_LSB+:TRK_W])] = line;
+      fb_line_snoop_count[line]++;
       if (int'(m_snp_flit[SNP_HTXN_LSB+:TRK_W]) >= NUM_TRK - 2) begin
         fb_victim_snoops[line]++;
         if (!fb_victim_first.exists(line)) fb_victim_first[line] = now;
@@ -220,8 +224,10 @@ always @(posedge clk)
       if (fb_state == 3 || fb_state == 4) fb_walk_snoops[longint'(m_snp_flit[SNP_LINE_LSB+:LINE_W])]++;
     end
     if (m_snp_credit && fb_credit_due.size() > 0) fb_tc = max_long(fb_tc, now - fb_credit_due.pop_front());
+    if (s_req_valid) fb_req_in[req_key(int'(s_req_flit[REQ_SRC_LSB+:AGENT_W]), int'(s_req_flit[REQ_TXN_LSB+:TXN_W]))] = now;
     if (m_dat_valid && m_dat_flit[DATO_BEAT_LSB]) begin
       key = req_key(int'(m_dat_flit[DATO_TGT_LSB+:AGENT_W]), int'(m_dat_flit[DATO_TXN_LSB+:TXN_W]));
+      fb_reply_out[int'(key)] = now;
       if (reqs.exists(int'(key))) begin
         fb_cd_out[int'(m_dat_flit[DATO_HTXN_LSB+:TRK_W])] = now;
         fb_htxn_line[int'(m_dat_flit[DATO_HTXN_LSB+:TRK_W])] = reqs[int'(key)].line;
@@ -325,6 +331,8 @@ function automatic void fb_reset();
   fb_line_tw.delete();
   fb_engine_lines.delete();
   fb_htxn_line.delete();
+  fb_req_in.delete();
+  fb_reply_out.delete();
   fb_cd_out.delete();
   fb_line_ta.delete();
   fb_line_acked.delete();
@@ -334,6 +342,7 @@ function automatic void fb_reset();
   fb_line_tr.delete();
   fb_ar_id_line.delete();
   fb_victim_snoops.delete();
+  fb_line_snoop_count.delete();
   fb_victim_first.delete();
   fb_victim_ts.delete();
   fb_snp_starved = 0;
@@ -827,6 +836,81 @@ task automatic check_fill_rate(longint lines[$], int keys[$], int order[$]);
   if (over) fail($sformatf("%0d atomics completed later than the fill queue's rate allows", over));
 endtask
 
+// LONE REQUESTS
+// One request at a time on a quiet fabric, against the completion bound of a request
+// alone in the slice: the longer of its memory read and its snoops, each with the
+// design's own latency around the agent and memory times seen for its line.
+localparam int LONE_KAR = 8;  // request flit to ARVALID, the unloaded latency target
+localparam int LONE_KR = 8;  // last R beat to the last CompData beat
+localparam int LONE_KS = 8;  // request flit to the first snoop
+localparam int LONE_KSR = 12;  // last snoop answer to the last CompData beat
+localparam int LONE_ROUNDS = 6;
+
+function automatic longint lone_bound(longint line);
+  longint read_path, snoop_path;
+  read_path = 0;
+  snoop_path = 0;
+  if (fb_line_ar.exists(line)) read_path = LONE_KAR + fb_line_arwait[line] + fb_of(fb_line_tr, line) + LONE_KR;
+  if (fb_line_snoop_count.exists(line))
+    snoop_path = LONE_KS + fb_line_snoop_count[line] + fb_snp_starved + fb_of(fb_line_ts, line) + LONE_KSR;
+  return max_long(read_path, snoop_path);
+endfunction
+
+task automatic test_completion_bound();
+  string kinds[5] = '{"ReadShared miss", "ReadOnce miss", "ReadUnique miss", "ReadUnique on a pointer list",
+                      "ReadUnique on a counted entry"};
+  int sharers[$];
+  int key, agent, over;
+  longint line, spent, limit, worst[5], worst_limit[5];
+  mesh_quiet_knobs();
+  over = 0;
+  foreach (worst[i]) begin
+    worst[i] = 0;
+    worst_limit[i] = 0;
+  end
+  for (int round = 0; round < LONE_ROUNDS; round++)
+    for (int kind = 0; kind < 5; kind++) begin
+      // a list of two or more sharers needs two pointers
+      if (kind == 3 && NUM_PTRS < 2) continue;
+      line = fresh_line();
+      agent = other_agent(-1);
+      if (kind == 3) make_sharers(line, 2 + round % (NUM_PTRS - 1), sharers);
+      if (kind == 4) make_sharers(line, NUM_PTRS + 1, sharers);
+      if (kind >= 3) agent = other_agent(sharers[0], sharers.size() > 1 ? sharers[1] : -1);
+      wait_quiet();
+      wait_memory_quiet();
+      wait_cycles(20);
+      fb_reset();
+      fb_on = 1'b1;
+      fb_starve_always = 1'b1;
+      answer_delay = kind >= 3 && round % 2 == 1 ? 60 : 0;  // every other round the snoops take longer than the read
+      key = issue(kind == 1 ? io_agent() : agent, kind == 1 ? REQ_READ_ONCE : kind == 0 ? REQ_READ_SHARED :
+                  REQ_READ_UNIQUE, line);
+      wait_done(key);
+      wait_quiet();
+      answer_delay = 0;
+      fb_on = 1'b0;
+      fb_starve_always = 1'b0;
+      if (!fb_req_in.exists(key) || !fb_reply_out.exists(key)) begin
+        fail($sformatf("lone %s: request or reply not seen at the ports", kinds[kind]));
+        continue;
+      end
+      spent = fb_reply_out[key] - fb_req_in[key];
+      limit = lone_bound(line);
+      if (spent * (worst_limit[kind] + 1) >= worst[kind] * (limit + 1)) begin
+        worst[kind] = spent;
+        worst_limit[kind] = limit;
+      end
+      if (spent > limit) begin
+        over++;
+        fail($sformatf("lone %s on line %h: last CompData beat %0d cycles after the request, bound %0d", kinds[kind],
+                       line, spent, limit));
+      end
+    end
+  foreach (kinds[i]) $display("lone %s: closest %0d cycles of %0d", kinds[i], worst[i], worst_limit[i]);
+  if (NUM_PTRS < 2) $display("lone %s: not run, a list of two sharers needs two pointers", kinds[3]);
+endtask
+
 // TEST SELECTION
 task automatic run_test_bounds(string name, output bit found);
   found = 1'b1;
@@ -834,6 +918,7 @@ task automatic run_test_bounds(string name, output bit found);
     "top_amo_replace_order": test_amo_replace_order();
     "top_flush_bound": test_flush_bound();
     "top_busy_set_bound": test_busy_set_bound();
+    "top_completion_bound": test_completion_bound();
     default: found = 1'b0;
   endcase
 endtask
