@@ -2097,6 +2097,19 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
        the channel with credits it takes ``Nb`` cycles.
 
+The completion bound covers any load. A request alone in the slice (no
+other transaction in flight, its line idle, every output channel holding
+credits) completes much sooner. A ReadShared, ReadUnique or ReadOnce that
+the home answers with CompData sends its last CompData beat within the
+longer of two paths from its request flit:
+
+- memory, 8 + ``Tm`` + ``Tr`` + 8: ``ARVALID`` within 8 cycles (the
+  unloaded latency target), then the AR wait and the read, and the last R
+  beat becomes the last CompData beat within 8;
+- snoops, 8 + *n* + ``Ts`` + 12 for *n* snoops: the first snoop leaves
+  within 8 cycles, one more in every cycle while the home holds a snoop
+  credit, and the last CompData beat leaves within 12 of the last answer.
+
 The wait ``Q`` covers any load. Under a stream of lookups that take ways of
 one set, the set's queue also keeps a rate that follows from its mechanism:
 lookups are accepted in queue order, each takes one of ``NUM_WAYS`` ways and,
@@ -2112,7 +2125,8 @@ these times:
 - the acceptance of lookup *k* - ``NUM_WAYS`` plus ``Hq`` (*k* -
   ``NUM_WAYS``), the time it held its way, plus 10 cycles for the release to
   be announced and the head's pass. For the first ``NUM_WAYS`` lookups this
-  is the release of the *k*-th way by the transactions that held the set.
+  is the *k*-th completion (CompAck and snoop answers in) of the
+  transactions that held the set, plus the same 10 cycles.
 
 A miss reads memory within 4 cycles of its acceptance plus its AR wait.
 ``Vq`` is ``Ve`` below. For a miss, ``Hq`` = 12 + ``Tm`` + ``Tr`` + ``Ta``:
@@ -2132,8 +2146,8 @@ a home-owned line). Fill *n* in data order therefore completes, with its
 result at the requester, within ``Rf`` of the later of its data arrival plus
 4 and the completion of fill *n* - 1, where
 
-``Rf`` = 2 ``P`` + 8 + ``ceil((Ns+1)/2)`` (``Vs`` + 10) + ``Vh`` - 3 ``Tm``
-- ``Tw`` + 24.
+``Rf`` = 2 ``P`` + 8 + ``ceil((Ns+1)/2)`` (``Vs`` + 10) + (``Vh`` - 3
+``Tm`` - ``Tw``) + 24.
 
 The two passes are the replacement's bounce and its retry, 8 is the hold
 between them, the home-owned victim copies and releases the line within
@@ -2231,9 +2245,9 @@ valid entries in walk order (by set), and let *s_k* be the set of entry *k*.
 With every term at its worst (``H`` = ``AMO_LINES``, ``E`` = ``NUM_SETS``
 ``NUM_WAYS`` counted and dirty entries, ``Ne`` = ``NUM_SETS``), ``F`` is
 millions of cycles at the minimum set and more at the others, almost all of
-it in the drain and in the walk over a full directory. The terms after the drain depend on
-the work found and not on the load that came before, so a flush of a lightly
-used directory is short.
+it in the drain and in the walk over a full directory. The terms after the
+drain depend on the work found and not on the load that came before, so a
+flush of a lightly used directory is short.
 
 A request that reaches admission while a flush runs gets RetryAck, whether
 or not it carries ``granted``, and no CreditGrant is sent until the flush

@@ -361,6 +361,16 @@ test's assumptions.
      - 1,795 of 9.6e7
      - 2,882 of 8.5e12
 
+The design's own latencies in these bounds (the flush's 10, 8, 16, 8 and 12
+cycles, the set queue's 8, 10, 10, 4 and 12, the fill queue's 4 and 24, and
+the lone request's 8, 8, 8 and 12) were set from the stage counts of the
+pipelines involved and checked against the measured figures at the three
+sets, and where the two differed the measured latency plus a margin of two
+to five cycles was taken. They were not derived stage by stage from the RTL,
+so a retimed design that adds a stage to one of these paths can fail the
+tests without breaking a requirement, and the constant must then be
+reviewed with the change.
+
 We checked that these bounds can be broken with faults applied to copies of
 ``rtl/`` in the build folder, never to the product. Each ran once, at seed
 1, against the test named.
@@ -565,6 +575,17 @@ Directed tests
        answer times seen for its own line. Each miss is paired with the
        victim whose first snoop has the same rank, and the counts must
        match.
+   * - ``top_completion_bound``
+     - Six rounds of five requests, each alone on a quiet fabric with the
+       memory's default latency: a ReadShared miss, a ReadOnce miss, a
+       ReadUnique miss, a ReadUnique on a pointer list of 2 to
+       ``NUM_PTRS`` sharers (not run at the minimum set, whose one pointer
+       cannot hold two sharers) and a ReadUnique on a counted entry. In
+       every other round the sharers answer 60 cycles late, so the snoops
+       take longer than the read. The last CompData beat must leave within
+       the lone-request bound of "Manukau-HN interface" (section Bounds),
+       with the AR wait, read and snoop answer times seen for the line and
+       the cycles without a snoop credit.
 
 Far-atomic tests
 ----------------
