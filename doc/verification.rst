@@ -312,9 +312,9 @@ Evict bound. A global watchdog fails a test that runs past its cycle limit or
 in which no request completes for 100,000 cycles while some are open.
 
 The table gives the worst measured figure beside each stated bound, from
-``top_flush_bound``, ``top_busy_set_bound`` and ``top_amo_replace_order``
-at seed 1, run through ``dv/regress.sh`` with ``JOBS=3`` as ``make test``
-runs them. The flush rows are cycles of each step against its chain, and the
+``top_flush_bound``, ``top_busy_set_bound``, ``top_amo_replace_order`` and
+``top_completion_bound`` at seed 1, run through ``dv/regress.sh`` with
+``JOBS=3`` as ``make test`` runs them. The flush rows are cycles of each step against its chain, and the
 queue rows the last read or completion against its rate, each taken at the
 work found and the agent and memory times seen (see the tests). The
 completion row compares the longest miss with the completion bound at the
@@ -356,6 +356,10 @@ test's assumptions.
      - 5,282 of 6,333
      - 1,777 of 2,923
      - 4,774 of 6,211
+   * - Lone request, last CompData beat, closest case
+     - 82 of 85
+     - 60 of 62
+     - 273 of 276
    * - Miss behind a held set, against the completion bound
      - 2,854 of 1.5e11
      - 1,795 of 9.6e7
@@ -423,14 +427,22 @@ We checked that these bounds can be broken with faults applied to copies of
    * - Replacement hold of 63 cycles (``HOLD_W`` 6 in ``mkh_amo.v``)
      - ``top_amo_replace_order``, default
      - Passes: 5,380 cycles against 6,356
+   * - The memory port loads AR in one cycle of eight (``rd_room`` gated
+       by a free-running counter in ``mkh_mem_port.v``)
+     - ``top_completion_bound``, default and minimum
+     - Fails: four lone requests each, up to 63 cycles against 59
+   * - Lookups and replays offered in one cycle of eight, as above
+     - ``top_completion_bound``, default
+     - Passes: a lone request takes no replay
 
 The flush, set queue and fill queue bounds are thus within 1.2 to 2 times
-the measurements, so a slowdown smaller than that can pass, as the last row
-and the 15-cycle hold show. Neither the whole-flush check against ``F`` at
-the stated worst case nor the completion bound would have caught any of the
-faults. The completion bound and the waits ``Q`` and ``A`` are still built
-from the whole-transaction term ``X``, which charges every tracker a serial
-memory access, and no fault has been run against them.
+the measurements, and the lone request bound within a few cycles, so a
+slowdown smaller than that margin can pass, as the 15-cycle hold and the
+63-cycle hold show. Neither the whole-flush check against ``F`` at the
+stated worst case nor the completion bound would have caught any of the
+faults. The completion bound under load and the waits ``Q`` and ``A`` are
+still built from the whole-transaction term ``X``, which charges every
+tracker a serial memory access, and no fault has been run against them.
 
 Tests
 =====

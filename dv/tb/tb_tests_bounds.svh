@@ -136,10 +136,11 @@ task automatic test_amo_replace_order();
 endtask
 
 // FLUSH
-// The flush bound is checked step by step. The testbench reads the sequencer's state
-// only to split the measured length into its steps. The agent, mesh and memory times
-// in the formulas are the worst ones seen at the ports during the flush, each within
-// the stated assumption, so the margin left is the design's own.
+// The flush bound is checked step by step, and the testbench reads the sequencer's
+// state only to split the measured length into its steps. Here and in the queue and
+// lone request checks below, the agent, mesh and memory times in the formulas are
+// the ones seen at the ports for each line, each within the stated assumption, so
+// the margin left is the design's own.
 localparam int FLUSH_OWNED = 48;  // dirty owners, one recall and write-back each
 localparam int FLUSH_SHARED = 16;  // one to NUM_PTRS sharers, SnpInv to each
 localparam int FLUSH_COUNTED = 4;  // NUM_PTRS+1 sharers, a broadcast each
@@ -168,7 +169,6 @@ longint fb_line_tw[longint];  // per victim line: last W beat to B
 longint fb_engine_lines[$];  // lines written back while the engine emptied the home buffer
 longint fb_aw_lines[$];  // writes whose W beats are still to come
 longint fb_b_line[int][$];  // writes waiting for B, by AXI ID
-longint fb_w_line;
 longint fb_htxn_line[int];  // line of each tracker's last snoop or CompData
 longint fb_req_in[int];  // request flit in, by request key
 longint fb_reply_out[int];  // last CompData beat out, by request key
@@ -275,7 +275,7 @@ always @(posedge clk)
     if (m_axi_wvalid && m_axi_wready && fb_aw_lines.size() > 0) begin
       fb_line_tm[fb_aw_lines[0]] += waited;
       if (m_axi_wlast) begin
-        fb_w_line = fb_aw_lines.pop_front();
+        void'(fb_aw_lines.pop_front());
         fb_wlast[int'(fb_aw_ids.pop_front())] = now;
       end
     end
@@ -907,8 +907,9 @@ task automatic test_completion_bound();
                        line, spent, limit));
       end
     end
-  foreach (kinds[i]) $display("lone %s: closest %0d cycles of %0d", kinds[i], worst[i], worst_limit[i]);
-  if (NUM_PTRS < 2) $display("lone %s: not run, a list of two sharers needs two pointers", kinds[3]);
+  foreach (kinds[i])
+    if (i == 3 && NUM_PTRS < 2) $display("lone %s: not run, a list of two sharers needs two pointers", kinds[i]);
+    else $display("lone %s: closest %0d cycles of %0d", kinds[i], worst[i], worst_limit[i]);
 endtask
 
 // TEST SELECTION

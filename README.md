@@ -172,8 +172,11 @@ from unknown state) passed on the netlist of `make synth-pnr`.
 - The request completion bound and the waits `Q` and `A` of the interface
   are built from a whole-transaction term that charges every tracker a
   serial memory access, so they are 10^4 to 10^9 times the longest miss
-  that `top_busy_set_bound` measures. They catch a request that never
-  completes, not a slow one.
+  that `top_busy_set_bound` measures. Under load they catch a request that
+  never completes, not a slow one. Only a request alone in the slice
+  (`top_completion_bound`, reads and invalidating ReadUniques) is held to a
+  close bound, and the design latencies of these close bounds were set from
+  measurements with a margin of a few cycles (see the verification plan).
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
