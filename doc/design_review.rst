@@ -7,7 +7,7 @@ and saw only the requirements and the plan. They worked concrete cases through
 it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
 A second review of the revised plan found SR-1 to SR-5. A third review, of
 the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
-fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 to BR-3
+fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 to BR-4
 come from comparing stated bounds with the figures that their tests measure. Every fix
 below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
 that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
@@ -312,3 +312,13 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        misses that keeps the victim trackers busy.
      - ``top_amo_replace_order``, which fails when a replacement takes no
        place in the victim trackers' queue.
+   * - BR-4
+     - The only stated completion bound was the loaded one, over 10^7 cycles
+       at the minimum set, and no test held a request to a close bound, so
+       a slower read or snoop path met it.
+     - medium
+     - "Manukau-HN interface" states the completion of a request alone in
+       the slice as the longer of its memory and snoop paths. The loaded
+       bound is unchanged and stays in the README's known issues.
+     - ``top_completion_bound``, which fails when the memory port loads AR
+       in one cycle of eight.
