@@ -2117,6 +2117,7 @@ when the set is full, one of the two victim trackers. Number the lookups in
 the order of acceptance. Lookup *k* is accepted no later than the latest of
 these times:
 
+- the arrival of its request flit, plus 4 cycles;
 - the acceptance of lookup *k* - 1, plus 8 cycles for the next head's
   replay;
 - the acceptance of lookup *k* - 2 plus ``Vq`` (*k* - 2), the life of the

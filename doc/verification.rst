@@ -366,7 +366,7 @@ test's assumptions.
      - 2,882 of 8.5e12
 
 The design's own latencies in these bounds (the flush's 10, 8, 16, 8 and 12
-cycles, the set queue's 8, 10, 10, 4 and 12, the fill queue's 4 and 24, and
+cycles, the set queue's 4, 8, 10, 10, 4 and 12, the fill queue's 4 and 24, and
 the lone request's 8, 8, 8 and 12) were set from the stage counts of the
 pipelines involved and checked against the measured figures at the three
 sets, and where the two differed the measured latency plus a margin of two
@@ -582,9 +582,9 @@ Directed tests
        (*n* + 1) ``R`` + ``P`` of its flit, and every miss must complete
        within the completion bound, which includes the wait ``Q`` in a set's
        queue. The reads must also keep the set queue's rate of "Manukau-HN
-       interface" (section Bounds), computed from each holder's release and,
-       for each miss and each victim, the AR wait, read, CompAck and snoop
-       answer times seen for its own line. Each miss is paired with the
+       interface" (section Bounds), computed from each holder's release,
+       each miss's request arrival and, for each miss and each victim, the
+       AR wait, read, CompAck and snoop answer times seen for its own line. Each miss is paired with the
        victim whose first snoop has the same rank, and the counts must
        match.
    * - ``top_completion_bound``

@@ -673,7 +673,7 @@ task automatic test_busy_set_bound();
   corner_ar_on = 0;
   fb_on = 1'b0;
   fb_starve_always = 1'b0;
-  check_queue_rate(holder_keys, misses);
+  check_queue_rate(holder_keys, misses, miss_keys);
 
   // ways go to the misses in the order of acceptance, the send of the copy that was not retried
   foreach (misses[i]) begin
@@ -718,14 +718,16 @@ endtask
 
 
 // Once the holders are done, the queue's k-th acceptance is bounded by the latest of
-// three events: the acceptance before it, the end of the victim that took the
-// acceptance two before it (two victim trackers), and the release of the way taken
-// NUM_WAYS acceptances before it, each followed by the design's own latency. Each
+// four events: its request's arrival, the acceptance before it, the end of the victim
+// that took the acceptance two before it (two victim trackers), and the release of
+// the way taken NUM_WAYS acceptances before it, each followed by the design's own
+// latency. Each
 // victim and each way hold takes the agent and memory times seen for its own lines.
 localparam int QUEUE_L1 = 8;  // next head after an acceptance
 localparam int QUEUE_L2 = 10;  // freed victim tracker to the reserved head's acceptance
 localparam int QUEUE_L3 = 10;  // released way to the head's acceptance
 localparam int QUEUE_DAR = 4;  // acceptance to AR valid
+localparam int QUEUE_ARRIVE = 4;  // request flit to acceptance, with a way and a victim tracker free
 localparam int QUEUE_KH = 12;  // a miss's own steps around its read and CompAck
 
 function automatic longint queue_hold(longint line);
@@ -741,10 +743,11 @@ function automatic longint fb_of_int(int counts[longint], longint line);
   return counts.exists(line) ? counts[line] : 0;
 endfunction
 
-task automatic check_queue_rate(int holder_keys[$], longint misses[$]);
+task automatic check_queue_rate(int holder_keys[$], longint misses[$], int miss_keys[$]);
   longint start, read_order[$], victims[$], victim_at[$], accept[$];
   longint due, slack, worst_slack, worst_at, worst_due, done, released[$];
   int place, over;
+  int key_of[longint];
 
   // each holder done, with its CompAck and its owner's answer in, in order
   foreach (holder_keys[i]) begin
@@ -760,6 +763,7 @@ task automatic check_queue_rate(int holder_keys[$], longint misses[$]);
   start = released[0];
 
   // misses in the order of their reads, victims in the order of their first snoop
+  foreach (misses[i]) key_of[misses[i]] = miss_keys[i];
   foreach (misses[i]) begin
     if (!fb_line_ar.exists(misses[i])) continue;
     place = read_order.size();
@@ -782,16 +786,22 @@ task automatic check_queue_rate(int holder_keys[$], longint misses[$]);
     due = released[k < released.size() ? k : released.size() - 1] + QUEUE_L3;
     if (k >= NUM_WAYS) due = accept[k-NUM_WAYS] + queue_hold(read_order[k-NUM_WAYS]) + QUEUE_L3;
     if (k >= 1) due = max_long(due, accept[k-1] + QUEUE_L1);
+    if (fb_req_in.exists(key_of[read_order[k]])) due = max_long(due, fb_req_in[key_of[read_order[k]]] + QUEUE_ARRIVE);
     if (k >= 2 && k - 2 < victims.size()) due = max_long(due, accept[k-2] + queue_victim(victims[k-2]) + QUEUE_L2);
     accept.push_back(due);
     due += QUEUE_DAR + fb_of(fb_line_arwait, read_order[k]);
     slack = due - fb_line_ar[read_order[k]];
-    if (slack < worst_slack || worst_slack < 0) begin
+    if (k == 0 || slack < worst_slack) begin
       worst_slack = slack;
       worst_at = fb_line_ar[read_order[k]] - start;
       worst_due = due - start;
     end
-    if (slack < 0) over++;
+    if (slack < 0) begin
+      over++;
+      if (over <= 5)
+        $display("  miss %0d of the queue read memory %0d cycles after the first holder was done, %0d past its bound", k,
+                 fb_line_ar[read_order[k]] - start, -slack);
+    end
   end
   $display("held set: %0d misses, last read %0d cycles after the first holder was done, bound %0d; closest %0d of %0d",
            read_order.size(), fb_line_ar[read_order[$]] - start, accept[$] + QUEUE_DAR - start, worst_at, worst_due);
