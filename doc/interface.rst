@@ -2097,11 +2097,81 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
        the channel with credits it takes ``Nb`` cycles.
 
+The completion bound covers any load. A request alone in the slice (no
+other transaction in flight, its line idle, every output channel holding
+credits) completes much sooner. A ReadShared, ReadUnique or ReadOnce that
+the home answers with CompData sends its last CompData beat within the
+longer of two paths from its request flit:
+
+- memory, 8 + ``Tm`` + ``Tr`` + 8: ``ARVALID`` within 8 cycles (the
+  unloaded latency target), then the AR wait and the read, and the last R
+  beat becomes the last CompData beat within 8;
+- snoops, 8 + *n* + ``Ts`` + 12 for *n* snoops: the first snoop leaves
+  within 8 cycles, one more in every cycle while the home holds a snoop
+  credit, and the last CompData beat leaves within 12 of the last answer.
+
+The wait ``Q`` covers any load. Under a stream of lookups that take ways of
+one set, the set's queue also keeps a rate that follows from its mechanism:
+lookups are accepted in queue order, each takes one of ``NUM_WAYS`` ways and,
+when the set is full, one of the two victim trackers. Number the lookups in
+the order of acceptance. Lookup *k* is accepted no later than the latest of
+these times:
+
+- the arrival of its request flit, plus 4 cycles;
+- the acceptance of lookup *k* - 1, plus 8 cycles for the next head's
+  replay;
+- the acceptance of lookup *k* - 2 plus ``Vq`` (*k* - 2), the life of the
+  victim it created, plus 10 cycles for the freed victim tracker to reach the
+  reserved head and its pass;
+- the acceptance of lookup *k* - ``NUM_WAYS`` plus ``Hq`` (*k* -
+  ``NUM_WAYS``), the time it held its way, plus 10 cycles for the release to
+  be announced and the head's pass. For the first ``NUM_WAYS`` lookups this
+  is the *k*-th completion (CompAck and snoop answers in) of the
+  transactions that held the set, plus the same 10 cycles.
+
+A miss reads memory within 4 cycles of its acceptance plus its AR wait.
+``Vq`` is ``Ve`` below. For a miss, ``Hq`` = 12 + ``Tm`` + ``Tr`` + ``Ta``:
+12 cycles of its own (acceptance to AR, last R beat to CompData, CompAck to
+release) and its AR wait, read and CompAck. The latencies hold while only the
+queue's head and the victim trackers send tracker ops, as in a stream to one
+set. With other tracker ops each of the three grows by up to ``P``.
+
+The wait ``A`` likewise covers any load. Under a stream of misses to ``Ns``
+full sets that keeps both victim trackers busy, fills that wait for a home
+buffer line also keep a rate. Fills are served in the order in which their
+data arrived (the last R beat), and each needs a replacement. The
+replacement waits in the victim trackers' queue behind at most one lookup
+per set of the stream, and each tracker frees within ``Vs`` + 10, where
+``Vs`` is the longest life of a victim in the stream (``Ve``, or ``Vh`` for
+a home-owned line). Fill *n* in data order therefore completes, with its
+result at the requester, within ``Rf`` of the later of its data arrival plus
+4 and the completion of fill *n* - 1, where
+
+``Rf`` = 2 ``P`` + 8 + ``ceil((Ns+1)/2)`` (``Vs`` + 10) + (``Vh`` - 3
+``Tm`` - ``Tw``) + 24.
+
+The two passes are the replacement's bounce and its retry, 8 is the hold
+between them, the home-owned victim copies and releases the line within
+``Vh`` less its memory write, and 24 cycles take the line to the result at
+the requester (fill job, issue, ALU and reply). These figures depend on the
+latency of the far-atomic engine's job unit, which also sets ``Jc``.
+
 A flush (see "Manukau-HN registers", section Flush) waits only for trackers
 and memory, never for an agent to resend a granted request, because admission
 retries every request that arrives while it runs. Its length from the
-``START`` write to ``DONE`` is bounded by ``F`` below, where ``AMO_LINES`` =
-32 is the size of the home buffer.
+``START`` write to ``DONE`` is bounded by ``F`` below. The bound counts the
+work that the flush finds:
+
+- ``H`` home buffer lines resident when the drain ends, at most
+  ``AMO_LINES`` = 32.
+- ``E`` valid directory entries when the walk starts, at most ``NUM_SETS``
+  ``NUM_WAYS``. Entry *k* needs *n_k* snoops (1 for an owner, one per listed
+  sharer, ``NUM_CA`` for a counted entry) and is dirty when its owner
+  returns data.
+- ``Ne`` Evicts reaching the home during the walk.
+
+The agent, mesh and memory figures are the assumptions above. The design's
+own step times are constants.
 
 .. list-table::
    :header-rows: 1
@@ -2110,28 +2180,75 @@ retries every request that arrives while it runs. Its length from the
    * - Term
      - Bound
      - Derivation
+   * - ``Pf``
+     - 12
+     - One pass during a flush. Only the two victim trackers send tracker
+       ops (two each ahead), and the pass has five stages.
+   * - ``Ve`` (*k*)
+     - 10 + 2 *n_k* (``Tc`` + 1) + ``Ts``, plus 8 + 3 ``Tm`` + ``Tw`` if
+       dirty
+     - One walk victim from creation to free. It takes 10 cycles of its own
+       for the snoop job, the answer summary and the free. The two victim
+       jobs alternate on the snoop channel, so each snoop leaves within two
+       cycles while the home holds a snoop credit, and within 2 (``Tc`` + 1)
+       in any case. The write of a dirty line adds 8 cycles of its own
+       (request, two W beats, B to free) to its handshakes and its B.
+   * - ``Vh``
+     - 16 + ``Jc`` + 3 ``Tm`` + ``Tw``
+     - One home-owned victim. ``Jc`` = 8 is the copy and release job of the
+       far-atomic engine.
    * - ``Fd``
-     - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V``
+     - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V`` + ``P`` + 8
      - Drain. Admission gives no request a tracker, so the trackers busy at
        ``START`` finish within the completion bound of their requests, and
-       the victims they created within ``V`` after that.
+       the victims they created within ``V`` after that. The drain ends
+       within ``P`` + 8 of the last snoop answer, data beat or memory
+       response of these transactions.
    * - ``Fh``
-     - ``AMO_LINES`` (``V`` + ``P`` + 8)
-     - Home buffer. One replacement op at a time, each through a pass and a
-       hold of 8 cycles, then a victim tracker that writes the line back. A
-       replacement that finds no free victim tracker is tried again after the
-       hold, and one frees within ``V``.
+     - ``H`` (``Pf`` + 9) + ``H`` (``Vh`` + ``Pf`` + 10) / 2 + ``Vh`` +
+       ``Pf`` + 18
+     - Home buffer, worst case of the chain below. One replacement op at a
+       time, each through a pass and a hold of 8 cycles. The two victim
+       trackers write the lines back, and a replacement refused for want of
+       one is served first when one frees.
    * - ``Fw``
-     - 2 ``NUM_SETS`` + ``NUM_SETS`` ``NUM_WAYS`` (``V`` + 2 ``P``)
-     - Walk. Without valid entries a flush op issues at least every other
-       cycle, because only Evicts compete for the directory. Every valid
-       entry adds the wait for a victim tracker (one frees within ``V``), the
-       pass that takes the entry, and the rewind behind it with the victim
-       trackers' own passes.
+     - ``NUM_SETS`` + 2 ``Ne`` + ``E`` (12 + ``Ve`` / 2) + 16
+     - Walk, worst case of the chain below. A flush op issues in every
+       cycle that no Evict takes, and each Evict costs at most two. Every
+       valid entry adds its op's pass and one rewind, and waits for a victim
+       tracker.
+   * - ``Ff``
+     - max ``Ve`` + 8
+     - Finish. The last victims of the walk.
    * - ``F``
-     - ``Fd`` + ``Fh`` + ``Fw`` + ``V`` + 16
-     - Whole flush. The last victims of the walk, and the sequencer's
-       sampling, which takes up to three cycles in each of its states.
+     - ``Fd`` + ``Fh`` + ``Fw`` + ``Ff``
+     - Whole flush. Each term includes the sequencer's sampling, up to three
+       cycles in each of its states.
+
+The steps after the drain are bounded more closely by chains over the work
+found. Number the home buffer lines in the order of their write-backs and the
+valid entries in walk order (by set), and let *s_k* be the set of entry *k*.
+
+- Replacement *k* creates its victim no later than the latest of: the end of
+  the drain plus ``Pf`` + 2; the creation of replacement *k* - 1 plus
+  ``Pf`` + 9 (its pass, result and hold); the creation of replacement *k* - 2
+  plus its ``Vh`` plus ``Pf`` + 10 (the freed tracker, the hold and a pass).
+  The home buffer step ends within 8 of the latest end (creation plus
+  ``Vh``) of its victims.
+- Entry *k* gets its victim no later than the latest of: the start of the
+  walk plus 2 ``Ne`` + *s_k* + 6; the victim of entry *k* - 1 plus *s_k* -
+  *s_(k-1)* + 6; the victim of entry *k* - 2 plus its ``Ve`` plus 12 (the
+  freed tracker and a rewind). The walk ends within ``NUM_SETS`` - 1 -
+  *s_last* + 16 of the last victim's creation.
+- ``DONE`` is set within 8 of the later of the walk's end and the latest
+  end (creation plus ``Ve``) of its victims.
+
+With every term at its worst (``H`` = ``AMO_LINES``, ``E`` = ``NUM_SETS``
+``NUM_WAYS`` counted and dirty entries, ``Ne`` = ``NUM_SETS``), ``F`` is
+millions of cycles at the minimum set and more at the others, almost all of
+it in the drain and in the walk over a full directory. The terms after the
+drain depend on the work found and not on the load that came before, so a
+flush of a lightly used directory is short.
 
 A request that reaches admission while a flush runs gets RetryAck, whether
 or not it carries ``granted``, and no CreditGrant is sent until the flush

@@ -311,6 +311,139 @@ follow from the mesh and memory settings of the test). Evicts are held to the
 Evict bound. A global watchdog fails a test that runs past its cycle limit or
 in which no request completes for 100,000 cycles while some are open.
 
+The table gives the worst measured figure beside each stated bound, from
+``top_flush_bound``, ``top_busy_set_bound``, ``top_amo_replace_order`` and
+``top_completion_bound`` at seed 1, run through ``dv/regress.sh`` with
+``JOBS=3`` as ``make test`` runs them. The flush rows are cycles of each step against its chain, and the
+queue rows the last read or completion against its rate, each taken at the
+work found and the agent and memory times seen (see the tests). The
+completion row compares the longest miss with the completion bound at the
+test's assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Bound
+     - Default
+     - Minimum
+     - Maximum
+   * - Flush drain, after the last answer
+     - 7 of 144
+     - 7 of 48
+     - 7 of 272
+   * - Flush home buffer
+     - 634 of 944
+     - 632 of 950
+     - 632 of 929
+   * - Flush walk
+     - 6,266 of 7,638
+     - 1,189 of 1,837
+     - 8,526 of 12,156
+   * - Flush finish
+     - 3 of 8
+     - 29 of 668
+     - 3 of 664
+   * - Whole flush, against ``F`` at the stated worst case
+     - 7,404 of 1.8e9
+     - 2,175 of 4.5e6
+     - 9,492 of 4.1e10
+   * - Set queue rate, last read after the first holder is done
+     - 3,335 of 4,152
+     - 1,513 of 1,628
+     - 3,450 of 4,306
+   * - Fill queue rate, last atomic from its send
+     - 5,282 of 6,333
+     - 1,777 of 2,923
+     - 4,774 of 6,211
+   * - Lone request, last CompData beat, closest case
+     - 82 of 85
+     - 60 of 62
+     - 273 of 276
+   * - Miss behind a held set, against the completion bound
+     - 2,854 of 1.5e11
+     - 1,795 of 9.6e7
+     - 2,882 of 8.5e12
+
+The design's own latencies in these bounds (the flush's 10, 8, 16, 8 and 12
+cycles, the set queue's 4, 8, 10, 10, 4 and 12, the fill queue's 4 and 24, and
+the lone request's 8, 8, 8 and 12) were set from the stage counts of the
+pipelines involved and checked against the measured figures at the three
+sets, and where the two differed the measured latency plus a margin of two
+to five cycles was taken. They were not derived stage by stage from the RTL,
+so a retimed design that adds a stage to one of these paths can fail the
+tests without breaking a requirement, and the constant must then be
+reviewed with the change.
+
+We checked that these bounds can be broken with faults applied to copies of
+``rtl/`` in the build folder, never to the product. Each ran once, at seed
+1, against the test named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - Fault
+     - Test, set
+     - Result
+   * - The flush walk rewinds to set 0 instead of the set that asked again
+       (``walk_set_reg <= rres_set`` made ``{SET_W{1'b0}}`` in
+       ``mkh_ras_seq.v``)
+     - ``top_flush_bound``, minimum
+     - Fails: walk 1,935 cycles against 1,746, and the finish after it
+   * - Same
+     - ``top_flush_bound``, default
+     - Fails: walk 80,042 cycles against 7,473
+   * - The far-atomic engine's replacement hold is 31 cycles instead of 7
+       (``HOLD_W`` 3 made 5 in ``mkh_amo.v``)
+     - ``top_flush_bound``, minimum
+     - Fails: home buffer 1,184 cycles against 939
+   * - The same hold is 15 cycles (``HOLD_W`` 4)
+     - ``top_flush_bound``, minimum
+     - Passes: home buffer 683 cycles against 918
+   * - The set queue's order removed (``bw_held`` tied to 0 in
+       ``mkh_trk.v``)
+     - ``top_busy_set_bound``, minimum
+     - Fails: a miss took a way ahead of an older waiting miss
+   * - Lookups and replays offered to the directory in one cycle of eight
+       (``req_lo`` of ``u_top`` gated by a free-running counter in
+       ``mkh_trk.v``)
+     - ``top_busy_set_bound``, default and minimum
+     - Fails: 3 and 2 misses read memory later than the queue's rate
+   * - Way releases announced in one cycle of eight (``m_ready`` of
+       ``u_rel`` gated the same way)
+     - ``top_busy_set_bound``, minimum
+     - Passes, with the same timing: replays here do not wait for the
+       announcement
+   * - The fill queue's order removed (``fill_allowed`` without the head
+       term in ``mkh_amo_job.v``)
+     - ``top_amo_replace_order``, default and minimum
+     - Fails: atomics complete out of fill order, the fill queue checker's
+       assertions fire, and at the default set one atomic misses the rate
+   * - A replacement refused for want of a victim tracker takes no place in
+       the trackers' queue (``eop_push`` tied to 0 in ``mkh_trk.v``)
+     - ``top_amo_replace_order``, default and minimum
+     - Fails: the atomics wait for the end of the stream (63,562 cycles)
+   * - Replacement hold of 63 cycles (``HOLD_W`` 6 in ``mkh_amo.v``)
+     - ``top_amo_replace_order``, default
+     - Passes: 5,380 cycles against 6,356
+   * - The memory port loads AR in one cycle of eight (``rd_room`` gated
+       by a free-running counter in ``mkh_mem_port.v``)
+     - ``top_completion_bound``, default and minimum
+     - Fails: four lone requests each, up to 63 cycles against 59
+   * - Lookups and replays offered in one cycle of eight, as above
+     - ``top_completion_bound``, default
+     - Passes: a lone request takes no replay
+
+The flush, set queue and fill queue bounds are thus within 1.2 to 2 times
+the measurements, and the lone request bound within a few cycles, so a
+slowdown smaller than that margin can pass, as the 15-cycle hold and the
+63-cycle hold show. Neither the whole-flush check against ``F`` at the
+stated worst case nor the completion bound would have caught any of the
+faults. The completion bound under load and the waits ``Q`` and ``A`` are
+still built from the whole-transaction term ``X``, which charges every
+tracker a serial memory access, and no fault has been run against them.
+
 Tests
 =====
 
@@ -448,7 +581,23 @@ Directed tests
        order of their accepted request flits, the *n*-th within
        (*n* + 1) ``R`` + ``P`` of its flit, and every miss must complete
        within the completion bound, which includes the wait ``Q`` in a set's
-       queue.
+       queue. The reads must also keep the set queue's rate of "Manukau-HN
+       interface" (section Bounds), computed from each holder's release,
+       each miss's request arrival and, for each miss and each victim, the
+       AR wait, read, CompAck and snoop answer times seen for its own line. Each miss is paired with the
+       victim whose first snoop has the same rank, and the counts must
+       match.
+   * - ``top_completion_bound``
+     - Six rounds of five requests, each alone on a quiet fabric with the
+       memory's default latency: a ReadShared miss, a ReadOnce miss, a
+       ReadUnique miss, a ReadUnique on a pointer list of 2 to
+       ``NUM_PTRS`` sharers (not run at the minimum set, whose one pointer
+       cannot hold two sharers) and a ReadUnique on a counted entry. In
+       every other round the sharers answer 60 cycles late, so the snoops
+       take longer than the read. The last CompData beat must leave within
+       the lone-request bound of "Manukau-HN interface" (section Bounds),
+       with the AR wait, read and snoop answer times seen for the line and
+       the cycles without a snoop credit.
 
 Far-atomic tests
 ----------------
@@ -497,7 +646,11 @@ Far atomics above, and every line ends with the memory comparison.
        then need replacements, with random memory read latency. Atomic *i*
        must complete within (*i* + 1) times (8 + 2) (300 + 300) + 3,000
        cycles, far ahead of the stream's end, and the atomics must complete
-       in the order of their fills' last read beats.
+       in the order of their fills' last read beats. In that order, each
+       atomic must also complete within the fill queue's rate of
+       "Manukau-HN interface" (section Bounds), with ``Ns`` = 8 and ``Vs``
+       the longest victim life computed from the snoop answers, ready waits
+       and B delays seen for each victim's own line.
    * - ``top_amo_errors``
      - Fill read errors with no entry, a pointer S entry and a clean owner.
        The atomic must end with ``STS_DATA_ERR`` and no change, and a
@@ -810,24 +963,29 @@ table.
        flush, scrub paused during the second flush, and traffic after each
        flush.
    * - ``top_flush_bound``
-     - Random traffic with atomics leaves entries and home buffer lines. A
-       burst of high-class reads against a 300-cycle memory fills the
-       trackers, and one agent keeps the CreditGrants of its retried reads
-       unused. ``START`` comes while the trackers are busy and two of those
-       grants are held. Eight new reads and one held grant's resend during
-       the flush must get RetryAck. The flush, from ``START`` to the
-       interrupt, must end within ``F`` of "Manukau-HN interface" (section
-       Bounds) while the other held grant stays unused, and that grant's
-       resend after ``DONE`` must be accepted, and memory must equal the
-       model afterwards. Each request sent during the
-       flush must complete within ``F`` + ``Gh`` + (``C`` + 1) (``X`` +
-       ``Y`` + ``P``) of its send, with *j* its place at its last RetryAck.
-       The same test on the design before that section was written, whose
-       drain waited for the grant, stopped at the cycle watchdog (run once
-       at the minimum set, seed 1). ``F`` is far above the measured lengths
-       (1,958 cycles against 13,597,770 at the minimum set, 6,518 against
-       some 4.5e10 at the default set), so the test catches a flush that
-       does not end, through the watchdog, rather than a slow one.
+     - The test fills the home buffer with atomics and leaves 48 dirty
+       owners, 16 pointer lists of 1 to ``NUM_PTRS`` sharers and 4 counted
+       entries. A burst of high-class reads against a 300-cycle memory fills
+       the trackers, and one agent keeps the CreditGrants of its retried
+       reads unused. ``START`` comes while the trackers are busy and two of
+       those grants are held. Eight new reads and one held grant's resend
+       during the flush must get RetryAck. Every line cached at ``START``
+       must be snooped in the walk and no other, and the engine must write
+       back exactly the 32 home buffer lines. The test reads the flush
+       sequencer's state only to split the measured length into drain, home
+       buffer, walk and finish, and checks each against the chains of the
+       flush bound of "Manukau-HN interface" (section Bounds). The chains
+       take the work that the flush found (``H``, ``E``, *n_k*, *s_k*, dirty
+       lines, ``Ne``) and, for each victim, the snoop answer, ready waits
+       and B delay seen at the ports for its own line, each of which is
+       within the stated assumption. Entries are put in walk order by their
+       victims' first snoops. The snoop send term takes two cycles per snoop
+       plus the walk cycles in which the home held no snoop credit. The whole
+       flush must also end within ``F`` at the stated worst case, the other
+       held grant's resend after ``DONE`` must be accepted, and memory must
+       equal the model afterwards. Each request sent during the flush must
+       complete within ``F`` + ``Gh`` + (``C`` + 1) (``X`` + ``Y`` + ``P``)
+       of its send, with *j* its place at its last RetryAck.
    * - ``top_reset_mid_flush``
      - Three resets 5 to ``NUM_SETS`` cycles after ``START`` under traffic,
        every register at its reset value afterwards, traffic, and a whole

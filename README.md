@@ -161,10 +161,22 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   entry is held (for example during a recall) may name the same line again
   after each hold, since it stays the least recently used. This was found
   by reading and is not tested.
-- The flush bound stated in the interface is far above what
-  `top_flush_bound` measures (1,958 cycles against 13.6 million at the
-  minimum set), so the test catches a flush that never ends rather than a
-  slow one. A granted request is retried by every flush it meets.
+- The flush steps after the drain, the set queue's rate and the fill
+  queue's rate are bounded by chains over the work found, and
+  `top_flush_bound`, `top_busy_set_bound` and `top_amo_replace_order` check
+  them. The bounds are 1.2 to 2 times what the tests measure, so a slowdown
+  smaller than that passes (a replacement hold of 15 cycles instead of 7
+  passes `top_flush_bound`, one of 63 passes `top_amo_replace_order`). The
+  flush's drain is bounded only by the completion bound of the transactions
+  in flight. A granted request is retried by every flush it meets.
+- The request completion bound and the waits `Q` and `A` of the interface
+  are built from a whole-transaction term that charges every tracker a
+  serial memory access, so they are 10^4 to 10^9 times the longest miss
+  that `top_busy_set_bound` measures. Under load they catch a request that
+  never completes, not a slow one. Only a request alone in the slice
+  (`top_completion_bound`, reads and invalidating ReadUniques) is held to a
+  close bound, and the design latencies of these close bounds were set from
+  measurements with a margin of a few cycles (see the verification plan).
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
