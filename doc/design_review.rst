@@ -295,8 +295,11 @@ no one-request-at-a-time state machine sits where throughput is specified.
        in the lookup stage while the table holds a job of its line. A fill
        can take a line every third cycle.
      - ``mkh_amo_job_sva`` in the atomic tests (``top_amo_*``) and the random
-       tests. None of them yet holds a copy behind atomics in flight while
-       fills pass it.
+       tests, and ``top_amo_miss_stream`` for the fill rate.
+       ``top_amo_copy_behind_queue`` sends fills past a recalled line with a
+       long queue, but it passes on the serial job unit as well, because a
+       recall asks for its copy only once it heads the line's queue. No test
+       yet holds a copy in its entry while fills pass it.
    * - BR-1
      - The stated flush bound was about 7,000 times the measured flush at
        the minimum set (13.6 million cycles against 1,958), because every
