@@ -1,10 +1,10 @@
 -- SIZES
 
 const
-  LINE_COUNT: 4;       -- all in one set
+  LINE_COUNT: 5;       -- all in one set
   WAY_COUNT: 2;
   REQ_TRK_COUNT: 3;
-  VIC_TRK_COUNT: 1;
+  VIC_TRK_COUNT: 2;
 
 type
   Line: scalarset(LINE_COUNT);
@@ -490,6 +490,16 @@ begin
       trk[t].state := T_PEND;
     end;
   else
+    -- The victim tracker reservation is left out, which needs this.
+    if d4.bounce = B_NO_VICTIM then
+      if trk[t].queued then
+        if trk[t].chained then
+          error "a lookup behind the head waits for a victim tracker";
+        end;
+      elsif !queue_empty() then
+        error "a lookup outside the set queue waits for a victim tracker";
+      end;
+    end;
     if !trk[t].queued then
       join_queue(t);
     end;
