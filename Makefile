@@ -88,7 +88,7 @@ mutants:
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
 
 # MODELS (outside CI)
-MODELS := protocol pipeline
+MODELS := protocol pipeline pipeline-live setq
 
 model: $(addprefix model-,$(MODELS))
 
@@ -98,10 +98,20 @@ MODEL_THREADS ?= 4
 MODEL_TIMEOUT ?= 300
 RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules off
 
+# The liveness pass runs in one thread, so the pipeline model runs at full size
+# with its drain property off and again at a smaller size with it on. A size
+# edit is one sed substitution, and a run fails if it changes no line.
+MODEL_SOURCE_pipeline-live := pipeline
+MODEL_EDIT_pipeline := s/^\(  DRAIN_CHECK:\).*/\1 false;/
+MODEL_EDIT_pipeline-live := s/^\(  LINE_COUNT:\).*/\1 2;/
+
 model-%:
 	@command -v rumur >/dev/null || { echo "FAIL model-$*: rumur is not installed (Debian package rumur)"; exit 1; }
 	@mkdir -p $(BUILD)/model
-	rumur $(RUMUR_FLAGS) --output $(BUILD)/model/$*.c model/$*.m
+	sed -e '$(MODEL_EDIT_$*)' model/$(or $(MODEL_SOURCE_$*),$*).m >$(BUILD)/model/$*.m
+	@test -z '$(MODEL_EDIT_$*)' || ! cmp -s model/$(or $(MODEL_SOURCE_$*),$*).m $(BUILD)/model/$*.m \
+	  || { echo "FAIL model-$*: the size edit changed no line"; exit 1; }
+	rumur $(RUMUR_FLAGS) --output $(BUILD)/model/$*.c $(BUILD)/model/$*.m
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
 	$(call step,model-$*,timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*)
 
