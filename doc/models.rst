@@ -2,7 +2,7 @@ Protocol and pipeline models
 ============================
 
 We model-check the coherence protocol and the directory pipeline with Rumur
-before their RTL is written. There are two Murphi models, both in ``model/``:
+before their RTL is written. There are three Murphi models, all in ``model/``:
 
 - ``protocol.m`` holds the messages. Every agent is a state machine, the home
   is the directory plus one tracker and one wait chain per line, and a
@@ -10,30 +10,52 @@ before their RTL is written. There are two Murphi models, both in ``model/``:
 - ``pipeline.m`` holds the directory pipeline cycle by cycle, with the RAM
   row, stages D0 to D4, the forwarding window, busy-way claims, the tracker
   CAM, the victim trackers, home-owned entries and home buffer replacements.
+- ``setq.m`` holds the same pipeline cut down to the set queue, which decides
+  which lookup gets a way in a fully busy set.
 
-Before the far atomics were added, neither model found a counterexample
-against the architecture. With the atomics, the models showed four gaps in the
+Before the far atomics were added, neither of the first two models found a
+counterexample against the architecture. With the atomics, the models showed four gaps in the
 atomic text of the architecture, which are listed under Findings. The
 architecture has since closed each of them, partly with other rules than the
 ones we first modelled, and both models now follow its current text. Where the
 architecture was silent we had to choose, and those choices are listed per
-model.
+model. The set queue model found one more gap, in the replay rule of the
+queue head, which is also listed under Findings.
 
 Running the models
 ------------------
 
-``make model`` runs both. It is not part of CI. Each model is translated to C,
-compiled and run, and a run that reports an error, a failed liveness property,
-an unreached cover, a deadlock or that passes five minutes fails. The limit
-is ``MODEL_TIMEOUT`` (300 seconds), and the steps are::
+``make model`` runs four checks, ``model-protocol``, ``model-pipeline``,
+``model-pipeline-live`` and ``model-setq``. It is not part of CI. Each model
+is copied to ``build/model``, translated to C, compiled and run, and a run
+that reports an error, a failed liveness property, an unreached cover, a
+deadlock or that passes five minutes fails. The limit is ``MODEL_TIMEOUT``
+(300 seconds), and the steps are::
 
    mkdir -p build/model
+   sed -e '' model/protocol.m >build/model/protocol.m
    rumur --threads 4 --pack-state off --scalarset-schedules off \
-         --output build/model/protocol.c model/protocol.m
+         --output build/model/protocol.c build/model/protocol.m
    cc -O2 -mcx16 -o build/model/protocol build/model/protocol.c -lpthread
    timeout 300 build/model/protocol
 
-and the same for ``pipeline``. Rumur comes from the Debian package
+and the same for the others. The pipeline model is too large for its
+liveness pass to finish in time, so it runs twice from the same file:
+
+- ``model-pipeline`` runs it at full size with ``DRAIN_CHECK`` set to false.
+  The drain property is then true in every state, so the liveness pass has
+  nothing to prove. Every invariant, the deadlock check and every cover are
+  checked at full size.
+- ``model-pipeline-live`` runs it with ``LINE_COUNT`` set to 2 and the
+  drain property on, so liveness is proved at that smaller size only. Both
+  lines then fit in the two ways, so no miss creates a victim, and only
+  home buffer replacements do. The cover of a miss in D3 behind a
+  replacement needs a third line and is true at once at two lines, so it
+  counts only in ``model-pipeline``.
+
+The copy step applies these edits (``MODEL_EDIT_pipeline`` and
+``MODEL_EDIT_pipeline-live`` in the Makefile), and a run whose edit changes
+no line fails. Rumur comes from the Debian package
 ``rumur``. The settings trade memory and the readability of traces for
 speed, as Rumur describes them. We did not time them against the defaults.
 
@@ -376,6 +398,13 @@ home buffer, and an atomic bound to a resident line.
 Left out
 ~~~~~~~~
 
+- Liveness at full size. The drain property is proved only at two lines
+  (``model-pipeline-live``), where no miss victimizes a line. With three
+  lines the search alone takes some 225 s with three threads on the loaded
+  machine, and the liveness pass took 475 s in one thread when we last ran
+  it at full size. We also tried one victim tracker instead, which did not
+  shrink the search (past 3.2 million states when we stopped it), and one
+  request tracker or one agent, which leave replacement covers unreached.
 - Two requests of one agent at a time, and two atomics at a time. In the
   ``make model`` run an agent has one request outstanding (``ONE_REQUEST``)
   and one atomic is outstanding in the slice (``ONE_ATOMIC``). An atomic's
@@ -398,6 +427,8 @@ Left out
 - The reservation of a freed victim tracker for the oldest tracker bounced
   for lack of one, and the set reservation that is out of the build (review
   finding TR-1).
+- The set queues. A lookup bounced for want of a way or a victim tracker
+  replays freely here. The queues are in ``setq.m``.
 - D0 priority. Sources are chosen freely, which covers the stated order.
 - The hold between two replacements. Any number of cycles may pass.
 - Owned entries and snoops. They are in the protocol model.
@@ -419,6 +450,102 @@ Decisions
 - A replacement whose line is no longer home owned, for example because a
   recall has taken it, is refused like a held one.
 
+Set queue model
+---------------
+
+Contents
+~~~~~~~~
+
+``setq.m`` holds the directory pipeline of ``pipeline.m`` with the set queue
+added and everything else cut away that does not decide who gets a way. It
+has one set of two ways, five lines, three request trackers and two victim
+trackers. Three request trackers are the fewest at which a lookup can wait
+while both ways are held, and the fifth line lets two live victims leave a
+lookup without a victim tracker.
+
+An entry is a valid bit and a tag. Trackers are admitted on any line at any
+time, as a ReadShared-type lookup (a miss allocates) or as a ReadOnce (a miss
+takes no way and is never held back). A hit of either kind claims its way.
+Trackers, victims and line chains behave as in ``pipeline.m``, and a victim
+completes at any time.
+
+The set queue follows the architecture:
+
+- A lookup bounced with ``BNC_SET_BUSY`` or ``BNC_NO_VICTIM`` joins the queue
+  in D4 behind its tail, unless its tracker waits there already.
+- D1 asks whether another tracker heads the queue and whether the op's own
+  tracker waits in it. D2 adds the joins of the ops in the window (the two
+  results before and the one in D4), and D3 adds the join of the op in D4.
+  D3 bounces a way-claiming lookup when another tracker heads the queue, or
+  when the window holds a join and its own tracker waits in no queue.
+- The head is the waiting tracker whose predecessor no longer waits, and an
+  accepted lookup leaves the queue.
+- Only the head replays, once it has become the head (joining as the head
+  counts) or once a way or a victim tracker has freed since its last issue.
+
+A tracker with a way locked releases it when it completes, and a victim
+releases its victim tracker. Both are announced to the queue in the same
+step.
+
+Checks:
+
+- the row that every op sees in D3 equals the ghost directory, with no line
+  in two ways,
+- a lookup that takes a way is the head of the queue, or the queue is empty
+  (error "a lookup takes a way while the set queue waits" or "a lookup
+  behind the head of the set queue takes a way"),
+- no way is locked by two trackers, no line is locked by two trackers, and a
+  locked way still holds its line,
+- a victim's line never matches a locked tracker, and no two live victims
+  share a line,
+- the queue has at most one head, links only waiting trackers with one
+  successor each, and every tracker held for a way waits in it,
+- the queue can always empty and every request can always complete (Rumur
+  liveness), and no deadlock.
+
+Covers, each of which must be reached: two lookups in the queue, a hit held
+behind the head, the head bounced for want of a victim tracker, the head
+bounced on a full set, a lookup held only by a join in the window, a lookup
+bounced for a head that left in the window and joining as the new head, a
+release while the head's lookup is in flight, and a ReadOnce that leaves the
+queue without a way.
+
+Left out
+~~~~~~~~
+
+- The victim tracker reservation. In one set a lookup can be bounced for want
+  of a victim tracker only as the queue head or when it finds the queue
+  empty, because the queue holds every other way-claiming lookup first. The
+  model checks this (error "a lookup behind the head waits for a victim
+  tracker"), so the reservation would have no other taker. Home buffer
+  replacements, which also wait for victim trackers, are not in this model.
+- Other sets, and with them the set compare of the queue and the window.
+- Agents, sharers, Evicts, atomics, home-owned entries and the home buffer.
+  Evicts claim no way, and an atomic claims one as a ReadShared-type lookup
+  does. Their pipeline rules are in ``pipeline.m``.
+- The delay between a way's release and its announcement, which the
+  interface allows up to ``NUM_TRK`` cycles. The model announces in the step
+  in which the way frees, so an announcement never comes before the way is
+  free.
+- PLRU. Victim choice takes an invalid way first, else the lowest-numbered
+  way that is not busy.
+
+Decisions
+~~~~~~~~~
+
+- A release counts from the head's last issue, so a way that frees while the
+  head's lookup is between D1 and D4 still replays it. The architecture says
+  only that the head replays on a release. Read as a release while the head
+  waits, the rule hangs the set (see Findings).
+- A tracker in the queue that a line chain wakes (after a victim of its own
+  line) goes back to waiting in the queue and replays only as the head. If it
+  replayed at once, a ReadOnce behind the head whose entry the victim had
+  taken would miss, be accepted without a way, and leave the queue from the
+  middle, and its successor would become a second head.
+- A victim created on a line whose tracker waits in the queue puts itself at
+  the head of that line's chain, as it does for a tracker that has still to
+  look up.
+
 Fault copies
 ------------
 
@@ -429,7 +556,9 @@ whose claim it must see. To confirm that the models reach them and the atomic
 cases, we removed one fix or rule at a time in a copy of a model and ran the
 copy with one thread, without its liveness property and covers, because
 Rumur proves liveness only after the full search. The copies were made from
-the models as committed, at the sizes of the ``make model`` runs. The
+the models as committed, at the sizes of the ``make model`` runs. The set
+queue copies kept their liveness properties and covers, because each runs
+in seconds, and two of them stop at a deadlock found by the search. The
 full-size pipeline copies were made from the same model before its two
 limits were added, which is the model with both limits off.
 
@@ -487,6 +616,42 @@ limits were added, which is the model with both limits off.
      - none
      - no error in 3,487,179 states
      - no error in 1.35 million states, stopped
+   * - setq
+     - D3 holds a lookup when another tracker heads the queue
+     - a lookup takes a way while the set queue waits
+     - 25,967
+     -
+   * - setq
+     - D2 and D3 hold a lookup for a join in the window
+     - a lookup takes a way while the set queue waits
+     - 11,963
+     -
+   * - setq
+     - D3 adds the join of the op in D4
+     - a lookup takes a way while the set queue waits
+     - 11,966
+     -
+   * - setq
+     - D2 adds the joins of the window
+     - a lookup takes a way while the set queue waits
+     - 12,237
+     -
+   * - setq
+     - a release counts from the head's last issue (only a release while
+       the head waits replays it)
+     - deadlock
+     - 68,385
+     -
+   * - setq
+     - a tracker that joins as the head replays at once
+     - deadlock
+     - 13,947
+     -
+   * - setq
+     - a queued tracker woken by its line's chain waits in the queue again
+     - set queue has at most one head
+     - 373,925
+     -
    * - protocol
      - an agent with an Evict outstanding holds its snoop response
      - unexpected snoop to an evicting agent
@@ -553,8 +718,11 @@ What the models do not show
 Rumur's liveness property says that every request can complete from every
 state, not that it must. A request that can lose every race forever passes.
 Review finding TR-3 (a replacement with no place in the victim trackers'
-oldest-first order) and the open bound for a request bounced on a fully busy
-set (TR-1) are of that kind, so neither model shows them. Review finding TR-4
+oldest-first order) is of that kind, so no model shows it. The set queue
+model shows that a lookup bounced on a fully busy set is never passed by a
+later lookup that takes a way of the set, and that the queue can always
+empty. It does not show the bound of review finding TR-1 in cycles, and it
+has one set only. Review finding TR-4
 is a port timing rule, and TR-5 concerns the flush, which neither model
 contains. TR-2 is in the protocol model, as the cover and the fault copy
 above show.
@@ -602,6 +770,15 @@ closed each case, and the models check the rule on the right.
      - The replacement clears the entry in D3 and creates the victim in D4 of
        the same op, so no miss can take the way in between, and D3 compares
        the line with the live victims and the one in D4.
+   * - The head of a set queue replays "on a release in its set". A release
+       can come while the head's lookup is between D1, where it read the
+       busy ways, and D4, where it bounces for a full set. The head then
+       waits for a release that has already happened, and the queue holds
+       every later way-claiming lookup of the set behind it.
+     - Set queue model in which only a release while the head waits replays
+       it: deadlock after 58,342 states
+     - Not yet stated. The model counts a release from the head's last
+       issue, and the architecture should say so.
 
 Directed tests from the models
 ------------------------------
@@ -692,3 +869,21 @@ TR-2 into a test. The testbench must check each outcome.
        and fills the home buffer again, then C looks X up and binds to the
        new home buffer line. B's old value is A's line, and C's old value is
        B's result.
+   * - Release while the set queue head is in flight
+     - Trackers hold every way of set S (ReadUnique requests whose CompAck
+       is held back). A ReadShared miss on a new line X of S bounces for a
+       full set and joins the empty queue, so it replays at once. Every
+       held CompAck is sent so that every way of S frees after the replay's
+       D1 and before its D4.
+     - The replay bounces, the head replays again for the releases since
+       its issue, allocates a way and completes. A later ReadShared miss in
+       S completes too.
+   * - ReadOnce in a set queue whose entry a victim takes
+     - Set S has one queue head that waits for a way, and behind it a
+       ReadOnce of line Y that hit and was held by the queue. A victim of Y
+       is created before the head's lookup is accepted, and a third lookup
+       to S joins the queue behind the ReadOnce.
+     - The ReadOnce waits for the victim and then stays in the queue until
+       the head's lookup is accepted. Only then does it look up (a miss, no
+       way), and the third lookup becomes the head after it. No two lookups
+       take ways of S out of queue order.
