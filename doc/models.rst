@@ -879,11 +879,12 @@ TR-2 into a test. The testbench must check each outcome.
        its issue, allocates a way and completes. A later ReadShared miss in
        S completes too.
    * - ReadOnce in a set queue whose entry a victim takes
-     - Set S has one queue head that waits for a way, and behind it a
-       ReadOnce of line Y that hit and was held by the queue. A victim of Y
-       is created before the head's lookup is accepted, and a third lookup
-       to S joins the queue behind the ReadOnce.
-     - The ReadOnce waits for the victim and then stays in the queue until
-       the head's lookup is accepted. Only then does it look up (a miss, no
-       way), and the third lookup becomes the head after it. No two lookups
-       take ways of S out of queue order.
+     - Trackers hold both ways of set S, with lines L3 and L2. ReadShared
+       misses on L1 and then on L0 join the queue, and a ReadOnce of L3 (a
+       hit) joins behind them. Both holders complete, the L1 miss replays
+       and replaces L3, and the victim of L3 ends before the L0 miss is
+       accepted. A ReadOnce of L1 then joins behind the ReadOnce of L3.
+     - The ReadOnce of L3 waits for the victim and then stays in the queue.
+       The L0 miss takes the next way, then the ReadOnce of L3 looks up (a
+       miss that takes no way), and then the ReadOnce of L1. Ways of S are
+       taken in queue order.
