@@ -76,46 +76,61 @@ the states that the verifier stored. Deadlock detection is Rumur's default (a
 state whose every enabled rule leads back to itself is a deadlock).
 
 Rumur proves liveness after the search, in one thread, by expanding every
-state that has not yet been seen to reach the goal. That pass takes more than
-half of each run, so the run time grows faster with the state count than the
-thread count suggests.
+state that has not yet been seen to reach the goal. At the full size of the
+pipeline model that pass took most of the run, which is why the pipeline
+model now proves liveness at a smaller size.
 
-.. list-table:: Results of ``make model-protocol`` and ``make model-pipeline``
+.. list-table:: Results of ``make model``, one row per target
    :header-rows: 1
-   :widths: 10 40 12 12 14 12
+   :widths: 14 38 12 12 12 12
 
-   * - Model
+   * - Target
      - Size
      - States
      - Rules fired
      - Verifier time (search)
      - Result
-   * - protocol
+   * - ``model-protocol``
      - 3 caching agents and 1 I/O agent, every one sending atomics, ReadOnce
        and WritePartial, 2 pointers, 1 way, 1 home buffer slot, 1 full line
        and a second line that takes and frees the way and the slot
      - 1,525,927
      - 6,051,889
-     - 248 s (115 s)
+     - 162 s (126 s)
      - no error, every cover reached, liveness proved
-   * - pipeline
+   * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
-       time, a home buffer of one line
+       time, a home buffer of one line, drain property off
      - 3,487,179
      - 12,882,927
-     - 613 s (138 s)
+     - 192 s (189 s)
+     - no error, every cover reached
+   * - ``model-pipeline-live``
+     - as ``model-pipeline`` with 2 lines, drain property on
+     - 63,662
+     - 168,707
+     - 4 s (3 s)
+     - no error, every cover reached (one true at two lines), liveness
+       proved
+   * - ``model-setq``
+     - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
+     - 477,300
+     - 1,665,648
+     - 52 s (27 s)
      - no error, every cover reached, liveness proved
 
-Both runs used four threads on the 8-core build machine while other jobs
-loaded it, with a load average between 39 and 47 from ``uptime`` before and
-after each run, so each thread had a small share of a core. We raised
-``MODEL_TIMEOUT`` to let the pipeline run finish. At that load the protocol
-verifier finishes within the five minutes and the pipeline verifier does
-not: its search ends after 138 s, and the liveness pass in one thread takes
-the remaining 475 s. Counting translation and compilation, the whole target
-used 110 s of processor time for the protocol model and 314 s for the
-pipeline model, from ``time``. We had no quiet machine to measure on.
+We had no quiet machine. The figures come from one ``make model`` run with
+four verifier threads on the 8-core build machine while other jobs loaded it
+far beyond its cores. ``uptime`` showed a load average of 82 at the start, 80
+to 88 during the run and 92 at the end, so each thread had a small share of a
+core. The whole target took 534 s of wall time and 386 s of processor time,
+from ``time``. Translation and compilation are outside the time limit and
+took, from the times of the files they wrote, 61 s for the protocol model, 23
+s for ``model-pipeline``, 26 s for ``model-pipeline-live`` and 11 s for
+``model-setq``. At this load the largest run, ``model-pipeline``, used 192 s
+of its 300 s. The earlier pipeline run with liveness at full size took 613 s
+at a load average of 39 to 47, and the liveness pass alone took 475 s of it.
 
 Protocol model
 --------------
@@ -399,12 +414,12 @@ Left out
 ~~~~~~~~
 
 - Liveness at full size. The drain property is proved only at two lines
-  (``model-pipeline-live``), where no miss victimizes a line. With three
-  lines the search alone takes some 225 s with three threads on the loaded
-  machine, and the liveness pass took 475 s in one thread when we last ran
-  it at full size. We also tried one victim tracker instead, which did not
-  shrink the search (past 3.2 million states when we stopped it), and one
-  request tracker or one agent, which leave replacement covers unreached.
+  (``model-pipeline-live``), where no miss victimizes a line. At three lines
+  the search alone uses most of the time limit on the loaded machine (see
+  the results table). We also tried one victim tracker instead, which did
+  not shrink the search (past 3.2 million states when we stopped it), and
+  one request tracker or one agent, which leave replacement covers
+  unreached.
 - Two requests of one agent at a time, and two atomics at a time. In the
   ``make model`` run an agent has one request outstanding (``ONE_REQUEST``)
   and one atomic is outstanding in the slice (``ONE_ATOMIC``). An atomic's
