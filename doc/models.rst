@@ -747,7 +747,9 @@ Findings
 
 The far-atomic text of the architecture first left four cases open, and a
 model run failed in each until a rule was added. The architecture has since
-closed each case, and the models check the rule on the right.
+closed each case, and the models check the rule on the right. The last row
+is the set queue's, and its rule is not yet in the architecture. The set
+queue model checks the rule on the right.
 
 .. list-table::
    :header-rows: 1
@@ -802,7 +804,9 @@ Before the atomics, no run produced a counterexample against the
 architecture. The cases below pin down the two protocol rules above, replay
 the shortest traces that the models found for the review findings when the
 fix was removed, and turn each atomic finding and the chain of review finding
-TR-2 into a test. The testbench must check each outcome.
+TR-2 into a test. The last two cases come from the set queue model, the
+first from its finding and the second from its decision on woken trackers.
+The testbench must check each outcome.
 
 .. list-table::
    :header-rows: 1
