@@ -63,7 +63,8 @@ type
   end;
 
   -- T_HOLD: bounced for want of a way or a victim tracker, in the set queue
-  TrkState: enum { T_FREE, T_WAIT, T_PEND, T_PIPE, T_HOLD, T_LOCK };
+  -- T_REL: done, its released way not yet announced
+  TrkState: enum { T_FREE, T_WAIT, T_PEND, T_PIPE, T_HOLD, T_LOCK, T_REL };
   Tracker: record
     state: TrkState;
     alloc: boolean;
@@ -647,7 +648,7 @@ ruleset t: ReqTrk; l: Line; alloc: boolean do
       wait_for_victim(t, v.vic);
     end;
     for u: ReqTrk do
-      if u != t & trk[u].state != T_FREE then
+      if u != t & trk[u].state != T_FREE & trk[u].state != T_REL then
         if trk[u].line = l then
           if !exists x: ReqTrk do
                x != t & trk[x].state = T_WAIT & trk[x].line = l
@@ -668,16 +669,30 @@ ruleset t: ReqTrk do
   var
     me: TrkId;
   begin
-    if trk[t].way >= 0 then
-      release();
-    end;
     undefine me;
     me.victim := false;
     me.req := t;
     wake(me, trk[t].line);
-    undefine trk[t];
-    trk[t].state := T_FREE;
+    if trk[t].way >= 0 then
+      undefine trk[t];
+      trk[t].state := T_REL;
+    else
+      undefine trk[t];
+      trk[t].state := T_FREE;
+    end;
     trk[t].queued := false;
+  end;
+end;
+
+-- A tracker stays taken until the queue has seen its release, which can
+-- come any number of steps after the way is free.
+ruleset t: ReqTrk do
+  rule "release announced"
+    trk[t].state = T_REL
+  ==>
+  begin
+    release();
+    trk[t].state := T_FREE;
   end;
 end;
 
