@@ -498,9 +498,10 @@ The set queue follows the architecture:
 - Only the head replays, once it has become the head (joining as the head
   counts) or once a way or a victim tracker has freed since its last issue.
 
-A tracker with a way locked releases it when it completes, and a victim
-releases its victim tracker. Both are announced to the queue in the same
-step.
+A tracker with a way locked releases it when it completes. The release
+reaches the queue any number of steps later, and the tracker stays taken
+until then, as the interface allows. A victim releases its victim tracker
+and announces it in the step in which it completes.
 
 Checks:
 
@@ -538,10 +539,9 @@ Left out
 - Agents, sharers, Evicts, atomics, home-owned entries and the home buffer.
   Evicts claim no way, and an atomic claims one as a ReadShared-type lookup
   does. Their pipeline rules are in ``pipeline.m``.
-- The delay between a way's release and its announcement, which the
-  interface allows up to ``NUM_TRK`` cycles. The model announces in the step
-  in which the way frees, so an announcement never comes before the way is
-  free.
+- The bound of ``NUM_TRK`` cycles on a release's announcement, and any
+  announcement before the way is free. The model announces a way after it
+  frees, with no bound, and a victim tracker in the step in which it frees.
 - PLRU. Victim choice takes an invalid way first, else the lowest-numbered
   way that is not busy.
 
@@ -634,38 +634,38 @@ limits were added, which is the model with both limits off.
    * - setq
      - D3 holds a lookup when another tracker heads the queue
      - a lookup takes a way while the set queue waits
-     - 25,967
+     - 23,505
      -
    * - setq
      - D2 and D3 hold a lookup for a join in the window
      - a lookup takes a way while the set queue waits
-     - 11,963
+     - 10,140
      -
    * - setq
      - D3 adds the join of the op in D4
      - a lookup takes a way while the set queue waits
-     - 11,966
+     - 10,143
      -
    * - setq
      - D2 adds the joins of the window
      - a lookup takes a way while the set queue waits
-     - 12,237
+     - 10,392
      -
    * - setq
      - a release counts from the head's last issue (only a release while
        the head waits replays it)
      - deadlock
-     - 68,385
+     - 58,314
      -
    * - setq
      - a tracker that joins as the head replays at once
      - deadlock
-     - 13,947
+     - 16,787
      -
    * - setq
      - a queued tracker woken by its line's chain waits in the queue again
      - set queue has at most one head
-     - 373,925
+     - 392,204
      -
    * - protocol
      - an agent with an Evict outstanding holds its snoop response
@@ -793,7 +793,7 @@ queue model checks the rule on the right.
        waits for a release that has already happened, and the queue holds
        every later way-claiming lookup of the set behind it.
      - Set queue model in which only a release while the head waits replays
-       it: deadlock after 58,342 states
+       it: deadlock after 58,314 states
      - Not yet stated. The model counts a release from the head's last
        issue, and the architecture should say so.
 
