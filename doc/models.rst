@@ -14,13 +14,13 @@ before their RTL is written. There are three Murphi models, all in ``model/``:
   which lookup gets a way in a fully busy set.
 
 Before the far atomics were added, neither of the first two models found a
-counterexample against the architecture. With the atomics, the models showed four gaps in the
-atomic text of the architecture, which are listed under Findings. The
-architecture has since closed each of them, partly with other rules than the
-ones we first modelled, and both models now follow its current text. Where the
-architecture was silent we had to choose, and those choices are listed per
-model. The set queue model found one more gap, in the replay rule of the
-queue head, which is also listed under Findings.
+counterexample against the architecture. With the atomics, the models showed
+four gaps in the atomic text of the architecture, which are listed under
+Findings. The architecture has since closed each of them, partly with other
+rules than the ones we first modelled, and both models now follow its current
+text. Where the architecture was silent we had to choose, and those choices
+are listed per model. The set queue model found one more gap, in the replay
+rule of the queue head, which is also listed under Findings.
 
 Running the models
 ------------------
@@ -54,10 +54,10 @@ liveness pass to finish in time, so it runs twice from the same file:
   counts only in ``model-pipeline``.
 
 The copy step applies these edits (``MODEL_EDIT_pipeline`` and
-``MODEL_EDIT_pipeline-live`` in the Makefile), and a run whose edit changes
-no line fails. Rumur comes from the Debian package
-``rumur``. The settings trade memory and the readability of traces for
-speed, as Rumur describes them. We did not time them against the defaults.
+``MODEL_EDIT_pipeline-live`` in the Makefile), and a run whose edit changes no
+line fails. Rumur comes from the Debian package ``rumur``. The settings trade
+memory and the readability of traces for speed, as Rumur describes them. We
+did not time them against the defaults.
 
 - The verifier runs four threads (``MODEL_THREADS`` in the Makefile).
 - States are stored unpacked, which takes more memory and saves the bit
@@ -96,7 +96,7 @@ model now proves liveness at a smaller size.
        and a second line that takes and frees the way and the slot
      - 1,525,927
      - 6,051,889
-     - 162 s (126 s)
+     - 74 s (44 s)
      - no error, every cover reached, liveness proved
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
@@ -104,33 +104,40 @@ model now proves liveness at a smaller size.
        time, a home buffer of one line, drain property off
      - 3,487,179
      - 12,882,927
-     - 192 s (189 s)
+     - 145 s (144 s)
      - no error, every cover reached
    * - ``model-pipeline-live``
      - as ``model-pipeline`` with 2 lines, drain property on
      - 63,662
      - 168,707
-     - 4 s (3 s)
+     - 2 s (1 s)
      - no error, every cover reached (one true at two lines), liveness
        proved
    * - ``model-setq``
      - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
-     - 477,300
-     - 1,665,648
-     - 52 s (27 s)
+     - 527,801
+     - 1,855,277
+     - 32 s (13 s)
      - no error, every cover reached, liveness proved
 
 We had no quiet machine. The figures come from one ``make model`` run with
 four verifier threads on the 8-core build machine while other jobs loaded it
-far beyond its cores. ``uptime`` showed a load average of 82 at the start, 80
-to 88 during the run and 92 at the end, so each thread had a small share of a
-core. The whole target took 534 s of wall time and 386 s of processor time,
-from ``time``. Translation and compilation are outside the time limit and
-took, from the times of the files they wrote, 61 s for the protocol model, 23
-s for ``model-pipeline``, 26 s for ``model-pipeline-live`` and 11 s for
-``model-setq``. At this load the largest run, ``model-pipeline``, used 192 s
-of its 300 s. The earlier pipeline run with liveness at full size took 613 s
-at a load average of 39 to 47, and the liveness pass alone took 475 s of it.
+far beyond its cores. ``uptime`` showed a load average of 42 at the start,
+between 48 and 75 once a minute during the run, and 37 at the end, so each
+thread had a small share of a core. The whole target took 317 s of wall time
+and 327 s of processor time, from ``time``. Translation and compilation are
+outside the time limit and took, from the times of the files they wrote, 21 s
+for the protocol model, 19 s for ``model-pipeline``, 15 s for ``model-
+pipeline-live`` and 8 s for ``model-setq``.
+
+An earlier run of the same protocol and pipeline models, with a set queue
+model that announced every release at once (477,300 states), saw a load
+average of 80 to 92. There the verifier took 162 s for the protocol model, 192
+s for ``model-pipeline`` and 52 s for the set queue model, and the whole
+target 534 s of wall time. ``model-pipeline`` therefore used nearly two thirds
+of its 300 s at that load. The pipeline run with liveness at full size, before
+the split, took 613 s at a load average of 39 to 47, and its liveness pass
+alone took 475 s.
 
 Protocol model
 --------------
