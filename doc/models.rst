@@ -127,8 +127,8 @@ between 48 and 75 once a minute during the run, and 37 at the end, so each
 thread had a small share of a core. The whole target took 317 s of wall time
 and 327 s of processor time, from ``time``. Translation and compilation are
 outside the time limit and took, from the times of the files they wrote, 21 s
-for the protocol model, 19 s for ``model-pipeline``, 15 s for ``model-
-pipeline-live`` and 8 s for ``model-setq``.
+for the protocol model, 19 s for ``model-pipeline``, 15 s for
+``model-pipeline-live`` and 8 s for ``model-setq``.
 
 An earlier run of the same protocol and pipeline models, with a set queue
 model that announced every release at once (477,300 states), saw a load
