@@ -491,7 +491,8 @@ begin
       trk[t].state := T_PEND;
     end;
   else
-    -- The victim tracker reservation is left out, which needs this.
+    -- The victim tracker reservation is left out because only the head, or a
+    -- lookup that finds the queue empty, can wait for a victim tracker.
     if d4.bounce = B_NO_VICTIM then
       if trk[t].queued then
         if trk[t].chained then
