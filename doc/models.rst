@@ -2,7 +2,7 @@ Protocol and pipeline models
 ============================
 
 We model-check the coherence protocol and the directory pipeline with Rumur
-before their RTL is written. There are two Murphi models, both in ``model/``:
+before their RTL is written. There are three Murphi models, all in ``model/``:
 
 - ``protocol.m`` holds the messages. Every agent is a state machine, the home
   is the directory plus one tracker and one wait chain per line, and a
@@ -10,32 +10,54 @@ before their RTL is written. There are two Murphi models, both in ``model/``:
 - ``pipeline.m`` holds the directory pipeline cycle by cycle, with the RAM
   row, stages D0 to D4, the forwarding window, busy-way claims, the tracker
   CAM, the victim trackers, home-owned entries and home buffer replacements.
+- ``setq.m`` holds the same pipeline cut down to the set queue, which decides
+  which lookup gets a way in a fully busy set.
 
-Before the far atomics were added, neither model found a counterexample
-against the architecture. With the atomics, the models showed four gaps in the
-atomic text of the architecture, which are listed under Findings. The
-architecture has since closed each of them, partly with other rules than the
-ones we first modelled, and both models now follow its current text. Where the
-architecture was silent we had to choose, and those choices are listed per
-model.
+Before the far atomics were added, neither of the first two models found a
+counterexample against the architecture. With the atomics, the models showed
+four gaps in the atomic text of the architecture, which are listed under
+Findings. The architecture has since closed each of them, partly with other
+rules than the ones we first modelled, and both models now follow its current
+text. Where the architecture was silent we had to choose, and those choices
+are listed per model. The set queue model found one more gap, in the replay
+rule of the queue head, which is also listed under Findings.
 
 Running the models
 ------------------
 
-``make model`` runs both. It is not part of CI. Each model is translated to C,
-compiled and run, and a run that reports an error, a failed liveness property,
-an unreached cover, a deadlock or that passes five minutes fails. The limit
-is ``MODEL_TIMEOUT`` (300 seconds), and the steps are::
+``make model`` runs four checks, ``model-protocol``, ``model-pipeline``,
+``model-pipeline-live`` and ``model-setq``. It is not part of CI. Each model
+is copied to ``build/model``, translated to C, compiled and run, and a run
+that reports an error, a failed liveness property, an unreached cover, a
+deadlock or that passes five minutes fails. The limit is ``MODEL_TIMEOUT``
+(300 seconds), and the steps are::
 
    mkdir -p build/model
+   sed -e '' model/protocol.m >build/model/protocol.m
    rumur --threads 4 --pack-state off --scalarset-schedules off \
-         --output build/model/protocol.c model/protocol.m
+         --output build/model/protocol.c build/model/protocol.m
    cc -O2 -mcx16 -o build/model/protocol build/model/protocol.c -lpthread
    timeout 300 build/model/protocol
 
-and the same for ``pipeline``. Rumur comes from the Debian package
-``rumur``. The settings trade memory and the readability of traces for
-speed, as Rumur describes them. We did not time them against the defaults.
+and the same for the others. The pipeline model is too large for its
+liveness pass to finish in time, so it runs twice from the same file:
+
+- ``model-pipeline`` runs it at full size with ``DRAIN_CHECK`` set to false.
+  The drain property is then true in every state, so the liveness pass has
+  nothing to prove. Every invariant, the deadlock check and every cover are
+  checked at full size.
+- ``model-pipeline-live`` runs it with ``LINE_COUNT`` set to 2 and the
+  drain property on, so liveness is proved at that smaller size only. Both
+  lines then fit in the two ways, so no miss creates a victim, and only
+  home buffer replacements do. The cover of a miss in D3 behind a
+  replacement needs a third line and is true at once at two lines, so it
+  counts only in ``model-pipeline``.
+
+The copy step applies these edits (``MODEL_EDIT_pipeline`` and
+``MODEL_EDIT_pipeline-live`` in the Makefile), and a run whose edit changes no
+line fails. Rumur comes from the Debian package ``rumur``. The settings trade
+memory and the readability of traces for speed, as Rumur describes them. We
+did not time them against the defaults.
 
 - The verifier runs four threads (``MODEL_THREADS`` in the Makefile).
 - States are stored unpacked, which takes more memory and saves the bit
@@ -54,46 +76,68 @@ the states that the verifier stored. Deadlock detection is Rumur's default (a
 state whose every enabled rule leads back to itself is a deadlock).
 
 Rumur proves liveness after the search, in one thread, by expanding every
-state that has not yet been seen to reach the goal. That pass takes more than
-half of each run, so the run time grows faster with the state count than the
-thread count suggests.
+state that has not yet been seen to reach the goal. At the full size of the
+pipeline model that pass took most of the run, which is why the pipeline
+model now proves liveness at a smaller size.
 
-.. list-table:: Results of ``make model-protocol`` and ``make model-pipeline``
+.. list-table:: Results of ``make model``, one row per target
    :header-rows: 1
-   :widths: 10 40 12 12 14 12
+   :widths: 14 38 12 12 12 12
 
-   * - Model
+   * - Target
      - Size
      - States
      - Rules fired
      - Verifier time (search)
      - Result
-   * - protocol
+   * - ``model-protocol``
      - 3 caching agents and 1 I/O agent, every one sending atomics, ReadOnce
        and WritePartial, 2 pointers, 1 way, 1 home buffer slot, 1 full line
        and a second line that takes and frees the way and the slot
      - 1,525,927
      - 6,051,889
-     - 248 s (115 s)
+     - 74 s (44 s)
      - no error, every cover reached, liveness proved
-   * - pipeline
+   * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
-       time, a home buffer of one line
+       time, a home buffer of one line, drain property off
      - 3,487,179
      - 12,882,927
-     - 613 s (138 s)
+     - 145 s (144 s)
+     - no error, every cover reached
+   * - ``model-pipeline-live``
+     - as ``model-pipeline`` with 2 lines, drain property on
+     - 63,662
+     - 168,707
+     - 2 s (1 s)
+     - no error, every cover reached (one true at two lines), liveness
+       proved
+   * - ``model-setq``
+     - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
+     - 527,801
+     - 1,855,277
+     - 32 s (13 s)
      - no error, every cover reached, liveness proved
 
-Both runs used four threads on the 8-core build machine while other jobs
-loaded it, with a load average between 39 and 47 from ``uptime`` before and
-after each run, so each thread had a small share of a core. We raised
-``MODEL_TIMEOUT`` to let the pipeline run finish. At that load the protocol
-verifier finishes within the five minutes and the pipeline verifier does
-not: its search ends after 138 s, and the liveness pass in one thread takes
-the remaining 475 s. Counting translation and compilation, the whole target
-used 110 s of processor time for the protocol model and 314 s for the
-pipeline model, from ``time``. We had no quiet machine to measure on.
+We had no quiet machine. The figures come from one ``make model`` run with
+four verifier threads on the 8-core build machine while other jobs loaded it
+far beyond its cores. ``uptime`` showed a load average of 42 at the start,
+between 48 and 75 once a minute during the run, and 37 at the end, so each
+thread had a small share of a core. The whole target took 317 s of wall time
+and 327 s of processor time, from ``time``. Translation and compilation are
+outside the time limit and took, from the times of the files they wrote, 21 s
+for the protocol model, 19 s for ``model-pipeline``, 15 s for
+``model-pipeline-live`` and 8 s for ``model-setq``.
+
+An earlier run of the same protocol and pipeline models, with a set queue
+model that announced every release at once (477,300 states), saw a load
+average of 80 to 92. There the verifier took 162 s for the protocol model, 192
+s for ``model-pipeline`` and 52 s for the set queue model, and the whole
+target 534 s of wall time. ``model-pipeline`` therefore used nearly two thirds
+of its 300 s at that load. The pipeline run with liveness at full size, before
+the split, took 613 s at a load average of 39 to 47, and its liveness pass
+alone took 475 s.
 
 Protocol model
 --------------
@@ -376,6 +420,13 @@ home buffer, and an atomic bound to a resident line.
 Left out
 ~~~~~~~~
 
+- Liveness at full size. The drain property is proved only at two lines
+  (``model-pipeline-live``), where no miss victimizes a line. At three lines
+  the search alone uses most of the time limit on the loaded machine (see
+  the results table). We also tried one victim tracker instead, which did
+  not shrink the search (past 3.2 million states when we stopped it), and
+  one request tracker or one agent, which leave replacement covers
+  unreached.
 - Two requests of one agent at a time, and two atomics at a time. In the
   ``make model`` run an agent has one request outstanding (``ONE_REQUEST``)
   and one atomic is outstanding in the slice (``ONE_ATOMIC``). An atomic's
@@ -398,6 +449,8 @@ Left out
 - The reservation of a freed victim tracker for the oldest tracker bounced
   for lack of one, and the set reservation that is out of the build (review
   finding TR-1).
+- The set queues. A lookup bounced for want of a way or a victim tracker
+  replays freely here. The queues are in ``setq.m``.
 - D0 priority. Sources are chosen freely, which covers the stated order.
 - The hold between two replacements. Any number of cycles may pass.
 - Owned entries and snoops. They are in the protocol model.
@@ -419,6 +472,102 @@ Decisions
 - A replacement whose line is no longer home owned, for example because a
   recall has taken it, is refused like a held one.
 
+Set queue model
+---------------
+
+Contents
+~~~~~~~~
+
+``setq.m`` holds the directory pipeline of ``pipeline.m`` with the set queue
+added and everything else cut away that does not decide who gets a way. It
+has one set of two ways, five lines, three request trackers and two victim
+trackers. Three request trackers are the fewest at which a lookup can wait
+while both ways are held, and the fifth line lets two live victims leave a
+lookup without a victim tracker.
+
+An entry is a valid bit and a tag. Trackers are admitted on any line at any
+time, as a ReadShared-type lookup (a miss allocates) or as a ReadOnce (a miss
+takes no way and is never held back). A hit of either kind claims its way.
+Trackers, victims and line chains behave as in ``pipeline.m``, and a victim
+completes at any time.
+
+The set queue follows the architecture:
+
+- A lookup bounced with ``BNC_SET_BUSY`` or ``BNC_NO_VICTIM`` joins the queue
+  in D4 behind its tail, unless its tracker waits there already.
+- D1 asks whether another tracker heads the queue and whether the op's own
+  tracker waits in it. D2 adds the joins of the ops in the window (the two
+  results before and the one in D4), and D3 adds the join of the op in D4.
+  D3 bounces a way-claiming lookup when another tracker heads the queue, or
+  when the window holds a join and its own tracker waits in no queue.
+- The head is the waiting tracker whose predecessor no longer waits, and an
+  accepted lookup leaves the queue.
+- Only the head replays, once it has become the head (joining as the head
+  counts) or once a way or a victim tracker has freed since its last issue.
+
+A tracker with a way locked releases it when it completes. The release
+reaches the queue any number of steps later, and the tracker stays taken
+until then, as the interface allows. A victim releases its victim tracker
+and announces it in the step in which it completes.
+
+Checks:
+
+- the row that every op sees in D3 equals the ghost directory, with no line
+  in two ways,
+- a lookup that takes a way is the head of the queue, or the queue is empty
+  (error "a lookup takes a way while the set queue waits" or "a lookup
+  behind the head of the set queue takes a way"),
+- no way is locked by two trackers, no line is locked by two trackers, and a
+  locked way still holds its line,
+- a victim's line never matches a locked tracker, and no two live victims
+  share a line,
+- the queue has at most one head, links only waiting trackers with one
+  successor each, and every tracker held for a way waits in it,
+- the queue can always empty and every request can always complete (Rumur
+  liveness), and no deadlock.
+
+Covers, each of which must be reached: two lookups in the queue, a hit held
+behind the head, the head bounced for want of a victim tracker, the head
+bounced on a full set, a lookup held only by a join in the window, a lookup
+bounced for a head that left in the window and joining as the new head, a
+release while the head's lookup is in flight, and a ReadOnce that leaves the
+queue without a way.
+
+Left out
+~~~~~~~~
+
+- The victim tracker reservation. In one set a lookup can be bounced for want
+  of a victim tracker only as the queue head or when it finds the queue
+  empty, because the queue holds every other way-claiming lookup first. The
+  model checks this (error "a lookup behind the head waits for a victim
+  tracker"), so the reservation would have no other taker. Home buffer
+  replacements, which also wait for victim trackers, are not in this model.
+- Other sets, and with them the set compare of the queue and the window.
+- Agents, sharers, Evicts, atomics, home-owned entries and the home buffer.
+  Evicts claim no way, and an atomic claims one as a ReadShared-type lookup
+  does. Their pipeline rules are in ``pipeline.m``.
+- The bound of ``NUM_TRK`` cycles on a release's announcement, and any
+  announcement before the way is free. The model announces a way after it
+  frees, with no bound, and a victim tracker in the step in which it frees.
+- PLRU. Victim choice takes an invalid way first, else the lowest-numbered
+  way that is not busy.
+
+Decisions
+~~~~~~~~~
+
+- A release counts from the head's last issue, so a way that frees while the
+  head's lookup is between D1 and D4 still replays it. The architecture says
+  only that the head replays on a release. Read as a release while the head
+  waits, the rule hangs the set (see Findings).
+- A tracker in the queue that a line chain wakes (after a victim of its own
+  line) goes back to waiting in the queue and replays only as the head. If it
+  replayed at once, a ReadOnce behind the head whose entry the victim had
+  taken would miss, be accepted without a way, and leave the queue from the
+  middle, and its successor would become a second head.
+- A victim created on a line whose tracker waits in the queue puts itself at
+  the head of that line's chain, as it does for a tracker that has still to
+  look up.
+
 Fault copies
 ------------
 
@@ -429,7 +578,9 @@ whose claim it must see. To confirm that the models reach them and the atomic
 cases, we removed one fix or rule at a time in a copy of a model and ran the
 copy with one thread, without its liveness property and covers, because
 Rumur proves liveness only after the full search. The copies were made from
-the models as committed, at the sizes of the ``make model`` runs. The
+the models as committed, at the sizes of the ``make model`` runs. The set
+queue copies kept their liveness properties and covers, because each runs
+in seconds, and two of them stop at a deadlock found by the search. The
 full-size pipeline copies were made from the same model before its two
 limits were added, which is the model with both limits off.
 
@@ -487,6 +638,42 @@ limits were added, which is the model with both limits off.
      - none
      - no error in 3,487,179 states
      - no error in 1.35 million states, stopped
+   * - setq
+     - D3 holds a lookup when another tracker heads the queue
+     - a lookup takes a way while the set queue waits
+     - 23,505
+     -
+   * - setq
+     - D2 and D3 hold a lookup for a join in the window
+     - a lookup takes a way while the set queue waits
+     - 10,140
+     -
+   * - setq
+     - D3 adds the join of the op in D4
+     - a lookup takes a way while the set queue waits
+     - 10,143
+     -
+   * - setq
+     - D2 adds the joins of the window
+     - a lookup takes a way while the set queue waits
+     - 10,392
+     -
+   * - setq
+     - a release counts from the head's last issue (only a release while
+       the head waits replays it)
+     - deadlock
+     - 58,314
+     -
+   * - setq
+     - a tracker that joins as the head replays at once
+     - deadlock
+     - 16,787
+     -
+   * - setq
+     - a queued tracker woken by its line's chain waits in the queue again
+     - set queue has at most one head
+     - 392,204
+     -
    * - protocol
      - an agent with an Evict outstanding holds its snoop response
      - unexpected snoop to an evicting agent
@@ -553,8 +740,11 @@ What the models do not show
 Rumur's liveness property says that every request can complete from every
 state, not that it must. A request that can lose every race forever passes.
 Review finding TR-3 (a replacement with no place in the victim trackers'
-oldest-first order) and the open bound for a request bounced on a fully busy
-set (TR-1) are of that kind, so neither model shows them. Review finding TR-4
+oldest-first order) is of that kind, so no model shows it. The set queue
+model shows that a lookup bounced on a fully busy set is never passed by a
+later lookup that takes a way of the set, and that the queue can always
+empty. It does not show the bound of review finding TR-1 in cycles, and it
+has one set only. Review finding TR-4
 is a port timing rule, and TR-5 concerns the flush, which neither model
 contains. TR-2 is in the protocol model, as the cover and the fault copy
 above show.
@@ -564,7 +754,9 @@ Findings
 
 The far-atomic text of the architecture first left four cases open, and a
 model run failed in each until a rule was added. The architecture has since
-closed each case, and the models check the rule on the right.
+closed each case, and the models check the rule on the right. The last row
+is the set queue's, and its rule is not yet in the architecture. The set
+queue model checks the rule on the right.
 
 .. list-table::
    :header-rows: 1
@@ -602,6 +794,15 @@ closed each case, and the models check the rule on the right.
      - The replacement clears the entry in D3 and creates the victim in D4 of
        the same op, so no miss can take the way in between, and D3 compares
        the line with the live victims and the one in D4.
+   * - The head of a set queue replays "on a release in its set". A release
+       can come while the head's lookup is between D1, where it read the
+       busy ways, and D4, where it bounces for a full set. The head then
+       waits for a release that has already happened, and the queue holds
+       every later way-claiming lookup of the set behind it.
+     - Set queue model in which only a release while the head waits replays
+       it: deadlock after 58,314 states
+     - Not yet stated. The model counts a release from the head's last
+       issue, and the architecture should say so.
 
 Directed tests from the models
 ------------------------------
@@ -610,7 +811,9 @@ Before the atomics, no run produced a counterexample against the
 architecture. The cases below pin down the two protocol rules above, replay
 the shortest traces that the models found for the review findings when the
 fix was removed, and turn each atomic finding and the chain of review finding
-TR-2 into a test. The testbench must check each outcome.
+TR-2 into a test. The last two cases come from the set queue model, the
+first from its finding and the second from its decision on woken trackers.
+The testbench must check each outcome.
 
 .. list-table::
    :header-rows: 1
@@ -692,3 +895,22 @@ TR-2 into a test. The testbench must check each outcome.
        and fills the home buffer again, then C looks X up and binds to the
        new home buffer line. B's old value is A's line, and C's old value is
        B's result.
+   * - Release while the set queue head is in flight
+     - Trackers hold every way of set S (ReadUnique requests whose CompAck
+       is held back). A ReadShared miss on a new line X of S bounces for a
+       full set and joins the empty queue, so it replays at once. Every
+       held CompAck is sent so that every way of S frees after the replay's
+       D1 and before its D4.
+     - The replay bounces, the head replays again for the releases since
+       its issue, allocates a way and completes. A later ReadShared miss in
+       S completes too.
+   * - ReadOnce in a set queue whose entry a victim takes
+     - Trackers hold both ways of set S, with lines L3 and L2. ReadShared
+       misses on L1 and then on L0 join the queue, and a ReadOnce of L3 (a
+       hit) joins behind them. Both holders complete, the L1 miss replays
+       and replaces L3, and the victim of L3 ends before the L0 miss is
+       accepted. A ReadOnce of L1 then joins behind the ReadOnce of L3.
+     - The ReadOnce of L3 waits for the victim and then stays in the queue.
+       The L0 miss takes the next way, then the ReadOnce of L3 looks up (a
+       miss that takes no way), and then the ReadOnce of L1. Ways of S are
+       taken in queue order.
