@@ -229,8 +229,10 @@ trackers, like a line's wait chain:
   cycles link in order.
 - The head is the waiting tracker whose predecessor no longer waits. Only the
   head's lookup can be accepted, and acceptance takes it out of the queue.
-- Only the head replays on a release in its set. The others replay when they
-  become the head.
+- Only the head replays on a release in its set. A release counts from the
+  head's last issue, so a way that frees while the head's replay is in the
+  pipeline makes it replay again once that replay bounces. The others replay
+  when they become the head.
 
 Beside the busy-way query, D1 asks the trackers whether another tracker heads
 the queue of the op's set and whether the op's own tracker waits in a queue.
