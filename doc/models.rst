@@ -903,7 +903,7 @@ The testbench must check each outcome.
        D1 and before its D4.
      - The replay bounces, the head replays again for the releases since
        its issue, allocates a way and completes. A later ReadShared miss in
-       S completes too.
+       S completes too. Covered by ``top_set_head_release_window``.
    * - ReadOnce in a set queue whose entry a victim takes
      - Trackers hold both ways of set S, with lines L3 and L2. ReadShared
        misses on L1 and then on L0 join the queue, and a ReadOnce of L3 (a

@@ -830,6 +830,21 @@ These tests reach states that the first coverage run left unvisited.
        ReadUnique must get E from memory after SnpInv to every other caching
        agent, every earlier holder must end in I, and a later reader must be
        forwarded the new owner's store.
+   * - ``top_set_head_release_window``
+     - Release while the set queue head is in flight. ReadUniques from
+       ``NUM_WAYS`` agents take every way of a fresh set and keep their
+       CompAcks in the mesh. A ReadShared miss on a new line of the set
+       follows, and the CompAcks are let go *d* cycles after its request
+       flit, one round for each *d* from 0 to 30 + ``NUM_WAYS``. They leave
+       one per cycle on the response channel. The ReadShared must read
+       memory only after the first CompAck, get CompData E from the home and
+       complete within ``R`` + ``X`` of the release, and a later ReadShared
+       miss in the set must complete with the model's outcome. A round that
+       never completes stops the test. The releases span ``NUM_WAYS``
+       cycles, 4 at the minimum set and 16 at the others. At 16 ways no
+       round frees every way inside the replay's pass, so a release always
+       follows the replay's result there, and only the minimum set can show
+       a head that misses the releases made during its replay.
 
 Random tests
 ------------

@@ -215,6 +215,7 @@ module tb_home #(
   `include "tb_tests_corner.svh"
   `include "tb_tests_bounds.svh"
   `include "tb_tests_amo_stream.svh"
+  `include "tb_tests_setq.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP

@@ -1457,6 +1457,7 @@ task automatic run_test();
     "top_amo_miss_stream": test_amo_miss_stream();
     "top_amo_copy_behind_queue": test_amo_copy_behind_queue();
     "top_amo_apb_gates": test_amo_apb_gates();
+    "top_set_head_release_window": test_set_head_release_window();
     default: begin
       bit found;
       run_test_amo(test_name, found);

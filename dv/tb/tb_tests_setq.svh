@@ -1,0 +1,129 @@
+// Set queue cases from the set queue model.
+
+// HELD COMPACKS
+// A held agent's responses stay in its mesh queue until released. Only holders
+// that send nothing else may be held, because a held snoop answer would stall too.
+localparam longint SETQ_HELD_DUE = 64'h3fff_ffff_ffff_ffff;
+
+function automatic void hold_responses(int agent);
+  out_last_due[agent*3+OUT_RSP] = SETQ_HELD_DUE;
+endfunction
+
+function automatic void release_responses(int agent);
+  int index;
+  index = agent * 3 + OUT_RSP;
+  for (int i = 0; i < out_queue[index].size(); i++) if (out_queue[index][i].due > now) out_queue[index][i].due = now;
+  out_last_due[index] = now;
+endfunction
+
+// ReadUniques to new lines of a set, each from its own agent, whose CompAcks are held
+task automatic hold_ways(int set, int count, int avoid[$], output longint held[$], output int holders[$]);
+  int used[$];
+  int key;
+  held.delete();
+  holders.delete();
+  used = avoid;
+  for (int i = 0; i < count; i++) begin
+    holders.push_back(agent_outside(used));
+    used.push_back(holders[i]);
+    held.push_back(line_in_set(set));
+    hold_responses(holders[i]);
+    key = issue(holders[i], REQ_READ_UNIQUE, held[i]);
+    wait_done(key);
+  end
+endtask
+
+// CompAcks at the port while a held set is released
+bit setq_acks_on;
+int setq_acks;
+longint setq_first_ack;
+longint setq_last_ack;
+
+always @(posedge clk)
+  if (!rst && setq_acks_on && s_rsp_valid && s_rsp_flit[RSPI_OP_LSB+:RSPI_OP_W] == RSPI_COMP_ACK) begin
+    if (setq_acks == 0) setq_first_ack = now;
+    setq_last_ack = now;
+    setq_acks++;
+  end
+
+// RELEASES WHILE THE HEAD'S REPLAY IS IN FLIGHT
+// The window between the replay's D1 and D4 cannot be seen at the ports, so the
+// release is swept over the cycles after the ReadShared's request flit. The
+// CompAcks share one response channel and leave one per cycle.
+function automatic int setq_delay_last();
+  return 30 + NUM_WAYS;
+endfunction
+
+task automatic test_set_head_release_window();
+  longint held[$];
+  int holders[$];
+  int avoid[$];
+  int set, reader, later, key, grant, snoop, count, reply;
+  longint line, released, limit, spent, longest, shortest, read_after;
+  mesh_quiet_knobs();
+  limit = bound_queue_head() + bound_x();
+  longest = 0;
+  shortest = -1;
+  for (int delay = 0; delay <= setq_delay_last() && !test_over; delay++) begin
+    set = line_set(fresh_line());
+    reader = other_agent(-1);
+    later = other_agent(reader);
+    avoid.delete();
+    avoid.push_back(reader);
+    avoid.push_back(later);
+    hold_ways(set, NUM_WAYS, avoid, held, holders);
+    wait_cycles(20);
+
+    // miss on the held set, then the releases
+    line = line_in_set(set);
+    ref_predict(line, reader, REQ_READ_SHARED, grant, snoop, count, reply);
+    watch_line = line;
+    watch_ar = 0;
+    setq_acks = 0;
+    setq_acks_on = 1'b1;
+    key = issue(reader, REQ_READ_SHARED, line);
+    while (reqs[key].first_send == 0 && !test_over) @(negedge clk);
+    repeat (delay) @(negedge clk);
+    foreach (holders[i]) release_responses(holders[i]);
+    released = now;
+
+    wait_done(key, limit + 1000);
+    if (reqs[key].phase != RQ_DONE) begin
+      fail($sformatf("release %0d cycles after the request flit: the ReadShared miss on the held set never completed",
+                     delay));
+      report_open(10);
+      end_test();
+    end
+    setq_acks_on = 1'b0;
+    spent = reqs[key].done_cycle - released;
+
+    // the miss must have waited for the held ways
+    if (setq_acks != NUM_WAYS)
+      fail($sformatf("release delay %0d: %0d CompAcks seen before the ReadShared completed, %0d held", delay,
+                     setq_acks, NUM_WAYS));
+    if (watch_ar == 0) fail($sformatf("release delay %0d: the ReadShared miss read no memory", delay));
+    else if (watch_ar <= setq_first_ack)
+      fail($sformatf("release delay %0d: the ReadShared miss read memory in cycle %0d, before the first CompAck in %0d",
+                     delay, watch_ar - reset_end, setq_first_ack - reset_end));
+    read_after = watch_ar - setq_first_ack;
+    $display("  release delay %0d: CompAcks %0d to %0d cycles after the request flit, read %0d cycles after the first",
+             delay, setq_first_ack - reqs[key].first_send, setq_last_ack - reqs[key].first_send, read_after);
+    if (spent > limit)
+      fail($sformatf("release %0d cycles after the request flit: ReadShared done %0d cycles after the release, bound %0d",
+                     delay, spent, limit));
+    if (reqs[key].snoops != count) fail($sformatf("release delay %0d: %0d snoops, expected %0d", delay,
+                                                  reqs[key].snoops, count));
+    if (!reqs[key].got_data || reqs[key].rforwarded)
+      fail($sformatf("release delay %0d: expected CompData from the home", delay));
+    if (grant >= 0 && reqs[key].rstate != grant)
+      fail($sformatf("release delay %0d: granted %0d, expected %0d", delay, reqs[key].rstate, grant));
+    longest = max_long(longest, spent);
+    if (shortest < 0 || spent < shortest) shortest = spent;
+
+    // a later miss in the set
+    flow(later, REQ_READ_SHARED, line_in_set(set), $sformatf("later miss, release delay %0d", delay));
+    wait_quiet();
+  end
+  $display("held set released 0 to %0d cycles after the request flit: ReadShared done %0d to %0d cycles after the release, bound %0d",
+           setq_delay_last(), shortest, longest, limit);
+endtask
