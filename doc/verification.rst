@@ -845,6 +845,19 @@ These tests reach states that the first coverage run left unvisited.
        round frees every way inside the replay's pass, so a release always
        follows the replay's result there, and only the minimum set can show
        a head that misses the releases made during its replay.
+   * - ``top_set_queue_readonce_victim``
+     - ReadOnce in a set queue whose entry a victim takes. ReadUniques hold
+       every way of a fresh set with their CompAcks kept, the first on L3.
+       ReadShared misses on L1 and, 20 cycles later, on L0 follow, then a
+       ReadOnce of L3. L3's CompAck is let go 0 to 15 cycles after the
+       ReadOnce's request flit (16 rounds), so L1 can only replace L3. Once
+       L1 completes, a ReadOnce of L1 is sent, and the other CompAcks are
+       let go 300 cycles later. L0 must not complete before that, L1 must
+       read memory before L0, both ReadOnces must get CompData I with the
+       model's data, and a later miss in the set and a ReadShared of L3
+       must give the model's outcome. The test fails at all three sets and
+       is listed as known: L0 reads memory some 17 cycles before L1 and both
+       complete while the other ways are still held.
 
 Random tests
 ------------

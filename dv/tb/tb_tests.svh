@@ -1458,6 +1458,7 @@ task automatic run_test();
     "top_amo_copy_behind_queue": test_amo_copy_behind_queue();
     "top_amo_apb_gates": test_amo_apb_gates();
     "top_set_head_release_window": test_set_head_release_window();
+    "top_set_queue_readonce_victim": test_set_queue_readonce_victim();
     default: begin
       bit found;
       run_test_amo(test_name, found);

@@ -127,3 +127,91 @@ task automatic test_set_head_release_window();
   $display("held set released 0 to %0d cycles after the request flit: ReadShared done %0d to %0d cycles after the release, bound %0d",
            setq_delay_last(), shortest, longest, limit);
 endtask
+
+// READONCE IN A SET QUEUE WHOSE ENTRY A VICTIM TAKES
+// Holder 0 keeps L3 and the others the rest of the set. Misses on L1 and L0 queue,
+// and a ReadOnce of L3 waits behind holder 0. Holder 0 is let go first, so L1 can
+// only replace L3, and the ReadOnce of L3 meets the victim. The other holders are
+// let go once the victim has ended and a ReadOnce of L1 waits too.
+localparam int SETQ_ONCE_ROUNDS = 16;
+localparam int SETQ_ONCE_HOLD = 300;  // cycles between the two releases, far above a victim's life
+
+longint setq_ar[longint];
+bit setq_ar_on;
+
+always @(posedge clk)
+  if (!rst && setq_ar_on && m_axi_arvalid && m_axi_arready)
+    setq_ar[longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])] = now;
+
+task automatic test_set_queue_readonce_victim();
+  longint held[$];
+  int holders[$];
+  int avoid[$];
+  int set, agent_one, agent_zero, once_three, once_one;
+  longint line_one, line_zero;
+  int key_one, key_zero, key_three, key_once_one;
+  mesh_quiet_knobs();
+  for (int round = 0; round < SETQ_ONCE_ROUNDS && !test_over; round++) begin
+    set = line_set(fresh_line());
+    agent_one = other_agent(-1);
+    agent_zero = other_agent(agent_one);
+    avoid.delete();
+    avoid.push_back(agent_one);
+    avoid.push_back(agent_zero);
+    hold_ways(set, NUM_WAYS, avoid, held, holders);
+    line_one = line_in_set(set);
+    line_zero = line_in_set(set);
+    setq_ar.delete();
+    setq_ar_on = 1'b1;
+
+    // two misses in the queue, then the ReadOnce of L3 behind its holder
+    key_one = issue(agent_one, REQ_READ_SHARED, line_one);
+    wait_cycles(20);
+    key_zero = issue(agent_zero, REQ_READ_SHARED, line_zero);
+    wait_cycles(20);
+    once_three = io_agent();
+    key_three = issue(once_three, REQ_READ_ONCE, held[0]);
+    while (reqs[key_three].first_send == 0 && !test_over) @(negedge clk);
+    wait_cycles(round);
+
+    // L3 freed, L1 replaces it, then a ReadOnce of L1
+    release_responses(holders[0]);
+    $display("  round %0d: L1 sent %0d, L0 sent %0d, ReadOnce of L3 sent %0d, L3 holder let go %0d", round,
+             reqs[key_one].first_send - reset_end, reqs[key_zero].first_send - reset_end,
+             reqs[key_three].first_send - reset_end, now - reset_end);
+    wait_done(key_one);
+    once_one = io_agent();
+    key_once_one = issue(once_one, REQ_READ_ONCE, line_one);
+    wait_cycles(SETQ_ONCE_HOLD);
+    if (reqs[key_zero].phase == RQ_DONE) begin
+      foreach (held[i])
+        $display("  round %0d: holder %0d line %h, %0d snoops, CompAck still held %0d", round, i, held[i],
+                 snoops_of(held[i]), out_queue[holders[i]*3+OUT_RSP].size());
+      fail($sformatf("round %0d: the miss on L0 completed while every other way was held", round));
+    end
+    for (int i = 1; i < holders.size(); i++) release_responses(holders[i]);
+
+    wait_done(key_zero);
+    wait_done(key_three);
+    wait_done(key_once_one);
+    wait_quiet();
+    setq_ar_on = 1'b0;
+    if (!setq_ar.exists(line_one) || !setq_ar.exists(line_zero))
+      fail($sformatf("round %0d: a miss of the queue read no memory", round));
+    else if (setq_ar[line_zero] <= setq_ar[line_one])
+      fail($sformatf("round %0d: the miss on L0 read memory in cycle %0d, before the miss on L1 ahead of it in %0d",
+                     round, setq_ar[line_zero] - reset_end, setq_ar[line_one] - reset_end));
+    if (!reqs[key_three].got_data || reqs[key_once_one].rstate != LST_I || reqs[key_three].rstate != LST_I)
+      fail($sformatf("round %0d: ReadOnce replies %0d state %0d and %0d", round, reqs[key_three].got_data,
+                     reqs[key_three].rstate, reqs[key_once_one].rstate));
+    $display("  round %0d: L1 read %0d, L0 read %0d, ReadOnce of L3 done %0d, ReadOnce of L1 done %0d, L3 %s", round,
+             setq_ar[line_one] - reset_end, setq_ar.exists(line_zero) ? setq_ar[line_zero] - reset_end : -1,
+             reqs[key_three].done_cycle - reset_end, reqs[key_once_one].done_cycle - reset_end,
+             setq_ar.exists(held[0]) ? "read from memory" : "not read");
+
+    // a later miss in the set, and L3 read back
+    flow(agent_zero, REQ_READ_SHARED, line_in_set(set), $sformatf("later miss, round %0d", round));
+    flow(other_agent(agent_zero, holders[0]), REQ_READ_SHARED, held[0], $sformatf("ReadShared of L3, round %0d",
+                                                                                   round));
+  end
+endtask
