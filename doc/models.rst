@@ -903,7 +903,7 @@ The testbench must check each outcome.
        D1 and before its D4.
      - The replay bounces, the head replays again for the releases since
        its issue, allocates a way and completes. A later ReadShared miss in
-       S completes too.
+       S completes too. Covered by ``top_set_head_release_window``.
    * - ReadOnce in a set queue whose entry a victim takes
      - Trackers hold both ways of set S, with lines L3 and L2. ReadShared
        misses on L1 and then on L0 join the queue, and a ReadOnce of L3 (a
@@ -913,4 +913,5 @@ The testbench must check each outcome.
      - The ReadOnce of L3 waits for the victim and then stays in the queue.
        The L0 miss takes the next way, then the ReadOnce of L3 looks up (a
        miss that takes no way), and then the ReadOnce of L1. Ways of S are
-       taken in queue order.
+       taken in queue order. Covered by
+       ``top_set_queue_readonce_victim``, which fails (listed as known).
