@@ -280,4 +280,14 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        first bounce. D2 and D3 add the joins of the ops in the forwarding
        window that the D1 query did not see, so no later op takes a way that
        frees. The interface promises the ways in the order of first waiting.
-     - ``top_busy_set_bound``, ``a_set_no_overtake``
+
+       The first form of ``a_set_no_overtake`` fired under Verilator in six
+       tests at the default set, while the RTL kept the order. It read the
+       head flag three cycles back with ``$past`` inside a generate loop, and
+       Verilator gave every tracker's check the history of tracker 0. The
+       checker now keeps the queues and the join cycles from the lookup
+       results, and a claim on the set of a waiting tracker must come from a
+       tracker of the same queue that joined earlier.
+     - ``top_busy_set_bound``, ``top_mem_line_order``,
+       ``top_victim_reservation``, ``a_set_no_overtake`` and
+       ``a_set_wait_model`` in both simulators

@@ -1112,14 +1112,11 @@ them with ``dv/coverage.py``. The minimum and maximum sets and the directory
 unit tests are not part of it. Every run must pass as it does in the
 simulator, except a line marked ``known-coverage``, whose failure under
 Verilator is a listed known issue. The line still runs and must pass in
-``make test``. No line is marked so now. The set queue checker's
-``a_set_no_overtake`` is left out of the Verilator build: there it fired for
-tracker 1 in ``top_busy_set_bound``, ``top_broadcast_starvation``,
-``top_mem_line_order``, ``top_victim_reservation``,
-``top_amo_victim_queued`` and ``top_amo_replace_order`` at the default set,
-in some runs and not in others of the same binary and seed, while every
-run of these lines in the simulator passes with it. The cause has not been
-analysed, so an overtaking lookup is not ruled out. The step fails when line or branch coverage of ``rtl/`` is under
+``make test``. No line is marked so now. Every checker runs in both
+simulators. Verilator 5.052 gives every iteration of a generate loop the
+``$past`` and ``|=>`` history of the first iteration's own nets (those
+declared inside the loop), so the checkers apply these only to signals
+declared outside the loop. The step fails when line or branch coverage of ``rtl/`` is under
 90 %, when a cover bin was never hit and is not excluded, or when an
 exclusion matches nothing. Unreached lines, branches and bins are listed in
 ``build/coverage/merged.dat.missed.txt``.

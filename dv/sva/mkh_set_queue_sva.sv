@@ -49,6 +49,28 @@ module mkh_set_queue_sva #(
 
   wire lookup_ok = res_valid && (res_kind == DOP_LOOKUP) && !res_bounce;
   wire lookup_claim = lookup_ok && res_way_valid;
+  wire lookup_join = res_valid && (res_kind == DOP_LOOKUP) && res_bounce
+      && (res_bounce_why != BNC_VICTIM_MATCH);
+
+  // QUEUE MODEL
+  // Queue membership and join cycle of every tracker, kept from the lookup results alone.
+  reg [NUM_TRK-1:0] waiting;
+  longint cycle;
+  longint join_cycle[NUM_TRK];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      waiting <= {NUM_TRK{1'b0}};
+      cycle   <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (lookup_join && !waiting[res_trk]) begin
+        waiting[res_trk]    <= 1'b1;
+        join_cycle[res_trk] <= cycle;
+      end
+      if (lookup_ok) waiting[res_trk] <= 1'b0;
+    end
+  end
 
   // QUEUE SHAPE
   // One head per set, seen at every busy-way query, and one tail per set at every join.
@@ -66,13 +88,17 @@ module mkh_set_queue_sva #(
   assert property (@(posedge clk) disable iff (rst)
       set_join && set_join_pred_valid |-> set_wait[set_join_pred] && !set_join_me[set_join_pred]);
 
+  a_set_wait_model :
+  assert property (@(posedge clk) disable iff (rst) set_wait == waiting);
+
   // PER TRACKER
+  wire [NUM_REQ_TRK-1:0] claim_over_wait;
+
   genvar t;
   generate
     for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin : g_trk_check
       localparam [TRK_W-1:0] TRK = t;
       wire head = g_trk[t].u_entry.set_head;
-      wire [SET_W-1:0] set = line[t*LINE_W+LINE_SET_LSB+:SET_W];
 
       a_set_wait_busy :
       assert property (@(posedge clk) disable iff (rst) set_wait[t] |-> busy[t]);
@@ -82,21 +108,25 @@ module mkh_set_queue_sva #(
       assert property (@(posedge clk) disable iff (rst)
           lookup_ok && (res_trk == TRK) && set_wait[t] |-> head);
 
-      // The head keeps the set. No other lookup whose busy-way query saw the head
-      // claims a way of that set. Left out of the Verilator coverage build, where it
-      // fires for tracker 1 in tests that pass in the simulator (not analysed).
-`ifndef VERILATOR
+      // The oldest lookup in a set's queue takes the set's next way. A claim on the set
+      // of a waiting tracker comes from a tracker that waits in the same queue and
+      // joined it earlier. The history is kept in the queue model, not with $past,
+      // because Verilator gives every iteration of this loop the $past of the first
+      // iteration's own nets.
+      assign claim_over_wait[t] = lookup_claim && (res_trk != TRK) && waiting[t]
+          && (line[t*LINE_W+LINE_SET_LSB+:SET_W] == res_set);
+
       a_set_no_overtake :
       assert property (@(posedge clk) disable iff (rst)
-          lookup_claim && (res_trk != TRK) && $past(head, 3) && (res_set == $past(set, 3))
-          |-> 1'b0);
-`endif
+          claim_over_wait[t] |-> waiting[res_trk] && (join_cycle[res_trk] < join_cycle[t]));
     end
   endgenerate
 
   // COVER
   c_set_join_behind :
   cover property (@(posedge clk) disable iff (rst) set_join && set_join_pred_valid);
+  c_set_claim_over_wait :
+  cover property (@(posedge clk) disable iff (rst) |claim_over_wait);
   c_set_head_accepted :
   cover property (@(posedge clk) disable iff (rst) lookup_claim && set_wait[res_trk]);
 
