@@ -168,13 +168,6 @@ from unknown state) passed on the netlist of `make synth-pnr`.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
-- Under Verilator (`make coverage`, default set, seed 1) the set queue
-  checker's `a_set_no_overtake` fired for tracker 1 in six tests
-  (`top_busy_set_bound` among them), in some runs and not in others of the
-  same binary and seed, while the simulator's runs of these lines pass with
-  it. The cause has not been analysed, so a lookup overtaking the head of its
-  set's queue is not ruled out. The assertion is left out of the Verilator
-  build and checked in `make test` only.
 - `top_ecc_count_saturate` took 883 s in the Verilator coverage build on the
   loaded machine, against the 1,200 s limit of each coverage run.
 
