@@ -12,11 +12,14 @@ mkdir -p "$out/runs"
 rm -f "$out"/runs/*
 
 run_one() {
-  local name=$1 seed=$2 flag=${3:-} log
+  local name=$1 seed=$2 flag=${3:-} log rc
   log="$out/runs/$name.$seed.log"
-  timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1
-  if [ $? -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
+  # wall, user and system seconds of the run, beside its log
+  TIMEFORMAT='%R %U %S'
+  { time timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1; } 2>"$out/runs/$name.$seed.time"
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
     echo "PASS coverage run $name seed $seed"
   elif [ "$flag" = "known-coverage" ]; then
     echo "KNOWN coverage run $name seed $seed (listed known issue under Verilator, log $log)"
@@ -26,10 +29,22 @@ run_one() {
 }
 export -f run_one
 export binary out
+load_start=$(cut -d ' ' -f 1-3 /proc/loadavg)
 
 # No trailing blank, which xargs -L would read as a continued line.
 awk '$1 == "top" && $3 == "default" && $5 != "known" {print $2, $4 ($5 == "" ? "" : " " $5)}' "$list" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/runs.txt"
+
+# TEN LONGEST RUNS
+limit=${TEST_TIMEOUT:-1200}
+echo "coverage runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load_start at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:" | tee "$out/longest.txt"
+for file in "$out"/runs/*.time; do
+  [ -e "$file" ] || continue
+  run=$(basename "$file" .time)
+  read -r wall user sys <"$file" && echo "$wall $user $sys ${run%.*} ${run##*.}"
+done | sort -k 1,1 -g -r | head -n 10 | awk -v limit="$limit" '{
+  note = $1 > limit / 2 ? "  (over half the limit)" : ""
+  printf "  %8.1f %8.1f  %s seed %s%s\n", $1, $2 + $3, $4, $5, note }' | tee -a "$out/longest.txt"
 
 grep -q '^PASS' "$out/runs.txt" || { echo "FAIL coverage: no run passed"; exit 1; }
 ! grep -q '^FAIL' "$out/runs.txt" || exit 1

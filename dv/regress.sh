@@ -17,6 +17,19 @@ for cfg in $(grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{print $3}' | sort -
   fi
 done
 
+# The ten longest runs by wall time, with the limit and the load they ran under.
+longest_runs() {
+  local list=$1 dir=$2 limit=$3 jobs=$4 load=$5 suite name cfg seed wall user sys
+  echo "longest runs, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:"
+  while read -r suite name cfg seed _; do
+    case $suite in ''|'#'*) continue ;; esac
+    read -r wall user sys <"$dir/$suite.$name.$cfg.$seed.time" 2>/dev/null &&
+      echo "$wall $user $sys $suite $name $cfg $seed"
+  done <"$list" | sort -k 1,1 -g -r | head -n 10 | awk -v limit="$limit" '{
+    note = $1 > limit / 2 ? "  (over half the limit)" : ""
+    printf "  %8.1f %8.1f  %s %s %s seed %s%s\n", $1, $2 + $3, $4, $5, $6, $7, note }'
+}
+
 run_one() {
   local suite=$1 name=$2 cfg=$3 seed=$4 flag=${5:-}
   local files params="" extra="" cfg_var="CFG_$cfg" log rc p
@@ -24,14 +37,17 @@ run_one() {
     top) files="-f dv/tb/tb.f dv/model/mkh_ref.c --top tb_home" ;;
     dir) files="-f dv/unit/dir/dir.f --top tb_dir" ;;
     amo) files="-f dv/unit/amo_exec/amo_exec.f --top tb_amo_exec" ;;
+    sat) files="-f dv/unit/sat_count/sat_count.f --top tb_sat_count" ;;
     *) echo "FAIL" >"$build/$suite.$name.$cfg.$seed.result"; return ;;
   esac
   for p in ${!cfg_var-}; do params="$params -G$p"; done
   [ "$flag" = "random-state" ] && extra=${SIM_RANDOM_STATE//SEED/$seed}
   log="$build/$suite.$name.$cfg.$seed.log"
+  # wall, user and system seconds of the run, beside its result
+  TIMEFORMAT='%R %U %S'
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1200}" $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" \
-    +test="$name" $extra >"$log" 2>&1
+  { time timeout "${TEST_TIMEOUT:-1200}" $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" \
+    +test="$name" $extra >"$log" 2>&1; } 2>"$build/$suite.$name.$cfg.$seed.time"
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
     echo "PASS $rc" >"$build/$suite.$name.$cfg.$seed.result"
@@ -41,6 +57,8 @@ run_one() {
 }
 export -f run_one
 export build
+rm -f "$build"/*.result "$build"/*.time
+load_start=$(cut -d ' ' -f 1-3 /proc/loadavg)
 
 grep -v '^[[:space:]]*\(#\|$\)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
@@ -71,5 +89,6 @@ while read -r suite name cfg seed flag; do
   fi
 done <"$list"
 
+longest_runs "$list" "$build" "${TEST_TIMEOUT:-1200}" "$jobs" "$load_start"
 echo "test: $pass passed, $fail failed, $known_fail known issues failing, $known_pass known issues passing"
 [ $fail -eq 0 ]
