@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the RTL and runs its test.
 # A mutant is killed when its test fails (the cycle watchdog included); a build
-# error or a wall-clock time-out is no kill.
+# error or a wall-clock time-out is no kill. Rows run JOBS at a time, each in a
+# copy of its own, and are reported in table order.
 set -u
 table=$1
 units=$2
 build=${BUILD:-build}/mutants
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
+dir=$(dirname "$table")
 killed=0
 survived=0
 skipped=0
@@ -19,7 +22,8 @@ gone=0
 prove() {
   local id=$1 job file task
   shift
-  python3 formal/mutants/make_mutants.py build/mutproof/src >"$build/$id.proof.log" 2>&1 || return 1
+  cp "$build/proof_sources.log" "$build/$id.proof.log"
+  [ -e "$build/proof_sources.failed" ] && return 1
   for job in "$@"; do
     file=${job%%:*}
     task=${job#*:}
@@ -28,17 +32,20 @@ prove() {
   done
 }
 
-while IFS=$'\t' read -r id place kind op old new test; do
-  case $id in ''|'#'*) continue ;; esac
+# One row, in its own copy. The first word of the outcome file is the class the
+# summary counts, the rest is the line it prints.
+mutate_one() {
+  local id=$1 place kind op old new test file line unit reason work current matches indent tests outcome
+  local jobs_proof open_reason
+  IFS=$'\t' read -r _ place kind op old new test < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
   file=${place%%:*}
   line=${place##*:}
   unit=$(basename "$file" .v)
-  grep -qx "$unit" "$units" || continue
-  reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$(dirname "$table")/gone.tsv")
+  grep -qx "$unit" "$units" || { echo "skip" >"$build/$id.outcome"; return; }
+  reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/gone.tsv")
   if [ -n "$reason" ]; then
-    echo "GONE mutant $id ($place): $reason"
-    gone=$((gone + 1))
-    continue
+    echo "gone GONE mutant $id ($place): $reason" >"$build/$id.outcome"
+    return
   fi
   work="$build/$id"
   rm -rf "$work"
@@ -49,9 +56,8 @@ while IFS=$'\t' read -r id place kind op old new test; do
     # the line may have moved; take it only where its text is unique
     matches=$(awk -v want="$old" '{ text = $0; sub(/^[ \t]+/, "", text); if (text == want) print NR }' "$work/$file")
     if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
-      echo "FAIL mutant $id: line $place no longer holds its text"
-      skipped=$((skipped + 1))
-      continue
+      echo "skipped FAIL mutant $id: line $place no longer holds its text" >"$build/$id.outcome"
+      return
     fi
     line=$matches
   fi
@@ -70,7 +76,7 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   else
     outcome=$(
       cd "$work" || { echo none; exit; }
-      if BUILD=out timeout 1800 ./dv/regress.sh list >run.log 2>&1; then
+      if BUILD=out JOBS=1 timeout 1800 ./dv/regress.sh list >run.log 2>&1; then
         echo survived
         exit
       fi
@@ -86,35 +92,56 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
     )
   fi
   if [ "$outcome" = survived ]; then
-    dir=$(dirname "$table")
     reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/waived.tsv")
-    jobs=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/proved.tsv")
-    open=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/open.tsv")
+    jobs_proof=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/proved.tsv")
+    open_reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$dir/open.tsv")
     if [ -n "$reason" ]; then
-      echo "WAIVED mutant $id survived ($op at $place): $reason"
-      waived=$((waived + 1))
-    elif [ -n "$jobs" ]; then
-      if prove "$id" $jobs; then
-        echo "PASS mutant $id survived and is proved equivalent ($jobs)"
-        proved=$((proved + 1))
+      echo "waived WAIVED mutant $id survived ($op at $place): $reason"
+    elif [ -n "$jobs_proof" ]; then
+      # shellcheck disable=SC2086
+      if prove "$id" $jobs_proof; then
+        echo "proved PASS mutant $id survived and is proved equivalent ($jobs_proof)"
       else
-        echo "FAIL mutant $id survived and its equivalence proof did not pass (log $build/$id.proof.log)"
-        survived=$((survived + 1))
+        echo "survived FAIL mutant $id survived and its equivalence proof did not pass (log $build/$id.proof.log)"
       fi
-    elif [ -n "$open" ]; then
-      echo "KNOWN mutant $id survived ($op at $place), listed as a known issue: $open"
-      known=$((known + 1))
+    elif [ -n "$open_reason" ]; then
+      echo "known KNOWN mutant $id survived ($op at $place), listed as a known issue: $open_reason"
     else
-      echo "FAIL mutant $id survived ($op at $place, tests $tests)"
-      survived=$((survived + 1))
+      echo "survived FAIL mutant $id survived ($op at $place, tests $tests)"
     fi
   elif [ "$outcome" != none ]; then
-    echo "PASS mutant $id killed by $outcome"
-    killed=$((killed + 1))
+    echo "killed PASS mutant $id killed by $outcome"
   else
-    echo "FAIL mutant $id: no test result (build error or time-out, not a kill)"
+    echo "skipped FAIL mutant $id: no test result (build error or time-out, not a kill)"
+  fi >"$build/$id.outcome"
+}
+export -f prove mutate_one
+export table units build dir
+
+# The proofs read the mutated copies from one folder, written once before the rows start.
+rm -f "$build"/*.outcome "$build"/*.proof.log "$build/proof_sources.failed"
+python3 formal/mutants/make_mutants.py build/mutproof/src >"$build/proof_sources.log" 2>&1 ||
+  touch "$build/proof_sources.failed"
+awk -F '\t' '$1 !~ /^(#|$)/ { print $1 }' "$table" | xargs -P "$jobs" -n 1 bash -c 'mutate_one "$1"' _
+
+while IFS=$'\t' read -r id _; do
+  case $id in ''|'#'*) continue ;; esac
+  if ! read -r class text <"$build/$id.outcome" 2>/dev/null; then
+    echo "FAIL mutant $id: the row left no outcome"
     skipped=$((skipped + 1))
+    continue
   fi
+  [ "$class" = skip ] && continue
+  echo "$text"
+  case $class in
+    killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    known) known=$((known + 1)) ;;
+    gone) gone=$((gone + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    *) skipped=$((skipped + 1)) ;;
+  esac
 done <"$table"
 
 echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known known issues, $gone with their line gone, $skipped without a result"
