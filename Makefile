@@ -56,7 +56,10 @@ clean:
 # COVERAGE
 # Line, branch and cover-bin coverage of the top-level tests at the default set,
 # with Verilator running the same testbench.
-COV_DIR := $(BUILD)/coverage
+# Each invocation writes a folder of its own, so two runs cannot mix their files.
+# A folder whose marker names a live make is a run in progress, and the step stops.
+MAKE_PID := $(shell echo $$PPID)
+COV_DIR ?= $(BUILD)/coverage/$(shell date +%Y%m%d-%H%M%S)-$(MAKE_PID)
 # The testbench's test tasks become one coroutine of some 50 MB of C++, which
 # takes over a quarter of an hour to compile with optimization, so the model
 # is compiled at -O0 and split into small files.
@@ -64,14 +67,28 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fat
   -Wno-MULTIDRIVEN --top-module tb_home --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O0 \
   dv/coverage.vlt
 
+# step name, command: as step, with the log in the run's folder
+define cov_step
+	@if $(2) >$(COV_DIR)/$(1).log 2>&1; then echo "PASS $(1)"; \
+	else echo "FAIL $(1) (log $(COV_DIR)/$(1).log)"; tail -n 20 $(COV_DIR)/$(1).log; exit 1; fi
+endef
+
 coverage:
-	@mkdir -p $(COV_DIR)/obj
-	$(call step,coverage-build,verilator $(COV_FLAGS) -j $$(nproc) -f dv/tb/tb.f dv/model/mkh_ref.c \
+	@mkdir -p $(COV_DIR)/obj $(BUILD)/coverage
+	@if ! (set -C; echo $(MAKE_PID) >$(COV_DIR)/running) 2>/dev/null; then \
+	  if kill -0 "$$(cat $(COV_DIR)/running)" 2>/dev/null; then \
+	    echo "FAIL coverage: $(COV_DIR) holds a run in progress (make $$(cat $(COV_DIR)/running))"; exit 1; fi; \
+	  echo $(MAKE_PID) >$(COV_DIR)/running; fi
+	@ln -sfn $(abspath $(COV_DIR)) $(BUILD)/coverage/latest
+	@echo "coverage folder $(COV_DIR)"
+	$(call cov_step,coverage-build,verilator $(COV_FLAGS) -j $$(nproc) -f dv/tb/tb.f dv/model/mkh_ref.c \
 	  -Mdir $(COV_DIR)/obj -o tb_home)
-	$(call step,coverage-runs,dv/coverage_run.sh dv/regress.list $(COV_DIR)/obj/tb_home $(COV_DIR))
-	$(call step,coverage-report,python3 dv/coverage.py $(COV_DIR)/merged.dat $(COV_DIR)/merged.info \
+	$(call cov_step,coverage-runs,dv/coverage_run.sh dv/regress.list $(COV_DIR)/obj/tb_home $(COV_DIR))
+	@cat $(COV_DIR)/longest.txt
+	$(call cov_step,coverage-report,python3 dv/coverage.py $(COV_DIR)/merged.dat $(COV_DIR)/merged.info \
 	  dv/coverage_exclusions.tsv 90)
-	@cat $(BUILD)/logs/coverage-report.log
+	@cat $(COV_DIR)/coverage-report.log
+	@rm -f $(COV_DIR)/running
 
 # LAYOUT FIGURES
 # Reads the reports of make pnr. Fails on a missing or unparsed report, a router
