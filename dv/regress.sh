@@ -20,7 +20,7 @@ done
 # The ten longest runs by wall time, with the limit and the load they ran under.
 longest_runs() {
   local list=$1 dir=$2 limit=$3 jobs=$4 load=$5 suite name cfg seed wall user sys
-  echo "longest runs, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:"
+  echo "test runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:"
   while read -r suite name cfg seed _; do
     case $suite in ''|'#'*) continue ;; esac
     read -r wall user sys <"$dir/$suite.$name.$cfg.$seed.time" 2>/dev/null &&
