@@ -2,7 +2,8 @@
 # Runs the default-set top-level lines of a regression list on the coverage
 # build, JOBS at a time, and merges the coverage files. A test that fails or
 # does not print its PASSED line fails the step, unless its line is marked
-# known-coverage, a listed known issue under Verilator.
+# known-coverage, a listed known issue under Verilator. The count saturation
+# tests start their counts close to 0xFFFF here (+count_preload).
 set -u
 list=$1
 binary=$2
@@ -16,7 +17,7 @@ run_one() {
   log="$out/runs/$name.$seed.log"
   # wall, user and system seconds of the run, beside its log
   TIMEFORMAT='%R %U %S'
-  { time timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+  { time timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" +count_preload \
     +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1; } 2>"$out/runs/$name.$seed.time"
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then

@@ -912,6 +912,47 @@ task automatic test_err_logs_random();
   memory.mixed_error_rate = 0;
 endtask
 
+// COUNT PRELOAD
+// With +count_preload a saturation test writes the counts it drives to a value close to
+// 0xFFFF from the testbench before its events start, so that only the last events before
+// saturation and those past it run. Counting from zero at the specification's width is
+// checked in the count's own unit bench.
+localparam int PRELOAD_GAP = 256;  // events from the preloaded value to 0xFFFF
+
+typedef enum {
+  COUNT_CE,
+  COUNT_UE,
+  COUNT_AXI_RD,
+  COUNT_AXI_WR,
+  COUNT_REQ
+} ras_count_t;
+
+function automatic bit count_preload();
+  return $test$plusargs("count_preload");
+endfunction
+
+// Written at a falling edge while no event of the count is in flight.
+task automatic preload_count(ras_count_t which, longint value);
+`ifdef GATE_LEVEL
+  fail("the count preload writes RTL registers, which a netlist does not keep");
+`else
+  // The count's checker would see the count move without an event, so the RAS unit's
+  // assertions rest for the cycle of the write. Nothing else runs at that time.
+  $assertkill(0, dut.u_ras);
+  @(negedge clk);
+  case (which)
+    COUNT_CE: dut.u_ras.u_ce_count.count_reg = value[15:0];
+    COUNT_UE: dut.u_ras.u_ue_count.count_reg = value[15:0];
+    COUNT_AXI_RD: dut.u_ras.u_axi_rd_count.count_reg = value[15:0];
+    COUNT_AXI_WR: dut.u_ras.u_axi_wr_count.count_reg = value[15:0];
+    default: dut.u_ras.u_req_count.count_reg = value[15:0];
+  endcase
+  @(posedge clk);
+  @(negedge clk);
+  $asserton(0, dut.u_ras);
+`endif
+endtask
+
 // counts stop at 0xFFFF while the logs go on
 task automatic test_err_count_saturate();
   longint target;
@@ -920,6 +961,16 @@ task automatic test_err_count_saturate();
   mesh_quiet_knobs();
   apb_write(MKH_IRQ_ENABLE, '0);
   target = longint'(COUNT_MAX) + 40;
+  if (count_preload()) begin
+    preload_count(COUNT_REQ, longint'(COUNT_MAX) - PRELOAD_GAP);
+    preload_count(COUNT_AXI_RD, longint'(COUNT_MAX) - PRELOAD_GAP);
+    preload_count(COUNT_AXI_WR, longint'(COUNT_MAX) - PRELOAD_GAP);
+    req_fails = longint'(COUNT_MAX) - PRELOAD_GAP;
+    axi_read_fails = req_fails;
+    axi_write_fails = req_fails;
+    check_req_log("after the count preload");
+    check_axi_log("after the count preload");
+  end
 
   // refusals: opcodes the sender's kind may not send
   while (req_fails < target && !test_over) begin

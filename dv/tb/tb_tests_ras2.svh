@@ -66,6 +66,8 @@ endtask
 localparam int BULK_LOOPS = 32;
 localparam int BULK_READ_EVERY = 32;  // injections between count reads
 localparam int BULK_MARGIN = 128;  // the bulk phase stops this far below 0xFFFF
+localparam int BULK_PRELOADED = 1024;  // bulk events of each kind after a count preload
+longint ecc_preload;  // preloaded value of both counts, zero without a preload
 
 longint bulk_line[BULK_LOOPS];
 int bulk_agent[BULK_LOOPS];
@@ -94,8 +96,8 @@ task automatic bulk_injections(output longint singles, output longint doubles);
   limit = longint'(COUNT_MAX) - BULK_MARGIN;
   singles = 0;
   doubles = 0;
-  last_corrected = 0;
-  last_uncorrected = 0;
+  last_corrected = ecc_preload;
+  last_uncorrected = ecc_preload;
   checkpoint = 0;
   injections = 0;
   while (!test_over) begin
@@ -105,7 +107,7 @@ task automatic bulk_injections(output longint singles, output longint doubles);
     if (corrected < last_corrected || uncorrected < last_uncorrected)
       fail($sformatf(
            "ECC_COUNT fell from %0d and %0d to %0d and %0d", last_corrected, last_uncorrected, corrected, uncorrected));
-    if (corrected > singles || uncorrected > doubles)
+    if (corrected > ecc_preload + singles || uncorrected > ecc_preload + doubles)
       fail($sformatf("ECC_COUNT %h after %0d single and %0d double injections", count, singles, doubles));
     last_corrected   = corrected;
     last_uncorrected = uncorrected;
@@ -119,7 +121,7 @@ task automatic bulk_injections(output longint singles, output longint doubles);
 
     if (corrected >= limit && uncorrected >= limit) break;
     if (injections - checkpoint >= 8192) begin
-      if (corrected + uncorrected < injections / 4)
+      if (corrected + uncorrected - 2 * ecc_preload < injections / 4)
         fail($sformatf("%0d injections raised only %0d and %0d events", injections, corrected, uncorrected));
       checkpoint = injections;
     end
@@ -219,6 +221,13 @@ task automatic test_ecc_count_saturate();
   watchdog_limit = 4000000;
   ecc_next_set = $urandom_range(NUM_SETS - 1, 0);
   apb_write(MKH_IRQ_ENABLE, MKH_IRQ_ECC_CE_MASK | MKH_IRQ_ECC_UE_MASK);
+  ecc_preload = 0;
+  if (count_preload()) begin
+    ecc_preload = longint'(COUNT_MAX) - BULK_MARGIN - BULK_PRELOADED;
+    preload_count(COUNT_CE, ecc_preload);
+    preload_count(COUNT_UE, ecc_preload);
+    expect_ecc(ecc_preload, ecc_preload, "after the count preload");
+  end
 
   bulk_phase();
   apb_read(MKH_ECC_COUNT, count);
