@@ -23,11 +23,13 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal coverage synth synth-unit synth-pnr pnr pnr-summary mutants clean
+.PHONY: all ci lint test elab model formal coverage coverage-build coverage-start coverage-wait coverage-runs synth synth-unit synth-pnr pnr pnr-summary mutants clean
 
 all: ci
 
-ci: lint test elab mutants coverage formal
+# The coverage build keeps about one core busy for most of its time, so make ci
+# starts it beside the test step and takes its result before the coverage runs.
+ci: lint coverage-start test elab mutants coverage-wait coverage-runs formal
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -59,7 +61,8 @@ clean:
 # Each invocation writes a folder of its own, so two runs cannot mix their files.
 # A folder whose marker names a live make is a run in progress, and the step stops.
 MAKE_PID := $(shell echo $$PPID)
-COV_DIR ?= $(BUILD)/coverage/$(shell date +%Y%m%d-%H%M%S)-$(MAKE_PID)
+COV_RUN := $(shell date +%Y%m%d-%H%M%S)-$(MAKE_PID)
+COV_DIR ?= $(BUILD)/coverage/$(COV_RUN)
 # The testbench's test tasks become one coroutine of some 50 MB of C++, which
 # takes over a quarter of an hour to compile with optimization, so the model
 # is compiled at -O0 and split into small files.
@@ -73,16 +76,42 @@ define cov_step
 	else echo "FAIL $(1) (log $(COV_DIR)/$(1).log)"; tail -n 20 $(COV_DIR)/$(1).log; exit 1; fi
 endef
 
-coverage:
+# Claims the run's folder for this make, or stops where another live make holds it.
+define cov_claim
 	@mkdir -p $(COV_DIR)/obj $(BUILD)/coverage
 	@if ! (set -C; echo $(MAKE_PID) >$(COV_DIR)/running) 2>/dev/null; then \
-	  if kill -0 "$$(cat $(COV_DIR)/running)" 2>/dev/null; then \
-	    echo "FAIL coverage: $(COV_DIR) holds a run in progress (make $$(cat $(COV_DIR)/running))"; exit 1; fi; \
+	  holder=$$(cat $(COV_DIR)/running); \
+	  if [ "$$holder" != $(MAKE_PID) ] && kill -0 "$$holder" 2>/dev/null; then \
+	    echo "FAIL coverage: $(COV_DIR) holds a run in progress (make $$holder)"; exit 1; fi; \
 	  echo $(MAKE_PID) >$(COV_DIR)/running; fi
+endef
+
+# coverage-runs takes the COV_DIR of a finished coverage-build
+coverage:
+	@$(MAKE) --no-print-directory coverage-build COV_DIR=$(COV_DIR)
+	@$(MAKE) --no-print-directory coverage-runs COV_DIR=$(COV_DIR)
+
+coverage-build:
+	$(cov_claim)
 	@ln -sfn $(abspath $(COV_DIR)) $(BUILD)/coverage/latest
 	@echo "coverage folder $(COV_DIR)"
 	$(call cov_step,coverage-build,verilator $(COV_FLAGS) -j $$(nproc) -f dv/tb/tb.f dv/model/mkh_ref.c \
 	  -Mdir $(COV_DIR)/obj -o tb_home)
+	@rm -f $(COV_DIR)/running
+
+coverage-start:
+	@mkdir -p $(COV_DIR)
+	@$(MAKE) --no-print-directory coverage-build COV_DIR=$(COV_DIR) >$(COV_DIR)/build-step.txt 2>&1 & \
+	  echo $$! >$(COV_DIR)/build.pid
+
+coverage-wait:
+	@pid=$$(cat $(COV_DIR)/build.pid) && while kill -0 "$$pid" 2>/dev/null; do sleep 5; done
+	@cat $(COV_DIR)/build-step.txt
+	@grep -q '^PASS coverage-build' $(COV_DIR)/build-step.txt || { grep -q '^FAIL' $(COV_DIR)/build-step.txt || \
+	  echo "FAIL coverage-build: no result (log $(COV_DIR)/build-step.txt)"; exit 1; }
+
+coverage-runs:
+	$(cov_claim)
 	$(call cov_step,coverage-runs,dv/coverage_run.sh dv/regress.list $(COV_DIR)/obj/tb_home $(COV_DIR))
 	@cat $(COV_DIR)/longest.txt
 	$(call cov_step,coverage-report,python3 dv/coverage.py $(COV_DIR)/merged.dat $(COV_DIR)/merged.info \
