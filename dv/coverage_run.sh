@@ -9,6 +9,7 @@ list=$1
 binary=$2
 out=$3
 jobs=${JOBS:-$(nproc)}
+[ -x "$binary" ] || { echo "FAIL coverage: no coverage build at $binary"; exit 1; }
 mkdir -p "$out/runs"
 rm -f "$out"/runs/*
 
