@@ -105,7 +105,8 @@ coverage-start:
 	  echo $$! >$(COV_DIR)/build.pid
 
 coverage-wait:
-	@pid=$$(cat $(COV_DIR)/build.pid) && while kill -0 "$$pid" 2>/dev/null; do sleep 5; done
+	@pid=$$(cat $(COV_DIR)/build.pid 2>/dev/null) || { echo "FAIL coverage-build: not started"; exit 1; }; \
+	  while kill -0 "$$pid" 2>/dev/null; do sleep 5; done
 	@cat $(COV_DIR)/build-step.txt
 	@grep -q '^PASS coverage-build' $(COV_DIR)/build-step.txt || { grep -q '^FAIL' $(COV_DIR)/build-step.txt || \
 	  echo "FAIL coverage-build: no result (log $(COV_DIR)/build-step.txt)"; exit 1; }
