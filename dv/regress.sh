@@ -23,7 +23,7 @@ longest_runs() {
   echo "test runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:"
   while read -r suite name cfg seed _; do
     case $suite in ''|'#'*) continue ;; esac
-    read -r wall user sys <"$dir/$suite.$name.$cfg.$seed.time" 2>/dev/null &&
+    read -r wall user sys 2>/dev/null <"$dir/$suite.$name.$cfg.$seed.time" &&
       echo "$wall $user $sys $suite $name $cfg $seed"
   done <"$list" | sort -k 1,1 -g -r | head -n 10 | awk -v limit="$limit" '{
     note = $1 > limit / 2 ? "  (over half the limit)" : ""
@@ -57,10 +57,27 @@ run_one() {
 }
 export -f run_one
 export build
+
+# Long runs start first, so that none is left running alone at the end: by the wall
+# time of each line's last run where the folder holds one for every line, else the
+# lines of the maximum set first.
+grep -v '^[[:space:]]*\(#\|$\)' "$list" | sed 's/[[:space:]]*$//' | while read -r suite name cfg seed rest; do
+  time_file="$build/$suite.$name.$cfg.$seed.time"
+  if read -r wall _ 2>/dev/null <"$time_file"; then
+    echo "$wall $suite $name $cfg $seed${rest:+ $rest}"
+  else
+    echo "none $suite $name $cfg $seed${rest:+ $rest}"
+  fi
+done >"$build/order.txt"
+if grep -q '^none ' "$build/order.txt"; then
+  awk '{ print ($4 == "max" ? 0 : 1), NR, $0 }' "$build/order.txt" | sort -k 1,1n -k 2,2n | cut -d ' ' -f 4-
+else
+  sort -k 1,1gr "$build/order.txt" | cut -d ' ' -f 2-
+fi >"$build/start_order.txt"
 rm -f "$build"/*.result "$build"/*.time
 load_start=$(cut -d ' ' -f 1-3 /proc/loadavg)
 
-grep -v '^[[:space:]]*\(#\|$\)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$build/start_order.txt"
 
 pass=0
 fail=0
