@@ -33,8 +33,14 @@ export -f run_one
 export binary out
 load_start=$(cut -d ' ' -f 1-3 /proc/loadavg)
 
-# No trailing blank, which xargs -L would read as a continued line.
+# Long runs start first, by the wall time of the same line in the last make test,
+# where the regression folder holds it. No trailing blank, which xargs -L would
+# read as a continued line.
 awk '$1 == "top" && $3 == "default" && $5 != "known" {print $2, $4 ($5 == "" ? "" : " " $5)}' "$list" |
+  while read -r name seed rest; do
+    read -r wall _ 2>/dev/null <"${BUILD:-build}/regress/top.$name.default.$seed.time" || wall=0
+    echo "$wall $name $seed${rest:+ $rest}"
+  done | sort -s -k 1,1gr | cut -d ' ' -f 2- |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$out/runs.txt"
 
 # TEN LONGEST RUNS
