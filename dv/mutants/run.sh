@@ -98,12 +98,7 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
     if [ -n "$reason" ]; then
       echo "waived WAIVED mutant $id survived ($op at $place): $reason"
     elif [ -n "$jobs_proof" ]; then
-      # shellcheck disable=SC2086
-      if prove "$id" $jobs_proof; then
-        echo "proved PASS mutant $id survived and is proved equivalent ($jobs_proof)"
-      else
-        echo "survived FAIL mutant $id survived and its equivalence proof did not pass (log $build/$id.proof.log)"
-      fi
+      echo "prove $jobs_proof"
     elif [ -n "$open_reason" ]; then
       echo "known KNOWN mutant $id survived ($op at $place), listed as a known issue: $open_reason"
     else
@@ -115,7 +110,19 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
     echo "skipped FAIL mutant $id: no test result (build error or time-out, not a kill)"
   fi >"$build/$id.outcome"
 }
-export -f prove mutate_one
+# The proof of a surviving row, after every row has run: with the simulations
+# beside it, a proof could reach its time limit.
+prove_one() {
+  local id=$1 class jobs_proof
+  read -r class jobs_proof <"$build/$id.outcome"
+  # shellcheck disable=SC2086
+  if prove "$id" $jobs_proof; then
+    echo "proved PASS mutant $id survived and is proved equivalent ($jobs_proof)"
+  else
+    echo "survived FAIL mutant $id survived and its equivalence proof did not pass (log $build/$id.proof.log)"
+  fi >"$build/$id.outcome"
+}
+export -f prove mutate_one prove_one
 export table units build dir
 
 # The proofs read the mutated copies from one folder, written once before the rows start.
@@ -123,6 +130,8 @@ rm -f "$build"/*.outcome "$build"/*.proof.log "$build/proof_sources.failed"
 python3 formal/mutants/make_mutants.py build/mutproof/src >"$build/proof_sources.log" 2>&1 ||
   touch "$build/proof_sources.failed"
 awk -F '\t' '$1 !~ /^(#|$)/ { print $1 }' "$table" | xargs -P "$jobs" -n 1 bash -c 'mutate_one "$1"' _
+grep -l '^prove ' "$build"/*.outcome 2>/dev/null | xargs -r -n 1 basename | sed 's/\.outcome$//' |
+  xargs -r -P "$jobs" -n 1 bash -c 'prove_one "$1"' _
 
 while IFS=$'\t' read -r id _; do
   case $id in ''|'#'*) continue ;; esac
