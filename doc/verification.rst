@@ -751,7 +751,9 @@ table.
    * - ``top_err_count_saturate``
      - 65,575 refusals, then 65,575 failed reads and as many failed writes
        from I/O agents. Counts must stop at 0xFFFF while the
-       logs keep the last error.
+       logs keep the last error. With ``+count_preload`` the three counts
+       are first written to 0xFEFF from the testbench and must read so, and
+       the test then drives 296 events of each kind.
    * - ``top_ecc_inject``
      - Twelve single and double faults, in entry bits, Hamming check bits
        and the overall parity bit, into ways 0 to 3 of new sets. A single
@@ -831,7 +833,10 @@ table.
        uncorrectable one, each for three events past 0xFFFF, with the status
        bit and ``irq`` checked against the enables past saturation. A write
        then clears both counts and keeps every log, and ``ECC_FIRST_LOG``
-       keeps an uncorrectable first event through a correctable one.
+       keeps an uncorrectable first event through a correctable one. With
+       ``+count_preload`` both counts are first written to 0xFB7F from the
+       testbench and must read so, and the bulk phase then takes about 1,040
+       injections of each kind instead of 65,400.
    * - ``top_ecc_two_errors``
      - Two lines hold ways 0 and 1 of a set, and their Evicts go out back to
        back or two cycles apart. The first Evict's write takes one armed
@@ -891,6 +896,37 @@ by the next op that reads the row, usually a ReadOnce of a line without an
 entry. In the bulk phase of ``top_ecc_count_saturate`` faults also land in
 the entries of the loops, and each loop line is held by its own agent alone,
 so a lost entry costs nothing there either.
+
+Count saturation. The five counts of the RAS unit are instances of one
+saturating count (``mkh_sat_count``) of 16 bits. In ``make test``
+``top_err_count_saturate`` and ``top_ecc_count_saturate`` drive every count
+from zero past 0xFFFF through the ports at the three sets, which took 15 s
+to 107 s of wall time a line in the simulator (one at a time, load average
+about 8). In the Verilator coverage build ``top_ecc_count_saturate`` took
+883 s in one run and was stopped at the limit of 1,200 s in ``.ci/run``,
+where ``top_err_count_saturate`` finished close to that limit. The build
+runs at ``-O0``. The error test sends some 197,000 requests, and the ECC
+test runs at least 390,000 cycles, because every ECC event takes an APB
+write of ``ERR_INJECT`` of three cycles. ``dv/coverage_run.sh`` therefore
+passes ``+count_preload``, with which the tests write the counts
+they drive (``count_reg`` of each instance) to a value close to 0xFFFF from
+the testbench before their events start. The RAS unit's assertions are
+killed for the one cycle of that write, in which no event is in flight,
+because the count's checker would see the count move without an event. From
+there on the run is the same: the last events before saturation and those
+past it still come through the ports, each count must read the preloaded
+value first and then exactly what the monitors counted, and the ECC test
+still walks each count to 0xFFFF one event at a time. What the preload
+skips is counting from zero, which the count's own unit bench checks
+(``dv/unit/sat_count``, line ``sat sat_count default 1``). It drives a
+16-bit count every cycle from reset to 300 events past 0xFFFF, then with
+random gaps for three times 0xFFFF cycles and 400,000 more with rare
+clears, puts a clear in the cycle of the event that saturates and of one
+past saturation, and resets in mid-count and at saturation. A reference
+count is compared with the count at every cycle, and the count's checker is
+bound. The bench has no parameter of the slice, so it runs at the default
+set only. Three faults planted in a copy of the count (no saturation, a
+clear that drops the event of its cycle, a step of two) each failed it.
 
 Clears that meet an event. Only ``IRQ_STATUS`` can be watched every cycle
 from the ports, through ``irq``. ``top_clear_same_cycle`` takes the offset
@@ -1058,7 +1094,8 @@ Runs
 ``make test`` runs every line of ``dv/regress.list``. Every top-level test
 and every directory and far-atomic exec unit test runs at the default,
 minimum and maximum parameter sets with seed 1 (two seeds for
-``dir_random``, ``top_amo_throughput`` at the default set only and
+``dir_random``, ``top_amo_throughput`` and the saturating count unit
+bench at the default set only and
 ``top_err_count_clear`` at the minimum set only), and a
 few random tests run again with other seeds, among them seed 6 of
 ``top_amo_random`` at the default set. Seed 3 of ``top_random_backpressure``
@@ -1098,9 +1135,199 @@ The RAS log and count tests (``top_ecc_count_saturate`` to
 ``top_err_count_clear``) build in Verilator without errors. Their
 default-set lines ran in a Verilator coverage build and pass.
 ``top_ecc_count_saturate`` took 883 s of wall time (623 s of CPU time) there
-on a loaded machine, which is close to the limit of 1,200 s per run of
-``make coverage``. ``top_err_count_clear`` runs at the minimum set only and
-has not run in Verilator.
+on a loaded machine, and in a later ``.ci/run`` it was stopped by the limit
+of 1,200 s per run, which is why the coverage runs now preload the counts
+(see Count saturation above). ``top_err_count_clear`` runs at the minimum
+set only and has not run in Verilator.
+
+Run time
+========
+
+CI aims at half an hour for all its steps. In the last ``.ci/run`` before
+the changes below, on a clean machine of 8 cores, the test step took about
+29 minutes, the mutants 12, the coverage build 8 and the coverage runs 20,
+70.5 minutes in all, and the coverage runs failed because
+``top_ecc_count_saturate`` was stopped at the limit of 1,200 s per run.
+We aim at no run taking more than half its limit (600 s) under the load of
+CI.
+
+``dv/regress.sh`` and ``dv/coverage_run.sh`` write the wall, user and
+system seconds of every run beside its result (``<line>.time``), and print
+the ten longest runs at the end of their step, with the runs at a time, the
+limit and the load average at the start and end of the step. A run over
+half its limit is marked in that table. The mark does not fail the step.
+
+Longest runs
+------------
+
+The table is filled from the final ``.ci/run``. Until then it holds the
+runs we measured ourselves, alone or in small lists with two at a time, on
+a machine shared with other work at a load average of 80 to 110 on 8 cores.
+Their wall times are therefore several times what CI would see, and the
+CPU time is the better guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 10 10 32
+
+   * - Run
+     - Step
+     - Wall (s)
+     - CPU (s)
+     - How measured
+   * - ``top_mem_line_order`` max, seed 1
+     - test
+     - 975.9
+     - 144.2
+     - (a)
+   * - ``top_dir_accept`` max, seed 1
+     - test
+     - 310.0
+     - 157.2
+     - (a)
+   * - ``top_amo_rready_operand`` max, seed 1
+     - test
+     - 308.2
+     - 115.4
+     - (a)
+   * - ``top_err_count_saturate`` default, seed 1
+     - test
+     - 223.8
+     - 76.3
+     - (b)
+   * - ``top_random_contention`` max, seed 1
+     - test
+     - 204.1
+     - 85.2
+     - (a)
+   * - ``top_axi_r_busy`` max, seed 1
+     - test
+     - 189.4
+     - 77.1
+     - (a)
+   * - ``top_ecc_count_saturate`` default, seed 1
+     - test
+     - 187.1
+     - 55.3
+     - (b)
+   * - ``top_random_backpressure`` max, seed 1
+     - test
+     - 184.7
+     - 98.6
+     - (a)
+   * - ``top_mem_line_order`` default, seed 1
+     - test
+     - 174.6
+     - 65.7
+     - (c)
+   * - ``top_busy_set_bound`` max, seed 1
+     - test
+     - 173.6
+     - 54.1
+     - (a)
+   * - ``top_ecc_count_saturate``, seed 1
+     - coverage runs
+     - 164.6
+     - 83.1
+     - (d)
+   * - ``top_err_count_saturate``, seed 1
+     - coverage runs
+     - 81.1
+     - 12.8
+     - (d)
+
+- (a) ``dv/regress.sh`` on a list of twelve lines of the maximum set, two at
+  a time, load average 87 to 101.
+- (b) ``dv/regress.sh`` on the two saturation lines at the default set, the
+  unit bench and ``top_err_count_clear``, two at a time, load average 82 to
+  103. Both lines still count from zero there.
+- (c) ``dv/regress.sh`` on twelve top-level lines drawn at random, two at a
+  time, load average 75 to 86. ``top_random_backpressure`` at the default
+  set took 111.3 s (32.3 s of CPU time) in the same list.
+- (d) ``dv/coverage_run.sh`` on the coverage build, with these two lines and
+  ``top_smoke`` (97.1 s, 16.5 s of CPU time), three at a time, load average
+  92 at the start and 55 at the end, with ``+count_preload``. Before the
+  preload, ``top_ecc_count_saturate`` had taken 883 s (623 s of CPU time)
+  in the coverage build.
+
+The saturation lines at the maximum set took 68.8 s (errors) and 106.9 s
+(ECC) of wall time and at the minimum set 14.7 s and 16.4 s, one at a time
+at a load average of about 8, before the changes below (``make test`` runs
+them unchanged). The saturating count unit bench takes about 1 s.
+
+Cuts
+----
+
+Nothing was dropped: every line of ``dv/regress.list``, every parameter
+set, every mutant row and every check still runs. The following changes
+save time.
+
+- ``make ci`` starts the coverage build beside the test step
+  (``coverage-start``) and waits for it before the coverage runs
+  (``coverage-wait``). The build compiles one very large file for most of
+  its time, so it keeps about one core busy (8 min 47 s of CPU time in
+  7 min 40 s with three compile jobs). The build is the same command as in
+  ``make coverage``.
+- ``make mutants`` runs its rows ``JOBS`` at a time instead of one after
+  the other. Each row still has its own copy of ``rtl/`` and ``dv/``. The
+  mutated sources of the three proofs are written once before the rows
+  start, because the rows would otherwise write the same files at once.
+- The equivalence proofs of surviving rows run after all the rows'
+  simulations, several at a time. In a run with each proof inside its row,
+  beside the other rows' simulations on a machine already at a load average
+  of about 90, the proof of M21 reached its limit of 900 s.
+- Sharing a compiled testbench or the simulator's cache among the mutants of
+  one set was looked at and not done. The simulator compiles and elaborates
+  the whole testbench in under 2 s (1.7 s with ``--lint-only`` at the
+  default and minimum sets), and the folder named as its cache stayed empty
+  in our runs, so there is no saved work to share. A row's time is its
+  test's simulation.
+- The coverage runs of the two count saturation tests preload the counts
+  (see Count saturation). ``make test`` still counts from zero.
+- ``dv/regress.sh`` starts the longest lines first, by the wall times of the
+  last run in its folder, or the maximum set's lines first where it has none.
+  ``dv/coverage_run.sh`` orders its runs by the wall time of the same line
+  in the last ``make test``. A long line started last would otherwise run
+  alone at the end of the step.
+- No line at a second seed was dropped. The unit lines at a second seed take
+  under 3 s each. Of the top-level ones, seed 2 of ``top_random_errors``,
+  seed 3 of ``top_random_backpressure`` and seed 6 of ``top_amo_random`` have
+  the reasons given in Runs. Seed 2 of ``top_random`` and of
+  ``top_random_contention`` at the minimum set take 4 to 6 s each. No
+  measurement shows that they add nothing, and together they cost under a
+  minute of one core.
+- No coverage run was dropped. Each repeats a ``make test`` line at the
+  default set, which is how coverage is measured. How much each run adds to
+  the merged coverage has not been measured, which would need the data of
+  every run.
+
+Estimate
+--------
+
+We have not run ``.ci/run`` or a full ``make test`` since these changes, so
+the total below is an estimate from the timings of single steps and lines.
+
+- Lint, elab and formal took about 1.5 minutes together in the last
+  ``.ci/run`` and are unchanged.
+- The test step runs the same lines as before and took about 29 minutes.
+  Starting the longest lines first can shorten its end, and the coverage
+  build beside it adds about one core of load, so we take 29 to 31 minutes.
+- ``make mutants BUILD=build/mutrun JOBS=2`` took 22 min 17 s at a load
+  average of about 90, against 12 minutes with all 8 cores in the last
+  ``.ci/run``. With 8 rows at a time on an otherwise idle machine we
+  expect 3 to 5 minutes, set by the longest row and the longest proof.
+- The coverage build is hidden behind the test step. It took 46 minutes of
+  wall time (536 s of CPU time) with three compile jobs at a load average
+  of about 95.
+- The coverage runs took 20 minutes because one run reached the limit. The
+  two saturation runs now take 83 s and 13 s of CPU time. The other 87
+  runs repeat the default-set lines, whose simulator runs took 25 s of CPU
+  time on average in our sample of six, and the Verilator build took one to
+  three times the simulator's CPU time on the lines we ran in both. We
+  expect 7 to 11 minutes.
+
+That gives about 40 to 50 minutes, still above the half hour that CI aims
+at, and the test step is most of it.
 
 Coverage
 ========
@@ -1122,7 +1349,11 @@ run of these lines in the simulator passes with it. The cause has not been
 analysed, so an overtaking lookup is not ruled out. The step fails when line or branch coverage of ``rtl/`` is under
 90 %, when a cover bin was never hit and is not excluded, or when an
 exclusion matches nothing. Unreached lines, branches and bins are listed in
-``build/coverage/merged.dat.missed.txt``.
+``merged.dat.missed.txt`` of the run's folder. Each ``make coverage``
+writes a folder of its own under ``build/coverage/`` (date, time and the
+process number of make, or ``COV_DIR``), and ``build/coverage/latest``
+points to the last one started. The step stops with a failure if its folder
+holds a marker of a run whose make is still alive.
 
 The last ``make coverage`` run (in ``.ci/run``, on the RTL with the RAS unit
 and the far-atomic engine, every default-set top-level test passing under
@@ -1191,7 +1422,9 @@ Rows follow their lines when other changes move them. A row whose line is
 gone stays in the table and is named with its reason in
 ``dv/mutants/gone.tsv``, which the script reports as gone, not as a kill.
 Each row names the test or tests that run it, and ``make mutants`` applies
-every row to a copy of the RTL and runs them. Any failing test kills the
+every row to a copy of the RTL and runs them, ``JOBS`` rows at a time (all
+cores by default), each in its own copy and with its tests one after the
+other. Any failing test kills the
 row, and a failing assertion counts as a failing test. The ALU rows run
 ``amo_ops`` and ``amo_random`` of the exec unit testbench and
 ``top_amo_ops`` and ``top_amo_random``, all at the minimum set.
