@@ -175,8 +175,10 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   it. The cause has not been analysed, so a lookup overtaking the head of its
   set's queue is not ruled out. The assertion is left out of the Verilator
   build and checked in `make test` only.
-- `top_ecc_count_saturate` took 883 s in the Verilator coverage build on the
-  loaded machine, against the 1,200 s limit of each coverage run.
+- CI aims at half an hour, and the estimate from step timings is still
+  above it, mostly because of the test step (see the test plan, Run time).
+  The coverage runs of the count saturation tests start the counts close to
+  0xFFFF (`+count_preload`); `make test` counts them from zero.
 
 ## Running
 
