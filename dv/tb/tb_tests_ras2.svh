@@ -120,7 +120,7 @@ task automatic bulk_injections(output longint singles, output longint doubles);
     if (status != 0) apb_write(MKH_IRQ_STATUS, status);
 
     if (corrected >= limit && uncorrected >= limit) break;
-    if (injections - checkpoint >= 8192) begin
+    if (injections - checkpoint >= (ecc_preload != 0 ? BULK_PRELOADED : 8192)) begin
       if (corrected + uncorrected - 2 * ecc_preload < injections / 4)
         fail($sformatf("%0d injections raised only %0d and %0d events", injections, corrected, uncorrected));
       checkpoint = injections;
