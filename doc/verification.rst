@@ -927,6 +927,9 @@ count is compared with the count at every cycle, and the count's checker is
 bound. The bench has no parameter of the slice, so it runs at the default
 set only. Three faults planted in a copy of the count (no saturation, a
 clear that drops the event of its cycle, a step of two) each failed it.
+With the count's saturation removed in a copy of the RTL,
+``top_err_count_saturate`` with ``+count_preload`` failed in the simulator
+on its own count check as well as on the count's checker.
 
 Clears that meet an event. Only ``IRQ_STATUS`` can be watched every cycle
 from the ports, through ``irq``. ``top_clear_same_cycle`` takes the offset
