@@ -1321,7 +1321,7 @@ the total below is an estimate from the timings of single steps and lines.
   expect 3 to 5 minutes, set by the longest row and the longest proof.
 - The coverage build is hidden behind the test step. It took 46 minutes of
   wall time (536 s of CPU time) with three compile jobs at a load average
-  of about 95, the last 20 minutes of it at a raised priority.
+  of about 95, the last 8 minutes of it at a raised priority.
 - The coverage runs took 20 minutes because one run reached the limit. The
   two saturation runs now take 83 s and 13 s of CPU time. The other 87
   runs repeat the default-set lines, whose simulator runs took 25 s of CPU
