@@ -1165,9 +1165,10 @@ Longest runs
 
 The table is filled from the final ``.ci/run``. Until then it holds the
 runs we measured ourselves, alone or in small lists with two at a time, on
-a machine shared with other work at a load average of 80 to 110 on 8 cores.
-Their wall times are therefore several times what CI would see, and the
-CPU time is the better guide.
+a machine shared with other work at a load average of 25 to 110 on 8 cores.
+Their wall times are therefore several times what CI would see. The CPU
+times grow with the load as well, because the simulator runs several
+threads a run.
 
 .. list-table::
    :header-rows: 1
@@ -1183,6 +1184,16 @@ CPU time is the better guide.
      - 975.9
      - 144.2
      - (a)
+   * - ``top_err_count_saturate`` max, seed 1
+     - test
+     - 362.3
+     - 256.4
+     - (e)
+   * - ``top_ecc_count_saturate`` max, seed 1
+     - test
+     - 325.0
+     - 160.3
+     - (e)
    * - ``top_dir_accept`` max, seed 1
      - test
      - 310.0
@@ -1253,10 +1264,14 @@ CPU time is the better guide.
   preload, ``top_ecc_count_saturate`` had taken 883 s (623 s of CPU time)
   in the coverage build.
 
-The saturation lines at the maximum set took 68.8 s (errors) and 106.9 s
-(ECC) of wall time and at the minimum set 14.7 s and 16.4 s, one at a time
-at a load average of about 8, before the changes below (``make test`` runs
-them unchanged). The saturating count unit bench takes about 1 s.
+- (e) ``dv/regress.sh`` on the two saturation lines at the minimum and
+  maximum sets, two at a time, load average 45 at the start and 23 at the
+  end. At the minimum set both took about 24 s.
+
+The same two lines at the maximum set took 68.8 s (errors) and 106.9 s
+(ECC) of wall time, one at a time at a load average of about 8, before the
+changes (``make test`` runs them unchanged). The saturating count unit bench
+takes about 1 s.
 
 Cuts
 ----
