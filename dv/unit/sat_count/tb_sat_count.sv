@@ -1,4 +1,3 @@
-// Unit bench of the saturating event count at the width of the register map's counts.
 module tb_sat_count;
   localparam int WIDTH = 16;
   localparam longint COUNT_MAX = (longint'(1) << WIDTH) - 1;
