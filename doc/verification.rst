@@ -1330,10 +1330,11 @@ the total below is an estimate from the timings of single steps and lines.
 - The test step runs the same lines as before and took about 29 minutes.
   Starting the longest lines first can shorten its end, and the coverage
   build beside it adds about one core of load, so we take 29 to 31 minutes.
-- ``make mutants BUILD=build/mutrun JOBS=2`` took 22 min 17 s at a load
-  average of about 90, against 12 minutes with all 8 cores in the last
-  ``.ci/run``. With 8 rows at a time on an otherwise idle machine we
-  expect 3 to 5 minutes, set by the longest row and the longest proof.
+- ``make mutants JOBS=3``, with the proofs after the rows, took 232 s at a
+  load average of 37 at the start and 14 at the end, and gave the results
+  of the table above (45 killed, 3 proved, 2 waived, 7 gone), against 12
+  minutes in the last ``.ci/run``. With 8 rows at a time on an otherwise
+  idle machine we expect 2 to 4 minutes.
 - The coverage build is hidden behind the test step. It took 46 minutes of
   wall time (536 s of CPU time) with three compile jobs at a load average
   of about 95, the last 8 minutes of it at a raised priority.
@@ -1344,7 +1345,7 @@ the total below is an estimate from the timings of single steps and lines.
   three times the simulator's CPU time on the lines we ran in both. We
   expect 7 to 11 minutes.
 
-That gives about 40 to 50 minutes, still above the half hour that CI aims
+That gives about 40 to 48 minutes, still above the half hour that CI aims
 at, and the test step is most of it.
 
 Coverage
