@@ -1241,13 +1241,13 @@ threads a run.
      - (a)
    * - ``top_ecc_count_saturate``, seed 1
      - coverage runs
-     - 164.6
-     - 83.1
+     - 75.4
+     - 74.8
      - (d)
    * - ``top_err_count_saturate``, seed 1
      - coverage runs
-     - 81.1
-     - 12.8
+     - 13.2
+     - 13.2
      - (d)
 
 - (a) ``dv/regress.sh`` on a list of twelve lines of the maximum set, two at
@@ -1259,10 +1259,11 @@ threads a run.
   time, load average 75 to 86. ``top_random_backpressure`` at the default
   set took 111.3 s (32.3 s of CPU time) in the same list.
 - (d) ``dv/coverage_run.sh`` on the coverage build, with these two lines and
-  ``top_smoke`` (97.1 s, 16.5 s of CPU time), three at a time, load average
-  92 at the start and 55 at the end, with ``+count_preload``. Before the
-  preload, ``top_ecc_count_saturate`` had taken 883 s (623 s of CPU time)
-  in the coverage build.
+  ``top_smoke`` (11.4 s), three at a time, with ``+count_preload``, load
+  average 12 at the start and 34 at the end. At a load average of 92 the
+  same three took 164.6 s, 81.1 s and 97.1 s (83.1 s, 12.8 s and 16.5 s of
+  CPU time). Before the preload, ``top_ecc_count_saturate`` had taken 883 s
+  (623 s of CPU time) in the coverage build.
 
 - (e) ``dv/regress.sh`` on the two saturation lines at the minimum and
   maximum sets, two at a time, load average 45 at the start and 23 at the
@@ -1339,7 +1340,7 @@ the total below is an estimate from the timings of single steps and lines.
   wall time (536 s of CPU time) with three compile jobs at a load average
   of about 95, the last 8 minutes of it at a raised priority.
 - The coverage runs took 20 minutes because one run reached the limit. The
-  two saturation runs now take 83 s and 13 s of CPU time. The other 87
+  two saturation runs now take 75 s and 13 s. The other 87
   runs repeat the default-set lines, whose simulator runs took 25 s of CPU
   time on average in our sample of six, and the Verilator build took one to
   three times the simulator's CPU time on the lines we ran in both. We
