@@ -1204,11 +1204,6 @@ threads a run.
      - 308.2
      - 115.4
      - (a)
-   * - ``top_err_count_saturate`` default, seed 1
-     - test
-     - 223.8
-     - 76.3
-     - (b)
    * - ``top_random_contention`` max, seed 1
      - test
      - 204.1
@@ -1219,11 +1214,6 @@ threads a run.
      - 189.4
      - 77.1
      - (a)
-   * - ``top_ecc_count_saturate`` default, seed 1
-     - test
-     - 187.1
-     - 55.3
-     - (b)
    * - ``top_random_backpressure`` max, seed 1
      - test
      - 184.7
@@ -1239,6 +1229,16 @@ threads a run.
      - 173.6
      - 54.1
      - (a)
+   * - ``top_ecc_count_saturate`` default, seed 1
+     - test
+     - 63.2
+     - 61.4
+     - (b)
+   * - ``top_err_count_saturate`` default, seed 1
+     - test
+     - 53.0
+     - 65.6
+     - (b)
    * - ``top_ecc_count_saturate``, seed 1
      - coverage runs
      - 75.4
@@ -1253,8 +1253,9 @@ threads a run.
 - (a) ``dv/regress.sh`` on a list of twelve lines of the maximum set, two at
   a time, load average 87 to 101.
 - (b) ``dv/regress.sh`` on the two saturation lines at the default set, the
-  unit bench and ``top_err_count_clear``, two at a time, load average 82 to
-  103. Both lines still count from zero there.
+  unit bench and ``top_err_count_clear``, two at a time, load average 36 at
+  the start and 46 at the end. Both lines still count from zero there. At a
+  load average of 82 to 103 they took 223.8 s (errors) and 187.1 s (ECC).
 - (c) ``dv/regress.sh`` on twelve top-level lines drawn at random, two at a
   time, load average 75 to 86. ``top_random_backpressure`` at the default
   set took 111.3 s (32.3 s of CPU time) in the same list.
