@@ -180,8 +180,10 @@ from unknown state) passed on the netlist of `make synth-pnr`.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
-- `top_ecc_count_saturate` took 883 s in the Verilator coverage build on the
-  loaded machine, against the 1,200 s limit of each coverage run.
+- CI aims at half an hour, and the estimate from step timings is still
+  above it, mostly because of the test step (see the test plan, Run time).
+  The coverage runs of the count saturation tests start the counts close to
+  0xFFFF (`+count_preload`); `make test` counts them from zero.
 
 ## Running
 
