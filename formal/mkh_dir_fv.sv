@@ -35,7 +35,8 @@ module mkh_dir_fv #(
     input wire [NUM_WAYS-1:0] busy_pick,
     input wire [1:0] victim_done,
     input wire [1:0] resv_pick,
-    input wire [2*$clog2(NUM_TRK)-1:0] resv_trk_pick
+    input wire [2*$clog2(NUM_TRK)-1:0] resv_trk_pick,
+    input wire held_pick  // the op's tracker heads its set's queue, when that is open
 );
   `include "mkh_defs.vh"
 
@@ -64,6 +65,9 @@ module mkh_dir_fv #(
   wire [TRK_W-1:0] s_aop_trk;
   wire [TXN_W-1:0] s_aop_txn;
   wire [SET_W-1:0] bw_set;
+  wire [TRK_W-1:0] bw_trk;
+  wire bw_held;
+  wire bw_own_wait;
   wire [NUM_VIC-1:0] vic_free;
   wire [NUM_VIC-1:0] vic_resv_valid;
   wire [NUM_VIC-1:0] vic_live;
@@ -312,9 +316,9 @@ module mkh_dir_fv #(
       .s_aop_txn        (s_aop_txn),
       .bw_set           (bw_set),
       .bw_mask          (busy_pick),
-      .bw_trk           (),
-      .bw_held          (1'b0),
-      .bw_own_wait      (1'b0),
+      .bw_trk           (bw_trk),
+      .bw_held          (bw_held),
+      .bw_own_wait      (bw_own_wait),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (resv_trk_pick),
@@ -443,6 +447,56 @@ module mkh_dir_fv #(
   wire [NUM_CA-1:0] cur_holders = hit ? shadow_holders_reg[target_entry*NUM_CA+:NUM_CA] : {NUM_CA{1'b0}};
   wire [CNT_W-1:0] cur_count = hit ? shadow_count_reg[target_entry*CNT_W+:CNT_W] : {CNT_W{1'b0}};
   wire member = |(cur_holders & agent4_bit);
+
+  // SET QUEUE ANSWERS
+  // A tracker waits in its set's queue from a lookup bounced for want of a way or a
+  // victim tracker until its next accepted lookup, as the trackers keep the wait bit.
+  // The busy-way query must report a queue of the set headed by another tracker
+  // whenever others wait there and the asking tracker does not. When the asking
+  // tracker waits there too, the order of the queue decides, and it is left free.
+  reg [NUM_TRK-1:0] queue_wait_reg;
+  reg [NUM_TRK*SET_W-1:0] queue_set_reg;
+  wire res_join = res_valid && res_kind == DOP_LOOKUP && res_bounce && res_bounce_why != BNC_VICTIM_MATCH;
+  wire res_accept = res_valid && res_kind == DOP_LOOKUP && !res_bounce;
+  integer queue_index;
+
+  always @(posedge clk) begin
+    for (queue_index = 0; queue_index < NUM_TRK; queue_index = queue_index + 1) begin
+      if (rst) begin
+        queue_wait_reg[queue_index] <= 1'b0;
+      end else if (res_trk == queue_index && res_join && !queue_wait_reg[queue_index]) begin
+        queue_wait_reg[queue_index] <= 1'b1;
+        queue_set_reg[queue_index*SET_W+:SET_W] <= set4;
+      end else if (res_trk == queue_index && res_accept) begin
+        queue_wait_reg[queue_index] <= 1'b0;
+      end
+    end
+  end
+
+  reg queue_others;
+  always @* begin
+    queue_others = 1'b0;
+    for (queue_index = 0; queue_index < NUM_TRK; queue_index = queue_index + 1) begin
+      if (queue_index != bw_trk && queue_wait_reg[queue_index] &&
+          queue_set_reg[queue_index*SET_W+:SET_W] == bw_set)
+        queue_others = 1'b1;
+    end
+  end
+
+  wire queue_own_in = queue_wait_reg[bw_trk] && queue_set_reg[bw_trk*SET_W+:SET_W] == bw_set;
+  assign bw_own_wait = queue_wait_reg[bw_trk];
+  assign bw_held = queue_others && (!queue_own_in || !held_pick);
+
+  // answers seen by the op in D1, carried to D4
+  reg [4:2] held_pipe_reg;
+  reg [4:2] own_wait_pipe_reg;
+  always @(posedge clk) begin
+    held_pipe_reg <= {held_pipe_reg[3:2], bw_held};
+    own_wait_pipe_reg <= {own_wait_pipe_reg[3:2], bw_own_wait};
+  end
+
+  wire held4 = held_pipe_reg[4];
+  wire own_wait4 = own_wait_pipe_reg[4];
 
   // VICTIM MATCH SEEN BY THE OP IN D3
   // The op in D4 replaces the entry named by res_way, so that line is the victim being created.
@@ -809,7 +863,7 @@ module mkh_dir_fv #(
       victim_sharers_match);
   // A lookup bounced in the last four cycles for want of a way or a victim
   // tracker joined its set's queue, and a later lookup that would take a way of
-  // that set waits behind it. The trackers' own queue query is tied off here.
+  // that set waits behind it unless its own tracker waits in a queue already.
   reg [3:0] join_hist_reg;
   reg [4*SET_W-1:0] join_set_hist_reg;
   wire join4 = bounced && !victim_match4;
@@ -834,7 +888,7 @@ module mkh_dir_fv #(
   end
 
   wire ok_bounce_cause = !bounced || victim_match4 || (needs_way && !any_free) ||
-      ((hit || needs_way) && queue_held);
+      ((hit || needs_way) && (held4 || (queue_held && !own_wait4)));
   wire ok_bounce_match = !(lookup4 && victim_match4) || res_bounce;
   wire ok_result = res_valid == (lookup4 || remove4 || clear4);
   wire ok_rows = !init_done_reg || &entry_matches;
@@ -876,6 +930,7 @@ module mkh_dir_fv #(
       ((prev_add_reg && take_away) || (prev_remove_reg && lookup4 && read_shared4));
   wire seen_victim = replace && victim_state != DIR_INV;
   wire seen_evict_victim = evict4 && victim_match4;
+  wire seen_held_bounce = bounced && held4 && !victim_match4 && !(needs_way && !any_free);
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -916,6 +971,8 @@ module mkh_dir_fv #(
   c_count_owner: cover property (@(posedge clk) checking && seen_count_owner);
   c_same_set: cover property (@(posedge clk) checking && seen_same_set);
   c_race: cover property (@(posedge clk) checking && seen_race);
+  c_victim: cover property (@(posedge clk) checking && seen_victim);
+  c_held_bounce: cover property (@(posedge clk) checking && seen_held_bounce);
 `endif
 
 endmodule

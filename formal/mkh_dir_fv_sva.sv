@@ -41,6 +41,8 @@ module mkh_dir_fv_sva #(
     changes,
     victim_match4,
     queue_held,
+    held4,
+    own_wait4,
     ok_no_duplicate,
     ok_frees,
     ok_mode,
@@ -94,6 +96,8 @@ module mkh_dir_fv_sva #(
   input wire changes;
   input wire victim_match4;
   input wire queue_held;  // a same-set lookup joined the set's queue in the last four cycles
+  input wire held4;  // the busy-way query of the op in D4 reported another head
+  input wire own_wait4;  // and reported that the op's own tracker waits
   input wire ok_no_duplicate;
   input wire ok_frees;
   input wire ok_mode;
@@ -160,7 +164,8 @@ module mkh_dir_fv_sva #(
   assert property (vc_valid |-> replace);
 
   a_bounce_cause :
-  assert property (bounced |-> victim_match4 || (needs_way && !any_free) || ((hit || needs_way) && queue_held));
+  assert property (bounced |-> victim_match4 || (needs_way && !any_free) ||
+      ((hit || needs_way) && (held4 || (queue_held && !own_wait4))));
 
   a_bounce_match :
   assert property (lookup4 && victim_match4 |-> res_bounce);
@@ -249,6 +254,8 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .changes         (changes),
     .victim_match4   (victim_match4),
     .queue_held      (queue_held),
+    .held4           (held4),
+    .own_wait4       (own_wait4),
     .ok_no_duplicate (ok_no_duplicate),
     .ok_frees        (ok_frees),
     .ok_mode         (ok_mode),

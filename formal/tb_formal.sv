@@ -50,6 +50,7 @@ module tb_formal;
   reg [1:0] victim_done[0:1];
   reg [1:0] resv_pick[0:1];
   reg [2*TRK_W-1:0] resv_trk_pick[0:1];
+  reg held_pick[0:1];
 
   mkh_dir_fv #(
       .NUM_CA  (NUM_CA),
@@ -79,7 +80,8 @@ module tb_formal;
       .busy_pick      (busy_pick[0][1:0]),
       .victim_done    (victim_done[0]),
       .resv_pick      (resv_pick[0]),
-      .resv_trk_pick  (resv_trk_pick[0])
+      .resv_trk_pick  (resv_trk_pick[0]),
+      .held_pick      (held_pick[0])
   );
 
   mkh_dir_fv #(
@@ -110,7 +112,8 @@ module tb_formal;
       .busy_pick      (busy_pick[1]),
       .victim_done    (victim_done[1]),
       .resv_pick      (resv_pick[1]),
-      .resv_trk_pick  (resv_trk_pick[1])
+      .resv_trk_pick  (resv_trk_pick[1]),
+      .held_pick      (held_pick[1])
   );
 
   // RANDOM DRIVE
@@ -145,6 +148,7 @@ module tb_formal;
       victim_done[bench] = {chance(8), chance(8)};
       resv_pick[bench] = {chance(5), chance(5)};
       resv_trk_pick[bench] = $urandom;
+      held_pick[bench] = chance(50);
     end
   endtask
 
@@ -157,6 +161,7 @@ module tb_formal;
   int victims[0:1];
   int evict_victims[0:1];
   int evicts[0:1];
+  int held_bounces[0:1];
   int enc_overflows;
   int enc_count_frees;
 
@@ -170,6 +175,7 @@ module tb_formal;
       victims[0] += u_dir_ways2.checking && u_dir_ways2.seen_victim;
       evict_victims[0] += u_dir_ways2.checking && u_dir_ways2.seen_evict_victim;
       evicts[0] += u_dir_ways2.checking && u_dir_ways2.m_ecomp_valid;
+      held_bounces[0] += u_dir_ways2.checking && u_dir_ways2.seen_held_bounce;
       overflows[1] += u_dir_ways4.checking && u_dir_ways4.seen_overflow;
       count_frees[1] += u_dir_ways4.checking && u_dir_ways4.seen_count_free;
       count_owners[1] += u_dir_ways4.checking && u_dir_ways4.seen_count_owner;
@@ -178,6 +184,7 @@ module tb_formal;
       victims[1] += u_dir_ways4.checking && u_dir_ways4.seen_victim;
       evict_victims[1] += u_dir_ways4.checking && u_dir_ways4.seen_evict_victim;
       evicts[1] += u_dir_ways4.checking && u_dir_ways4.m_ecomp_valid;
+      held_bounces[1] += u_dir_ways4.checking && u_dir_ways4.seen_held_bounce;
       enc_overflows += u_enc.checking && u_enc.state_reg == 3'd1 && u_enc.state_next == 3'd2;
       enc_count_frees += u_enc.checking && u_enc.state_reg == 3'd2 && u_enc.frees;
     end
@@ -200,12 +207,12 @@ module tb_formal;
 
     missing = 0;
     for (bench = 0; bench < 2; bench++) begin
-      $display("ways %0d: evicts %0d overflows %0d count frees %0d count to owner %0d same set %0d races %0d victims %0d evicts on victims %0d",
+      $display("ways %0d: evicts %0d overflows %0d count frees %0d count to owner %0d same set %0d races %0d victims %0d evicts on victims %0d held bounces %0d",
                bench ? 4 : 2, evicts[bench], overflows[bench], count_frees[bench], count_owners[bench],
-               same_sets[bench], races[bench], victims[bench], evict_victims[bench]);
+               same_sets[bench], races[bench], victims[bench], evict_victims[bench], held_bounces[bench]);
       if (overflows[bench] == 0 || count_frees[bench] == 0 || count_owners[bench] == 0 ||
           same_sets[bench] == 0 || races[bench] == 0 || victims[bench] == 0 ||
-          evict_victims[bench] == 0)
+          evict_victims[bench] == 0 || held_bounces[bench] == 0)
         missing++;
     end
     $display("encoder: overflows %0d count frees %0d", enc_overflows, enc_count_frees);
