@@ -10,11 +10,13 @@ dv/sva/mkh_admit_sva.sv
 dv/sva/mkh_amo_exec_sva.sv
 dv/sva/mkh_amo_flow_sva.sv
 dv/sva/mkh_amo_line_sva.sv
+dv/sva/mkh_amo_slots_sva.sv
 dv/sva/mkh_amo_sva.sv
 dv/sva/mkh_dbuf_sva.sv
 dv/sva/mkh_dir_sva.sv
 dv/sva/mkh_fifo_sva.sv
 dv/sva/mkh_fill_queue_sva.sv
+dv/sva/mkh_fill_queue_order_sva.sv
 dv/sva/mkh_mem_port_sva.sv
 dv/sva/mkh_mesh_port_sva.sv
 dv/sva/mkh_ram_1r1w_sva.sv

@@ -1,0 +1,261 @@
+module mkh_amo_slots_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    flush_req,
+    probe_line,
+    probe_hit,
+    probe_slot,
+    job_line,
+    job_hit,
+    job_slot,
+    vc_valid,
+    vc_state,
+    vc_line,
+    take_valid,
+    free_any,
+    free_slot,
+    fill_valid,
+    fill_slot,
+    fill_line,
+    release_valid,
+    release_slot,
+    use_inc_a_valid,
+    use_inc_a_slot,
+    use_inc_b_valid,
+    use_inc_b_slot,
+    use_dec_valid,
+    use_dec_slot,
+    slot_busy,
+    cand_valid,
+    cand_line,
+    slot_valid,
+    slot_leaving,
+    slot_drop
+);
+  `include "mkh_defs.vh"
+
+  localparam USE_W = TRK_W + 1;
+
+  input wire clk;
+  input wire rst;
+  input wire flush_req;
+  input wire [LINE_W-1:0] probe_line;
+  input wire probe_hit;
+  input wire [AMO_SLOT_W-1:0] probe_slot;
+  input wire [LINE_W-1:0] job_line;
+  input wire job_hit;
+  input wire [AMO_SLOT_W-1:0] job_slot;
+  input wire vc_valid;
+  input wire [STATE_W-1:0] vc_state;
+  input wire [LINE_W-1:0] vc_line;
+  input wire take_valid;
+  input wire free_any;
+  input wire [AMO_SLOT_W-1:0] free_slot;
+  input wire fill_valid;
+  input wire [AMO_SLOT_W-1:0] fill_slot;
+  input wire [LINE_W-1:0] fill_line;
+  input wire release_valid;
+  input wire [AMO_SLOT_W-1:0] release_slot;
+  input wire use_inc_a_valid;
+  input wire [AMO_SLOT_W-1:0] use_inc_a_slot;
+  input wire use_inc_b_valid;
+  input wire [AMO_SLOT_W-1:0] use_inc_b_slot;
+  input wire use_dec_valid;
+  input wire [AMO_SLOT_W-1:0] use_dec_slot;
+  input wire [AMO_LINES-1:0] slot_busy;
+  input wire cand_valid;
+  input wire [LINE_W-1:0] cand_line;
+  input wire [AMO_LINES-1:0] slot_valid;
+  input wire [AMO_LINES-1:0] slot_leaving;
+  input wire [AMO_LINES-1:0] slot_drop;
+
+  // ABSTRACT TABLE
+  // Lines and bound atomics kept from the port events. An event counts from the
+  // cycle after it.
+  reg [AMO_LINES-1:0] valid_reg;
+  reg [AMO_LINES-1:0] reserved_reg;
+  reg [AMO_LINES-1:0] leaving_reg;
+  reg [LINE_W-1:0] line_reg[0:AMO_LINES-1];
+  reg [USE_W-1:0] bound_reg[0:AMO_LINES-1];
+  reg take_open_reg;
+  reg [AMO_SLOT_W-1:0] take_slot_reg;
+  reg vc_home_reg;
+  reg [AMO_LINES-1:0] vc_match_reg;
+  reg [AMO_LINES-1:0] choosable_reg;
+
+  reg [AMO_LINES-1:0] probe_vec;
+  reg [AMO_LINES-1:0] job_vec;
+  reg [AMO_LINES-1:0] fill_vec;
+  reg [AMO_LINES-1:0] vc_vec;
+  reg [AMO_LINES-1:0] cand_vec;
+  reg [AMO_LINES-1:0] bound_zero;
+  reg [AMO_LINES-1:0] free_vec;
+  reg line_once;
+  integer s;
+  integer other;
+
+  always @(*) begin
+    line_once = 1'b1;
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      probe_vec[s] = valid_reg[s] && (line_reg[s] == probe_line);
+      job_vec[s] = valid_reg[s] && (line_reg[s] == job_line);
+      fill_vec[s] = valid_reg[s] && (line_reg[s] == fill_line);
+      vc_vec[s] = valid_reg[s] && (line_reg[s] == vc_line);
+      cand_vec[s] = choosable_reg[s] && (line_reg[s] == cand_line);
+      bound_zero[s] = bound_reg[s] == {USE_W{1'b0}};
+      free_vec[s] = !valid_reg[s] && !reserved_reg[s];
+      for (other = s + 1; other < AMO_LINES; other = other + 1) begin
+        if (valid_reg[s] && valid_reg[other] && (line_reg[s] == line_reg[other])) line_once = 1'b0;
+      end
+    end
+  end
+
+  wire [AMO_LINES-1:0] leave_now = vc_home_reg ? (vc_match_reg & ~leaving_reg) : {AMO_LINES{1'b0}};
+  wire [AMO_LINES-1:0] closing = leaving_reg | leave_now;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {AMO_LINES{1'b0}};
+      reserved_reg <= {AMO_LINES{1'b0}};
+      leaving_reg <= {AMO_LINES{1'b0}};
+      take_open_reg <= 1'b0;
+      vc_home_reg <= 1'b0;
+    end else begin
+      vc_home_reg <= vc_valid && (vc_state == DIR_HOME);
+      leaving_reg <= leaving_reg | leave_now;
+      if (take_valid) begin
+        take_open_reg <= 1'b1;
+        take_slot_reg <= free_slot;
+        reserved_reg[free_slot] <= 1'b1;
+      end
+      if (fill_valid) begin
+        take_open_reg <= 1'b0;
+        reserved_reg[fill_slot] <= 1'b0;
+        valid_reg[fill_slot] <= 1'b1;
+        leaving_reg[fill_slot] <= 1'b0;
+        line_reg[fill_slot] <= fill_line;
+      end
+      if (release_valid) begin
+        valid_reg[release_slot] <= 1'b0;
+        leaving_reg[release_slot] <= 1'b0;
+      end
+    end
+    vc_match_reg <= vc_vec;
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      if (rst || (release_valid && (release_slot == s))) begin
+        bound_reg[s] <= {USE_W{1'b0}};
+      end else if (fill_valid && (fill_slot == s)) begin
+        bound_reg[s] <= USE_W'(use_inc_a_valid && (use_inc_a_slot == s))
+            + USE_W'(use_inc_b_valid && (use_inc_b_slot == s));
+      end else begin
+        bound_reg[s] <= bound_reg[s] + USE_W'(use_inc_a_valid && (use_inc_a_slot == s))
+            + USE_W'(use_inc_b_valid && (use_inc_b_slot == s))
+            - USE_W'(use_dec_valid && (use_dec_slot == s));
+      end
+      choosable_reg[s] <= valid_reg[s] && !closing[s] && !slot_busy[s] && (flush_req || bound_zero[s]);
+    end
+  end
+
+  // RESIDENT LINES
+  // A line sits in one slot at most, and the CAM answers from that slot.
+  a_slots_line_once :
+  assert property (@(posedge clk) disable iff (rst) line_once);
+  a_slots_state :
+  assert property (@(posedge clk) disable iff (rst) slot_valid == valid_reg && slot_leaving == leaving_reg);
+  a_slots_probe_hit :
+  assert property (@(posedge clk) disable iff (rst)
+      probe_hit |-> probe_vec[probe_slot] && !closing[probe_slot] && !flush_req);
+  a_slots_probe_miss :
+  assert property (@(posedge clk) disable iff (rst) !flush_req && |(probe_vec & ~closing) |-> probe_hit);
+  a_slots_job_hit :
+  assert property (@(posedge clk) disable iff (rst) job_hit == |job_vec && (!job_hit || job_vec[job_slot]));
+  a_slots_free :
+  assert property (@(posedge clk) disable iff (rst)
+      free_any == |free_vec && (!free_any || free_vec[free_slot]));
+
+  // FREEING
+  // The replacement candidate had no atomic bound when it was chosen, and a line
+  // that leaves drops the atomics still bound to it.
+  a_slots_cand_unbound :
+  assert property (@(posedge clk) disable iff (rst) cand_valid && $past(!rst) |-> |cand_vec);
+  a_slots_free_drops :
+  assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> ~($past(slot_valid) & ~slot_valid & ~slot_drop) == {AMO_LINES{1'b1}});
+
+  // PROMISES OF THE ENGINE
+  // The proof assumes these of the slot inputs.
+  a_slots_take_free :
+  assert property (@(posedge clk) disable iff (rst) take_valid |-> free_any && !take_open_reg);
+  a_slots_fill_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      fill_valid |-> take_open_reg && (fill_slot == take_slot_reg) && !(|fill_vec));
+  a_slots_release_resident :
+  assert property (@(posedge clk) disable iff (rst)
+      release_valid |-> valid_reg[release_slot] && !take_open_reg && !fill_valid);
+  a_slots_bind_resident :
+  assert property (@(posedge clk) disable iff (rst)
+      (use_inc_a_valid |-> valid_reg[use_inc_a_slot]) and
+      (use_inc_b_valid |-> valid_reg[use_inc_b_slot] || (fill_valid && (fill_slot == use_inc_b_slot))));
+  a_slots_issue_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      use_dec_valid |-> valid_reg[use_dec_slot] && !bound_zero[use_dec_slot]);
+
+  c_slots_cand :
+  cover property (@(posedge clk) disable iff (rst) cand_valid);
+  c_slots_leave :
+  cover property (@(posedge clk) disable iff (rst) |leave_now);
+
+endmodule
+
+bind mkh_amo_slots mkh_amo_slots_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_mkh_amo_slots_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .flush_req      (flush_req),
+    .probe_line     (probe_line),
+    .probe_hit      (probe_hit),
+    .probe_slot     (probe_slot),
+    .job_line       (job_line),
+    .job_hit        (job_hit),
+    .job_slot       (job_slot),
+    .vc_valid       (vc_valid),
+    .vc_state       (vc_state),
+    .vc_line        (vc_line),
+    .take_valid     (take_valid),
+    .free_any       (free_any),
+    .free_slot      (free_slot),
+    .fill_valid     (fill_valid),
+    .fill_slot      (fill_slot),
+    .fill_line      (fill_line),
+    .release_valid  (release_valid),
+    .release_slot   (release_slot),
+    .use_inc_a_valid(use_inc_a_valid),
+    .use_inc_a_slot (use_inc_a_slot),
+    .use_inc_b_valid(use_inc_b_valid),
+    .use_inc_b_slot (use_inc_b_slot),
+    .use_dec_valid  (use_dec_valid),
+    .use_dec_slot   (use_dec_slot),
+    .slot_busy      (slot_busy),
+    .cand_valid     (cand_valid),
+    .cand_line      (cand_line),
+    .slot_valid     (slot_valid),
+    .slot_leaving   (slot_leaving),
+    .slot_drop      (slot_drop)
+);
