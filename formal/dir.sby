@@ -5,14 +5,14 @@ induct
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 20
 cover: mode cover
-cover: depth 18
+cover: depth 21
 induct: mode prove
 induct: depth 8
 
 [engines]
-bmc: smtbmc boolector
+bmc: abc bmc3
 cover: smtbmc yices
 induct: smtbmc yices
 
@@ -23,6 +23,10 @@ induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
   rtl/mkh_plru.v rtl/mkh_sharer_enc.v rtl/mkh_dir_match.v rtl/mkh_dir_resolve.v \
   rtl/mkh_dir_commit.v rtl/mkh_dir.v formal/mkh_dir_fv.sv
 prep -top mkh_dir_fv
+bmc: memory_map -formal
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -anyseq
 
 [files]
 rtl/mkh_defs.vh rtl/mkh_defs.vh

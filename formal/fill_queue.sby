@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -I rtl --top mkh_fill_queue_fv \
+  rtl/mkh_find_first_tree.v rtl/mkh_find_first.v rtl/mkh_fifo.v rtl/mkh_amo_job.v \
+  formal/mkh_fill_queue_fv.sv
+prep -top mkh_fill_queue_fv
+memory_map -formal
+prove: techmap
+prove: opt -fast
+prove: setundef -anyseq
+
+[files]
+rtl/mkh_defs.vh rtl/mkh_defs.vh
+rtl/mkh_find_first_tree.v rtl/mkh_find_first_tree.v
+rtl/mkh_find_first.v rtl/mkh_find_first.v
+rtl/mkh_fifo.v rtl/mkh_fifo.v
+rtl/mkh_amo_job.v rtl/mkh_amo_job.v
+formal/mkh_fill_queue_fv.sv formal/mkh_fill_queue_fv.sv
