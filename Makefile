@@ -23,7 +23,7 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal coverage synth synth-unit synth-pnr pnr pnr-summary mutants clean
+.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-sva coverage synth synth-unit synth-pnr pnr pnr-summary mutants clean
 
 all: ci
 
@@ -106,11 +106,30 @@ model-%:
 	$(call step,model-$*,timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*)
 
 # FORMAL
-formal:
-	$(call step,formal-sharer-enc-prove,TMPDIR=/tmp sby -f -d $(BUILD)/formal/sharer_enc_prove formal/sharer_enc.sby prove)
-	$(call step,formal-sharer-enc-cover,TMPDIR=/tmp sby -f -d $(BUILD)/formal/sharer_enc_cover formal/sharer_enc.sby cover)
-	$(call step,formal-dir-bmc,TMPDIR=/tmp sby -f -d $(BUILD)/formal/dir_bmc formal/dir.sby bmc)
-	$(call step,formal-dir-cover,TMPDIR=/tmp sby -f -d $(BUILD)/formal/dir_cover formal/dir.sby cover)
+# Each job stops at FORMAL_TIMEOUT seconds and then fails. The groups are
+# separate targets, so make -j can run them side by side.
+FORMAL_TIMEOUT ?= 1800
+FORMAL_SBY = TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
+
+formal: formal-enc formal-dir formal-slots formal-fill formal-sva
+
+formal-enc:
+	$(call step,formal-sharer-enc-prove,$(call FORMAL_SBY,sharer_enc_prove,sharer_enc,prove))
+	$(call step,formal-sharer-enc-cover,$(call FORMAL_SBY,sharer_enc_cover,sharer_enc,cover))
+
+formal-dir:
+	$(call step,formal-dir-bmc,$(call FORMAL_SBY,dir_bmc,dir,bmc))
+	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
+
+formal-slots:
+	$(call step,formal-amo-slots-prove,$(call FORMAL_SBY,amo_slots_prove,amo_slots,prove))
+	$(call step,formal-amo-slots-cover,$(call FORMAL_SBY,amo_slots_cover,amo_slots,cover))
+
+formal-fill:
+	$(call step,formal-fill-queue-prove,$(call FORMAL_SBY,fill_queue_prove,fill_queue,prove))
+	$(call step,formal-fill-queue-cover,$(call FORMAL_SBY,fill_queue_cover,fill_queue,cover))
+
+formal-sva:
 	$(call step,formal-sva-1,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 1)
 	$(call step,formal-sva-2,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 2)
 	$(call step,formal-sva-3,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 3)
