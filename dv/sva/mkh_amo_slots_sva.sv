@@ -38,7 +38,10 @@ module mkh_amo_slots_sva #(
     cand_line,
     slot_valid,
     slot_leaving,
-    slot_drop
+    slot_drop,
+    leave_start,
+    leaving_any,
+    reserved_any
 );
   `include "mkh_defs.vh"
 
@@ -76,6 +79,9 @@ module mkh_amo_slots_sva #(
   input wire [AMO_LINES-1:0] slot_valid;
   input wire [AMO_LINES-1:0] slot_leaving;
   input wire [AMO_LINES-1:0] slot_drop;
+  input wire leave_start;
+  input wire leaving_any;
+  input wire reserved_any;
 
   // ABSTRACT TABLE
   // Lines and bound atomics kept from the port events. An event counts from the
@@ -172,7 +178,9 @@ module mkh_amo_slots_sva #(
   a_slots_line_once :
   assert property (@(posedge clk) disable iff (rst) line_once);
   a_slots_state :
-  assert property (@(posedge clk) disable iff (rst) slot_valid == valid_reg && slot_leaving == leaving_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      slot_valid == valid_reg && slot_leaving == leaving_reg && leave_start == vc_home_reg
+      && leaving_any == |leaving_reg && reserved_any == |reserved_reg);
   a_slots_probe_hit :
   assert property (@(posedge clk) disable iff (rst)
       probe_hit |-> probe_vec[probe_slot] && !closing[probe_slot] && !flush_req);
@@ -257,5 +265,8 @@ bind mkh_amo_slots mkh_amo_slots_sva #(
     .cand_line      (cand_line),
     .slot_valid     (slot_valid),
     .slot_leaving   (slot_leaving),
-    .slot_drop      (slot_drop)
+    .slot_drop      (slot_drop),
+    .leave_start    (leave_start),
+    .leaving_any    (leaving_any),
+    .reserved_any   (reserved_any)
 );

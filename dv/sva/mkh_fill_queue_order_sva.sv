@@ -150,6 +150,8 @@ module mkh_fill_queue_order_sva #(
   // The queue holds each waiting fill once, in join order, and its head is the front.
   a_fill_members :
   assert property (@(posedge clk) disable iff (rst) ok_members);
+  a_fill_join_waits :
+  assert property (@(posedge clk) disable iff (rst) join_push |-> waiting[join_idx] && !fill_queued_reg[join_idx]);
   a_fill_head :
   assert property (@(posedge clk) disable iff (rst)
       fill_head_valid == (count_reg != 0) && (!fill_head_valid || (place_reg[0] == fill_head_trk)));
