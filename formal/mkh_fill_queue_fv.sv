@@ -312,6 +312,19 @@ module mkh_fill_queue_fv #(
   wire ok_take_trk = !take_valid || (job_open_reg && job_age_reg == 2'd1 && bind_trk == job_trk_reg &&
       is_fill[job_trk_reg]);
 
+  // fills whose requests rose in an earlier cycle than the joining one
+  reg [NUM_TRK-1:0] req_seen_reg;
+  reg [NUM_TRK-1:0] older_reg[0:NUM_TRK-1];  // row t: fills that waited before t
+  always @(posedge clk) begin
+    req_seen_reg <= rst ? {NUM_TRK{1'b0}} : waiting;
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      if (rst) older_reg[t] <= {NUM_TRK{1'b0}};
+      else if (waiting[t] && !req_seen_reg[t]) older_reg[t] <= req_seen_reg & waiting;
+      else older_reg[t] <= older_reg[t] & waiting;
+    end
+  end
+  wire seen_join_passes_older = join_push && |(older_reg[join_idx] & waiting & ~queued);
+
   // scenario flags
   wire seen_two_queued = count_reg >= 2;
   wire seen_front_taken = fill_start && count_reg >= 2;
@@ -372,6 +385,7 @@ module mkh_fill_queue_fv #(
       c_two_queued: cover (seen_two_queued);
       c_front_taken: cover (seen_front_taken);
       c_late_join: cover (seen_late_join);
+      c_join_passes_older: cover (seen_join_passes_older);
     end
   end
 `endif
