@@ -122,6 +122,7 @@ formal-dir:
 	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
 
 formal-slots:
+	$(call step,formal-amo-slots-pair,$(call FORMAL_SBY,amo_slots_pair,amo_slots,pair))
 	$(call step,formal-amo-slots-prove,$(call FORMAL_SBY,amo_slots_prove,amo_slots,prove))
 	$(call step,formal-amo-slots-cover,$(call FORMAL_SBY,amo_slots_cover,amo_slots,cover))
 

@@ -1,0 +1,388 @@
+module mkh_amo_slots_fv #(
+    parameter NUM_CA   = 4,
+    parameter NUM_IO   = 1,
+    parameter NUM_PTRS = 2,
+    parameter NUM_TRK  = 16,
+    parameter NUM_SETS = 4,
+    parameter NUM_WAYS = 2,
+    parameter MAX_RD   = 14,
+    parameter LINE_BITS = 6  // line bits left free, the rest are zero
+) (
+    clk,
+    rst,
+    flush_req,
+    probe_line_pick,
+    job_line_pick,
+    vc_valid,
+    vc_state,
+    vc_line_pick,
+    take_valid,
+    fill_valid,
+    fill_slot,
+    fill_line_pick,
+    release_valid,
+    release_slot,
+    touch_valid,
+    touch_slot,
+    use_inc_a_valid,
+    use_inc_a_slot,
+    use_inc_b_valid,
+    use_inc_b_slot,
+    use_dec_valid,
+    use_dec_slot,
+    slot_busy,
+    watch_pick
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire flush_req;
+  input wire [LINE_BITS-1:0] probe_line_pick;
+  input wire [LINE_BITS-1:0] job_line_pick;
+  input wire vc_valid;
+  input wire [STATE_W-1:0] vc_state;
+  input wire [LINE_BITS-1:0] vc_line_pick;
+  input wire take_valid;
+  input wire fill_valid;
+  input wire [AMO_SLOT_W-1:0] fill_slot;
+  input wire [LINE_BITS-1:0] fill_line_pick;
+  input wire release_valid;
+  input wire [AMO_SLOT_W-1:0] release_slot;
+  input wire touch_valid;
+  input wire [AMO_SLOT_W-1:0] touch_slot;
+  input wire use_inc_a_valid;
+  input wire [AMO_SLOT_W-1:0] use_inc_a_slot;
+  input wire use_inc_b_valid;
+  input wire [AMO_SLOT_W-1:0] use_inc_b_slot;
+  input wire use_dec_valid;
+  input wire [AMO_SLOT_W-1:0] use_dec_slot;
+  input wire [AMO_LINES-1:0] slot_busy;
+  input wire [2*AMO_SLOT_W-1:0] watch_pick;  // two slots for the pairwise job, fixed after reset
+
+  localparam USE_W = TRK_W + 1;
+
+  wire [LINE_W-1:0] probe_line = {{(LINE_W - LINE_BITS) {1'b0}}, probe_line_pick};
+  wire [LINE_W-1:0] job_line = {{(LINE_W - LINE_BITS) {1'b0}}, job_line_pick};
+  wire [LINE_W-1:0] vc_line = {{(LINE_W - LINE_BITS) {1'b0}}, vc_line_pick};
+  wire [LINE_W-1:0] fill_line = {{(LINE_W - LINE_BITS) {1'b0}}, fill_line_pick};
+
+  // DESIGN PORTS
+  wire probe_hit;
+  wire [AMO_SLOT_W-1:0] probe_slot;
+  wire job_hit;
+  wire [AMO_SLOT_W-1:0] job_slot;
+  wire free_any;
+  wire [AMO_SLOT_W-1:0] free_slot;
+  wire cand_valid;
+  wire [LINE_W-1:0] cand_line;
+  wire [AMO_LINES-1:0] slot_valid;
+  wire [AMO_LINES-1:0] slot_leaving;
+  wire leave_start;
+  wire [AMO_LINES-1:0] slot_drop;
+  wire leaving_any;
+  wire reserved_any;
+
+  mkh_amo_slots #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) dut (
+      .clk            (clk),
+      .rst            (rst),
+      .flush_req      (flush_req),
+      .probe_line     (probe_line),
+      .probe_hit      (probe_hit),
+      .probe_slot     (probe_slot),
+      .job_line       (job_line),
+      .job_hit        (job_hit),
+      .job_slot       (job_slot),
+      .vc_valid       (vc_valid),
+      .vc_state       (vc_state),
+      .vc_line        (vc_line),
+      .take_valid     (take_valid),
+      .free_any       (free_any),
+      .free_slot      (free_slot),
+      .fill_valid     (fill_valid),
+      .fill_slot      (fill_slot),
+      .fill_line      (fill_line),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .touch_valid    (touch_valid),
+      .touch_slot     (touch_slot),
+      .use_inc_a_valid(use_inc_a_valid),
+      .use_inc_a_slot (use_inc_a_slot),
+      .use_inc_b_valid(use_inc_b_valid),
+      .use_inc_b_slot (use_inc_b_slot),
+      .use_dec_valid  (use_dec_valid),
+      .use_dec_slot   (use_dec_slot),
+      .slot_busy      (slot_busy),
+      .cand_valid     (cand_valid),
+      .cand_line      (cand_line),
+      .slot_valid     (slot_valid),
+      .slot_leaving   (slot_leaving),
+      .leave_start    (leave_start),
+      .slot_drop      (slot_drop),
+      .leaving_any    (leaving_any),
+      .reserved_any   (reserved_any)
+  );
+
+  // ABSTRACT TABLE
+  // Lines, states and the number of atomics bound to each line, kept from the
+  // port events alone. An event counts from the cycle after it happens.
+  reg [AMO_LINES-1:0] valid_reg;
+  reg [AMO_LINES-1:0] reserved_reg;
+  reg [AMO_LINES-1:0] leaving_reg;
+  reg [LINE_W-1:0] line_reg[0:AMO_LINES-1];
+  reg [USE_W-1:0] bound_reg[0:AMO_LINES-1];
+  reg take_open_reg;  // a fill job holds a taken line
+  reg [AMO_SLOT_W-1:0] take_slot_reg;
+  reg vc_home_reg;
+  reg [AMO_LINES-1:0] vc_match_reg;
+
+  reg [AMO_LINES-1:0] probe_vec;
+  reg [AMO_LINES-1:0] job_vec;
+  reg [AMO_LINES-1:0] fill_vec;
+  reg [AMO_LINES-1:0] vc_vec;
+  reg [AMO_LINES-1:0] inc_a_vec;
+  reg [AMO_LINES-1:0] inc_b_vec;
+  reg [AMO_LINES-1:0] dec_vec;
+  reg [AMO_LINES-1:0] bound_zero;
+  reg [AMO_LINES-1:0] bound_room;
+  reg [AMO_LINES-1:0] free_vec;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      probe_vec[s] = valid_reg[s] && line_reg[s] == probe_line;
+      job_vec[s] = valid_reg[s] && line_reg[s] == job_line;
+      fill_vec[s] = valid_reg[s] && line_reg[s] == fill_line;
+      vc_vec[s] = valid_reg[s] && line_reg[s] == vc_line;
+      inc_a_vec[s] = use_inc_a_valid && use_inc_a_slot == s;
+      inc_b_vec[s] = use_inc_b_valid && use_inc_b_slot == s;
+      dec_vec[s] = use_dec_valid && use_dec_slot == s;
+      bound_zero[s] = bound_reg[s] == {USE_W{1'b0}};
+      bound_room[s] = bound_reg[s] < NUM_TRK - 2;
+      free_vec[s] = !valid_reg[s] && !reserved_reg[s];
+    end
+  end
+
+  wire [AMO_LINES-1:0] leave_now = vc_home_reg ? (vc_match_reg & ~leaving_reg) : {AMO_LINES{1'b0}};
+  wire [AMO_LINES-1:0] closing = leaving_reg | leave_now;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {AMO_LINES{1'b0}};
+      reserved_reg <= {AMO_LINES{1'b0}};
+      leaving_reg <= {AMO_LINES{1'b0}};
+      take_open_reg <= 1'b0;
+      vc_home_reg <= 1'b0;
+    end else begin
+      vc_home_reg <= vc_valid && vc_state == DIR_HOME;
+      leaving_reg <= leaving_reg | leave_now;
+      if (take_valid) begin
+        take_open_reg <= 1'b1;
+        take_slot_reg <= free_slot;
+        reserved_reg[free_slot] <= 1'b1;
+      end
+      if (fill_valid) begin
+        take_open_reg <= 1'b0;
+        reserved_reg[fill_slot] <= 1'b0;
+        valid_reg[fill_slot] <= 1'b1;
+        leaving_reg[fill_slot] <= 1'b0;
+        line_reg[fill_slot] <= fill_line;
+      end
+      if (release_valid) begin
+        valid_reg[release_slot] <= 1'b0;
+        leaving_reg[release_slot] <= 1'b0;
+      end
+    end
+    vc_match_reg <= vc_vec;
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      if (rst || (release_valid && release_slot == s)) begin
+        bound_reg[s] <= {USE_W{1'b0}};
+      end else if (fill_valid && fill_slot == s) begin
+        bound_reg[s] <= inc_a_vec[s] + inc_b_vec[s];
+      end else begin
+        bound_reg[s] <= bound_reg[s] + inc_a_vec[s] + inc_b_vec[s] - dec_vec[s];
+      end
+    end
+  end
+
+  // REPLACEMENT CHOICE SEEN A CYCLE LATE
+  // A line may be chosen when it is resident, not leaving, not busy in the issue
+  // stage and has no atomic bound, or under a flush. The candidate is registered.
+  reg [AMO_LINES-1:0] choosable_reg;
+  reg [AMO_LINES-1:0] cand_vec;
+  always @(posedge clk) begin
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      choosable_reg[s] <= valid_reg[s] && !closing[s] && !slot_busy[s] && (flush_req || bound_zero[s]);
+    end
+  end
+
+  always @* begin
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      cand_vec[s] = choosable_reg[s] && line_reg[s] == cand_line;
+    end
+  end
+
+  reg [AMO_LINES-1:0] valid_past_reg;
+  always @(posedge clk) valid_past_reg <= rst ? {AMO_LINES{1'b0}} : slot_valid;
+
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  wire checking = started && !rst;
+
+  // CHECKED FACTS
+  wire ok_probe_hit = !probe_hit || (probe_vec[probe_slot] && !closing[probe_slot] && !flush_req);
+  wire ok_probe_miss = probe_hit || flush_req || !(|(probe_vec & ~closing));
+  wire ok_job = job_hit == (|job_vec) && (!job_hit || job_vec[job_slot]);
+  wire ok_free = free_any == (|free_vec) && (!free_any || free_vec[free_slot]);
+  wire ok_states = slot_valid == valid_reg && slot_leaving == leaving_reg &&
+      reserved_any == (|reserved_reg) && leaving_any == (|leaving_reg) && leave_start == vc_home_reg;
+  wire ok_cand = !cand_valid || (|cand_vec);
+  wire ok_free_drops = &(~(valid_past_reg & ~slot_valid) | slot_drop);
+
+  // one resident slot per line, read from the design's own table
+  reg line_once;
+  integer other;
+  always @* begin
+    line_once = 1'b1;
+    for (s = 0; s < AMO_LINES; s = s + 1) begin
+      for (other = s + 1; other < AMO_LINES; other = other + 1) begin
+        if (dut.valid_reg[s] && dut.valid_reg[other] && dut.line_reg[s] == dut.line_reg[other])
+          line_once = 1'b0;
+      end
+    end
+  end
+  wire ok_line_once = line_once;
+
+  // the same for one pair of slots, chosen freely and then kept
+  reg [AMO_SLOT_W-1:0] watch_a_reg;
+  reg [AMO_SLOT_W-1:0] watch_b_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      watch_a_reg <= watch_pick[0+:AMO_SLOT_W];
+      watch_b_reg <= watch_pick[AMO_SLOT_W+:AMO_SLOT_W];
+    end
+  end
+  wire ok_pair_once = watch_a_reg == watch_b_reg || !dut.valid_reg[watch_a_reg] ||
+      !dut.valid_reg[watch_b_reg] || dut.line_reg[watch_a_reg] != dut.line_reg[watch_b_reg];
+
+  // scenario flags
+  wire seen_cand = cand_valid;
+  wire seen_leave = |leave_now;
+  wire seen_drop_release = |(valid_past_reg & ~slot_valid);
+  wire seen_two_lines = valid_reg[0] && valid_reg[1];
+
+`ifdef FORMAL
+  // ENVIRONMENT
+  // Each assumption is a promise of the far-atomic engine's job unit or
+  // admission, as the architecture's Far-atomic engine section describes them.
+  always @* if (!started) assume (rst);
+  always @* begin
+    if (!rst) begin
+      // one job at a time, and a fill is started only while a line is free
+      assume (!take_valid || (free_any && !take_open_reg));
+      // a fill writes the line it took, then adds its line, which no slot holds
+      assume (!fill_valid || (take_open_reg && fill_slot == take_slot_reg && !(|fill_vec)));
+      // a copy and release runs on a resident line and not during a fill
+      assume (!release_valid || (valid_reg[release_slot] && !take_open_reg && !fill_valid));
+      // admission binds to a probe hit, and the job unit to a job hit or to its fill
+      assume (!use_inc_a_valid || (valid_reg[use_inc_a_slot] && bound_room[use_inc_a_slot]));
+      assume (!use_inc_b_valid || ((valid_reg[use_inc_b_slot] ||
+          (fill_valid && fill_slot == use_inc_b_slot)) && bound_room[use_inc_b_slot]));
+      // an issue is of an atomic bound to its line
+      assume (!use_dec_valid || (valid_reg[use_dec_slot] && !bound_zero[use_dec_slot]));
+    end
+  end
+
+  // PROPERTIES
+  // The pairwise job proves that lines are unique. The table job takes that as
+  // proved, so its induction step can use it in the cycle it checks.
+`ifdef PAIR
+  always @* begin
+    if (checking) begin
+      a_line_once: assert (ok_pair_once);
+    end
+  end
+`else
+  always @* if (checking) assume (ok_line_once);
+
+  always @* begin
+    if (checking) begin
+      a_probe_hit: assert (ok_probe_hit);
+      a_probe_miss: assert (ok_probe_miss);
+      a_job_hit: assert (ok_job);
+      a_free: assert (ok_free);
+      a_state: assert (ok_states);
+      a_cand_unbound: assert (ok_cand);
+      a_free_drops: assert (ok_free_drops);
+    end
+  end
+`endif
+
+`ifdef PAIR
+  always @* begin
+    if (checking) begin
+      assert (dut.valid_reg == valid_reg && dut.reserved_reg == reserved_reg);
+      assert (!(valid_reg[watch_a_reg] && reserved_reg[watch_a_reg]));
+      assert (!(valid_reg[watch_b_reg] && reserved_reg[watch_b_reg]));
+      assert (!valid_reg[watch_a_reg] || dut.line_reg[watch_a_reg] == line_reg[watch_a_reg]);
+      assert (!valid_reg[watch_b_reg] || dut.line_reg[watch_b_reg] == line_reg[watch_b_reg]);
+      assert (!reserved_reg[watch_a_reg] || (take_open_reg && take_slot_reg == watch_a_reg));
+      assert (!reserved_reg[watch_b_reg] || (take_open_reg && take_slot_reg == watch_b_reg));
+      assert (!take_open_reg || reserved_reg[take_slot_reg]);
+    end
+  end
+`elsif LEMMAS
+  // the design's table against the abstract one, for induction
+  reg [AMO_SLOT_W-1:0] cand_slot_reg;
+  always @(posedge clk) cand_slot_reg <= dut.oldest_idx;
+
+  always @* begin
+    if (checking) begin
+      for (s = 0; s < AMO_LINES; s = s + 1) begin
+        assert (dut.reserved_reg[s] == reserved_reg[s]);
+        assert (!valid_reg[s] || dut.line_reg[s] == line_reg[s]);
+        assert (!(valid_reg[s] && reserved_reg[s]));
+        assert (!reserved_reg[s] || (take_open_reg && take_slot_reg == s));
+        assert (!valid_reg[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
+            + (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)
+            - (dut.use_dec_valid_reg && dut.use_dec_slot_reg == s) == bound_reg[s]);
+        assert (!valid_reg[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
+            + (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)
+            >= (dut.use_dec_valid_reg && dut.use_dec_slot_reg == s));
+        assert (bound_reg[s] < NUM_TRK);
+        assert (dut.use_coming[s] == ((dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s) ||
+            (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)));
+        assert (!vc_home_reg || dut.vc_match_reg[s] == vc_match_reg[s]);
+        assert (!vc_home_reg || !(vc_match_reg[s] && reserved_reg[s]));
+      end
+      assert (dut.vc_home_reg == vc_home_reg);
+      assert (dut.probe_match == probe_vec && dut.job_match == job_vec);
+      assert (!cand_valid || (choosable_reg[cand_slot_reg] && line_reg[cand_slot_reg] == cand_line));
+      assert (!take_open_reg || reserved_reg[take_slot_reg]);
+    end
+  end
+`endif
+
+  // REACHABILITY
+  always @* begin
+    if (checking) begin
+      c_cand: cover (seen_cand);
+      c_leave: cover (seen_leave);
+      c_drop_release: cover (seen_drop_release);
+      c_two_lines: cover (seen_two_lines && cand_valid);
+    end
+  end
+`endif
+
+endmodule
