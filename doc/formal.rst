@@ -3,8 +3,10 @@ Formal proofs
 ==============
 
 We prove the slot-allocation invariants of the sharer encoder and of the
-directory pipeline at four caching agents, two pointers and four sets. Every
-job runs at this size:
+directory pipeline at four caching agents, two pointers and four sets, and
+the home buffer line table and the fill queue of the far-atomic engine. The
+directory and encoder jobs run at this size, and the engine's jobs at the
+sizes given in their sections:
 
 .. list-table::
    :header-rows: 1
@@ -58,14 +60,39 @@ Results
      - 1 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
-     - smtbmc boolector
-     - bounded proof to depth 18, passes
-     - 46 s
+     - abc bmc3
+     - bounded proof to depth 20, passes
+     - 19 min wall, 2 min 36 s CPU
    * - ``dir.sby cover``
      - directory pipeline, 2 ways
-     - smtbmc yices, depth 18
-     - all 5 cover points reached by step 17
-     - 23 s
+     - smtbmc yices, depth 21
+     - all 7 cover points reached, the first victim at step 19
+     - 12 min 54 s wall
+   * - ``amo_slots.sby pair``
+     - home buffer line table, 32 slots
+     - smtbmc yices, k-induction depth 1
+     - full proof of ``a_line_once``, passes
+     - 57 s wall, 9 s CPU
+   * - ``amo_slots.sby prove``
+     - home buffer line table, 32 slots
+     - smtbmc yices, k-induction depth 1
+     - full proof, passes
+     - 3 min 4 s wall, 69 s CPU
+   * - ``amo_slots.sby cover``
+     - home buffer line table
+     - smtbmc yices, depth 8
+     - all 4 cover points reached by step 5
+     - 56 s
+   * - ``fill_queue.sby prove``
+     - fill queue, 4 trackers
+     - abc pdr
+     - full proof, passes
+     - 21 min wall, 2 min 49 s CPU
+   * - ``fill_queue.sby cover``
+     - fill queue
+     - smtbmc yices, depth 16
+     - all 4 cover points reached by step 3
+     - 3 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
@@ -74,10 +101,12 @@ Results
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
-issued at D0 writes its entry 4 cycles later. A bound of 18 cycles
-therefore checks the D4 result of every sequence of up to 4 ops issued back
+issued at D0 writes its entry 4 cycles later. A bound of 20 cycles
+therefore checks the D4 result of every sequence of up to 6 ops issued back
 to back after the sweep, from both sources, with any mix of lines, sets,
-agents, busy ways and victim tracker states.
+agents, busy ways, victim tracker states and set-queue answers. Run times
+were measured on the shared machine at a load average of 80 to 110 on 8
+cores, so wall times are several times the CPU time.
 
 Sharer encoder
 ==============
@@ -142,12 +171,23 @@ quickly.
 The tracker side is free but legal. The busy-way mask is a free input. Each
 victim tracker becomes live when D4 creates a victim in it, keeps the victim's
 line, and frees at any later cycle. Reservations are free on victim trackers
-that are not live. The set-queue answers of the busy-way query are held low.
-A lookup can still be bounced behind a same-set lookup that the directory
-itself bounced for want of a way or a victim tracker in the four cycles
-before, because such a bounce joins the set's queue, and the harness allows
-that cause. Such a bounce writes nothing, and the set queues are checked by
-the simulation assertions of ``mkh_set_queue_sva``.
+that are not live.
+
+The set-queue answers of the busy-way query (``bw_held``, ``bw_own_wait``)
+follow the trackers' side of the interface ("Manukau-HN architecture", Set
+queues). The harness keeps a wait bit and a set for every tracker number,
+taken from the lookup results as a tracker takes them. A lookup result
+bounced for any cause but a victim match sets the bit, unless it is set
+already, and an accepted lookup result clears it. ``bw_own_wait`` is the bit
+of the tracker named by ``bw_trk``. ``bw_held`` is high when another tracker
+waits in the queue of ``bw_set`` and the asking tracker does not, low when no
+other tracker waits there, and free (input ``held_pick``) when both wait
+there, because the queue order decides who heads it. The bounce check then
+allows a lookup that would claim a way to bounce when its D1 query reported
+another head, or when a same-set lookup joined the queue in the four cycles
+before and its own tracker waited in no queue. Such a bounce writes nothing,
+and the order inside a queue is left to the simulation assertions of
+``mkh_set_queue_sva``.
 
 We do not serialize tracker lookups per line in the harness, which is more
 than the trackers ever issue. We do hold back a ReadShared that could take a
@@ -225,16 +265,147 @@ others reach overflow, a counted entry freed by an Evict, and counted to
 owned.
 
 A replacement needs the set full and the replaced way outside the claim window
-of the three ops ahead, so the first victim appears at about cycle 21, past
-the bound. ``a_victim``, ``a_bounce_match`` and the Evict-on-victim case are
-therefore checked only by the testbench, which reaches them hundreds of times
-per seed.
+of the three ops ahead. The cover point ``c_victim`` shows the first victim
+created at step 19, inside the bound of 20, so ``a_victim`` and
+``a_victim_entry`` are proved for the first victim of any set. A bounce held
+by the set-queue answers (``c_held_bounce``) is first reached at step 20, one
+step past the bound of the proof, so that case is checked by the testbench.
+The Evict-on-victim case and an op issued after a victim is live lie beyond
+the bound as well, and the testbench reaches both hundreds of times per seed.
+
+The bounded job runs abc bmc3 on the bit-level model, which the job script
+prepares by mapping memories and setting undefined bits to free values. At
+depth 20 smtbmc with boolector had not finished step 18 after 15 minutes on
+the loaded machine, where bmc3 needed 19 minutes of wall time.
 
 We also tried k-induction at depth 8 (smtbmc with yices and with boolector)
 with the lemmas above (``dir.sby induct``, not part of ``make formal``). The
 base case passes, but the last induction step had not finished after 15
-minutes with either solver, so the pipeline proof stays bounded. Bounds of 19
-and 20 took several minutes and were left out for the same reason.
+minutes with either solver, so the pipeline proof stays bounded. We did not
+try it again with the set-queue answers free.
+
+Home buffer line table
+======================
+
+The harness drives ``mkh_amo_slots`` with free inputs and keeps its own table
+beside it, built from the port events alone: the line, valid, reserved and
+leaving bits of every slot, and the number of atomics bound to each line.
+A bind counts from the cycle after it, a fill restarts the count with the
+binds of its own cycle, and a release clears it. The unit's 32 slots are
+kept (``AMO_LINES`` is fixed), with 16 trackers. Lines differ in their low
+6 bits, so 64 lines compete for the 32 slots.
+
+The inputs are held to the promises of the engine's job unit and admission
+("Manukau-HN architecture", Far-atomic engine), each stated as an assumption:
+
+- One job runs at a time, and a fill job takes a line only while one is free.
+- A fill writes the slot it took, and its line is in no slot.
+- A copy and release names a resident line, and never runs during a fill.
+- Admission binds an atomic only to a resident line, and the job unit only
+  to a job hit or to the line it fills in that cycle.
+- An issue names a line with an atomic bound to it.
+
+The proof is split in two jobs. ``amo_slots.sby pair`` proves by k-induction
+that two slots, chosen freely at reset and then kept, never hold the same
+valid line, which proves ``a_line_once`` for every pair. ``amo_slots.sby
+prove`` then assumes ``a_line_once`` in every cycle and proves the other
+properties by k-induction, with lemmas that tie the design's registers to the
+table (``-D LEMMAS``). Without the split, the induction step had not finished
+after 25 minutes with either yices or boolector, and abc pdr had no result
+after 20 minutes. ``a_line_once`` and the lemmas read the unit's registers.
+All other properties use its ports.
+
+The checker ``mkh_amo_slots_sva`` states every property below again as a
+concurrent assertion (with the prefix ``a_slots_``) and asserts the same
+promises, so a top-level test fails if the engine breaks one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_line_once``
+     - No two valid slots of the design hold the same line.
+   * - ``a_state``
+     - ``slot_valid``, ``slot_leaving``, ``leaving_any``, ``reserved_any`` and
+       ``leave_start`` match the table.
+   * - ``a_probe_hit``, ``a_probe_miss``
+     - An admission probe hits exactly when a valid slot that is not leaving
+       holds the line and no flush runs, and ``probe_slot`` names that slot.
+   * - ``a_job_hit``
+     - A job probe hits exactly when a valid slot holds the line, and
+       ``job_slot`` names it.
+   * - ``a_free``
+     - ``free_any`` is high exactly when a slot is neither valid nor
+       reserved, and ``free_slot`` names such a slot.
+   * - ``a_cand_unbound``
+     - The replacement candidate is a line that, in the cycle it was chosen,
+       was resident, not leaving, not busy in the issue stage and had no
+       atomic bound, or a flush ran.
+   * - ``a_free_drops``
+     - A slot that stops being valid raises its ``slot_drop`` in the same
+       cycle, so atomics still bound to a recalled line go back to a lookup.
+
+Fill queue
+==========
+
+The fill queue lives in ``mkh_amo_job``, and the harness drives that unit at
+4 trackers with free inputs. The queue has no ports, so the harness reads the
+joins (``join_push``, ``join_idx``), the head and the queued bits inside the
+unit, and the job starts from ``start`` and ``pick_idx``. Everything else is
+taken at the ports. The abstract queue takes joins at the back, and a fill
+whose job starts leaves it from wherever it is, so a start by any fill but
+the front one shows up as a broken order.
+
+Two promises are assumed. A tracker holds its job request, kind and line
+until its ``job_done`` (the trackers' job handshake), and ``free_any`` falls
+only after a take, because fills are the only users of free lines
+(``mkh_amo_slots``). The home buffer ports, the job probe and the busy mask
+are free. ``mkh_fill_queue_order_sva`` states the properties again as
+concurrent assertions and asserts both promises. ``a_fill_line_free`` is
+``a_fill_needs_line`` of ``mkh_fill_queue_sva``. The proof runs abc pdr on
+the bit-level model, prepared like the directory's bounded job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_fill_members``, ``a_fill_queued_waits``
+     - The design's queued bits equal the abstract queue, and every queued
+       tracker still waits for its fill, so nothing is lost or held twice.
+   * - ``a_fill_join_once``
+     - A join names a waiting fill that is not queued.
+   * - ``a_fill_head``
+     - The head is the front of the abstract queue.
+   * - ``a_fill_front_only``
+     - While fills are queued, only the front one starts, so only the head
+       takes a freed line.
+   * - ``a_fill_line_free``
+     - A fill starts only while a line is free.
+   * - ``a_fill_position``
+     - A fill that had *k* fills ahead of it when it joined starts with the
+       (*k* + 1)th line given to the queue after its join.
+   * - ``a_fill_joined``
+     - A waiting fill joins the queue within NUM_TRK cycles in which the
+       queue is open (no line free, or fills queued).
+   * - ``a_fill_take_trk``
+     - A take belongs to the fill whose job started two cycles before, and
+       ``bind_trk`` names its tracker.
+
+Lines reach the queue only as fast as replacements and recalls free them, so
+the bound is stated in lines given, not in cycles. The time for one line is
+the specification's ``A`` term and is not proved here.
+
+The queue keeps join order, and joins are taken one per cycle in round-robin
+order. The cover point ``c_join_passes_older`` shows a fill joining ahead of
+one whose request rose a cycle earlier and which has not joined yet, at step
+3: trackers 0, 1 and 3 request fills in one cycle with no line free, tracker
+2 one cycle later, and the queue order is 0, 1, 2, 3. The interface promises
+lines in the order in which the fill data arrived, which would put 3 ahead of
+2. The order inside one arrival cycle is free, and the lag is at most one
+round of joins, but it is a departure from the interface and is listed in
+the known issues.
 
 What the proofs leave out
 =========================
@@ -252,15 +423,37 @@ What the proofs leave out
   still holds is not a failure here.
 - Parameter sets other than the one above, tags beyond the low bits, and
   counts past NUM_CA.
-- The directory pipeline beyond the stated depth, and victims, except through
-  the random testbench.
+- The directory pipeline beyond the stated depth, including a held bounce
+  and ops that meet a live victim, except through the random testbench.
+- The order inside a set queue. The directory proof only takes the answers
+  that the trackers' queues can give, and no proof runs on ``mkh_trk``.
+- The far-atomic engine outside the line table and the fill queue: the job
+  unit's data moves, the issue stage, the ALU and the recall and flush
+  sequences. The promises that the two proofs assume are asserted in
+  simulation, not proved.
+- The line table at other sizes than 32 slots, lines that differ beyond
+  their low 6 bits, and the fill queue at other sizes than 4 trackers.
 
 Running
 =======
 
-``make formal`` runs both job files and the random testbench. Each job writes
-its work folder below ``build/formal/``. A failing job leaves its
-counterexample there as a VCD file.
+``make formal`` runs the four job files and the random testbench, in the
+groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill`` and
+``formal-sva``, which ``make -j`` runs side by side. Each job writes its work
+folder below ``build/formal/`` and fails when it has no result after
+``FORMAL_TIMEOUT`` seconds (1,800 by default). A failing job leaves its
+counterexample there as a VCD file, except the abc jobs, whose traces cannot
+be mapped back through the memory mapping of their scripts. Their
+counterexamples are found again with the smtbmc cover or a bounded run of
+the same harness.
+
+The checkers ``mkh_amo_slots_sva`` and ``mkh_fill_queue_order_sva`` run in
+every top-level test. We ran ``top_amo_random`` (default set, seeds 1 and 6,
+and minimum set), ``top_amo_replace``, ``top_amo_recall`` and
+``top_busy_set_bound`` at the default set with them, and all six pass. The
+fill queue holds a fill in ``top_amo_replace`` but never in
+``top_amo_random`` at the default set, which we checked by making one
+property fail whenever a fill is queued.
 
 Equivalent mutants
 ==================

@@ -152,11 +152,21 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   agent, one atomic in the slice). The protocol model finishes in 248 s and
   still models the second line in reduced form. Neither model contains the
   set queues, the fill queue or the flush (see "Protocol and pipeline models").
-- The directory pipeline's slot-allocation proof is bounded at depth 18 and
-  does not reach victim creation, and its harness ties off the trackers'
-  set-queue query; the sharer encoder's proof is complete. No formal proof
-  covers the far-atomic engine or the RAS unit, whose properties run only as
-  assertions in simulation.
+- The directory pipeline's slot-allocation proof is bounded at depth 20,
+  which reaches the first victim (step 19), and k-induction did not close.
+  Its harness answers the set-queue query within the trackers' rules but does
+  not model the order inside a queue. The far-atomic engine's line table and
+  fill queue proofs are complete, at 32 slots and at 4 trackers. No formal
+  proof covers the set queues inside the trackers, the rest of the
+  far-atomic engine or the RAS unit, whose properties run only as assertions
+  in simulation. `make formal` takes well over five minutes (the
+  directory jobs alone took 32 minutes of wall time on the loaded machine);
+  see "Formal proofs".
+- Fills join the fill queue one per cycle in round-robin order, so a fill
+  whose data arrived a cycle later can be queued ahead of one that has not
+  joined yet (cover `c_join_passes_older` of `fill_queue.sby`, at step 3).
+  The interface promises lines in the order in which the fill data arrived.
+  This was found by the formal cover and is not tested at the top level.
 - A home buffer replacement that the directory refuses because the line's
   entry is held (for example during a recall) may name the same line again
   after each hold, since it stays the least recently used. This was found
