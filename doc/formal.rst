@@ -52,61 +52,66 @@ Results
      - sharer encoder
      - abc pdr
      - full proof, passes
-     - 2 s
+     - 20 s
    * - ``sharer_enc.sby cover``
      - sharer encoder
      - smtbmc yices, depth 12
      - all 6 cover points reached by step 6
-     - 1 s
+     - 5 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
      - abc bmc3
      - bounded proof to depth 20, passes
-     - 19 min wall, 2 min 36 s CPU
+     - 13 min 16 s
    * - ``dir.sby cover``
      - directory pipeline, 2 ways
      - smtbmc yices, depth 21
      - all 7 cover points reached, the first victim at step 19
-     - 12 min 54 s wall
+     - 5 min 0 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof of ``a_line_once``, passes
-     - 57 s wall, 9 s CPU
+     - 12 s
    * - ``amo_slots.sby prove``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof, passes
-     - 3 min 4 s wall, 69 s CPU
+     - 1 min 54 s
    * - ``amo_slots.sby cover``
      - home buffer line table
      - smtbmc yices, depth 8
      - all 4 cover points reached by step 5
-     - 56 s
+     - 18 s
    * - ``fill_queue.sby prove``
      - fill queue, 4 trackers
      - abc pdr
      - full proof, passes
-     - 21 min wall, 2 min 49 s CPU
+     - 17 min 46 s
    * - ``fill_queue.sby cover``
      - fill queue
      - smtbmc yices, depth 16
      - all 4 cover points reached by step 3
-     - 3 s
+     - 1 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
      - passes, every scenario count above zero
-     - under 2 s per seed
+     - 2 to 6 s per seed
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
 issued at D0 writes its entry 4 cycles later. A bound of 20 cycles
 therefore checks the D4 result of every sequence of up to 6 ops issued back
 to back after the sweep, from both sources, with any mix of lines, sets,
-agents, busy ways, victim tracker states and set-queue answers. Run times
-were measured on the shared machine at a load average of 80 to 110 on 8
-cores, so wall times are several times the CPU time.
+agents, busy ways, victim tracker states and set-queue answers.
+
+Run times are wall times of ``make -j3 formal-enc formal-dir
+formal-fill formal-sva`` and ``make formal-slots``, run side by side on the
+shared machine at a load average of 80 to 110 on 8 cores. The first took 18
+minutes in all and the second 3 minutes. A sequential ``make
+formal`` needs the sum of the jobs, well past five minutes, most of it in the
+directory's bounded job and the fill queue's pdr job.
 
 Sharer encoder
 ==============
@@ -276,7 +281,7 @@ the bound as well, and the testbench reaches both hundreds of times per seed.
 The bounded job runs abc bmc3 on the bit-level model, which the job script
 prepares by mapping memories and setting undefined bits to free values. At
 depth 20 smtbmc with boolector had not finished step 18 after 15 minutes on
-the loaded machine, where bmc3 needed 19 minutes of wall time.
+the loaded machine, where bmc3 needed 13 to 19 minutes.
 
 We also tried k-induction at depth 8 (smtbmc with yices and with boolector)
 with the lemmas above (``dir.sby induct``, not part of ``make formal``). The
