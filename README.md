@@ -159,9 +159,9 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   fill queue proofs are complete, at 32 slots and at 4 trackers. No formal
   proof covers the set queues inside the trackers, the rest of the
   far-atomic engine or the RAS unit, whose properties run only as assertions
-  in simulation. `make formal` takes well over five minutes (the
-  directory jobs alone took 32 minutes of wall time on the loaded machine);
-  see "Formal proofs".
+  in simulation. `make formal` takes well over five minutes (`make
+  formal-dir` alone took 18 minutes and `make formal-fill` 18 minutes on the
+  loaded machine); see "Formal proofs".
 - Fills join the fill queue one per cycle in round-robin order, so a fill
   whose data arrived a cycle later can be queued ahead of one that has not
   joined yet (cover `c_join_passes_older` of `fill_queue.sby`, at step 3).
