@@ -210,10 +210,11 @@ module mkh_amo_slots_sva #(
   a_slots_release_resident :
   assert property (@(posedge clk) disable iff (rst)
       release_valid |-> valid_reg[release_slot] && !take_open_reg && !fill_valid);
-  a_slots_bind_resident :
+  a_slots_bind_probe_resident :
+  assert property (@(posedge clk) disable iff (rst) use_inc_a_valid |-> valid_reg[use_inc_a_slot]);
+  a_slots_bind_job_resident :
   assert property (@(posedge clk) disable iff (rst)
-      (use_inc_a_valid |-> valid_reg[use_inc_a_slot]) and
-      (use_inc_b_valid |-> valid_reg[use_inc_b_slot] || (fill_valid && (fill_slot == use_inc_b_slot))));
+      use_inc_b_valid |-> valid_reg[use_inc_b_slot] || (fill_valid && (fill_slot == use_inc_b_slot)));
   a_slots_issue_bound :
   assert property (@(posedge clk) disable iff (rst)
       use_dec_valid |-> valid_reg[use_dec_slot] && !bound_zero[use_dec_slot]);
