@@ -24,13 +24,13 @@ define step
 endef
 
 .PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-sva coverage coverage-build \
-  coverage-start coverage-wait coverage-runs synth synth-unit synth-pnr pnr pnr-summary mutants clean
+  coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr pnr pnr-summary mutants clean
 
 all: ci
 
-# The coverage build keeps about one core busy for most of its time, so make ci
-# starts it beside the test step and takes its result before the coverage runs.
-ci: lint coverage-start test elab mutants coverage-wait coverage-runs formal
+# The coverage build and the proofs keep a few cores busy for a long time, so
+# make ci starts them beside the test step and takes their results later.
+ci: lint coverage-start formal-start test elab mutants coverage-wait coverage-runs formal-wait
 
 # LINT
 lint: $(addprefix lint-,$(CONFIGS))
@@ -170,6 +170,22 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_SBY = TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
 
 formal: formal-enc formal-dir formal-slots formal-fill formal-sva
+
+# The groups run side by side, and the step fails unless the sub-make passes.
+FORMAL_BG := $(BUILD)/formal-bg
+
+formal-start:
+	@mkdir -p $(FORMAL_BG)
+	@rm -f $(FORMAL_BG)/rc
+	@( $(MAKE) --no-print-directory -k -j5 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
+	  echo $$! >$(FORMAL_BG)/pid
+
+formal-wait:
+	@pid=$$(cat $(FORMAL_BG)/pid 2>/dev/null) || { echo "FAIL formal: not started"; exit 1; }; \
+	  while kill -0 "$$pid" 2>/dev/null; do sleep 5; done
+	@cat $(FORMAL_BG)/steps.txt
+	@test "$$(cat $(FORMAL_BG)/rc 2>/dev/null)" = 0 || { grep -q '^FAIL' $(FORMAL_BG)/steps.txt || \
+	  echo "FAIL formal: no result (log $(FORMAL_BG)/steps.txt)"; exit 1; }
 
 formal-enc:
 	$(call step,formal-sharer-enc-prove,$(call FORMAL_SBY,sharer_enc_prove,sharer_enc,prove))
