@@ -9,6 +9,7 @@ dv/tb/tb_rready_check.sv
 dv/sva/mkh_admit_sva.sv
 dv/sva/mkh_amo_exec_sva.sv
 dv/sva/mkh_amo_flow_sva.sv
+dv/sva/mkh_amo_issue_sva.sv
 dv/sva/mkh_amo_line_sva.sv
 dv/sva/mkh_amo_sva.sv
 dv/sva/mkh_dbuf_sva.sv

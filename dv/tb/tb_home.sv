@@ -210,6 +210,7 @@ module tb_home #(
   `include "tb_cover.svh"
   `include "tb_tests_amo.svh"
   `include "tb_tests_amo2.svh"
+  `include "tb_tests_amo3.svh"
   `include "tb_tests_ras.svh"
   `include "tb_tests_ras2.svh"
   `include "tb_tests_corner.svh"
