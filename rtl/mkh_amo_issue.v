@@ -142,14 +142,18 @@ module mkh_amo_issue #(
   wire room = (res_count + resv_reg) < RES_LIMIT;
 
   // PICK
+  // An error reply has one register, so no error pick is made while one is in the
+  // issue stage or waits for its cycle. It waits at most until the result slot
+  // that its own pick left empty.
   reg [TRK_W-1:0] base_reg;
   wire pick_found;
   wire [TRK_W-1:0] pick_idx;
+  wire err_hold;
 
   mkh_find_first #(
       .N(NUM_TRK)
   ) u_pick (
-      .req  (iss_req | iss_err),
+      .req  (iss_req | (err_hold ? {NUM_TRK{1'b0}} : iss_err)),
       .base (base_reg),
       .found(pick_found),
       .idx  (pick_idx)
@@ -264,6 +268,8 @@ module mkh_amo_issue #(
 
   wire err_take = stage_valid_reg && stage_err_reg;
   wire err_push = err_valid_reg && !s_res_valid;
+
+  assign err_hold = err_take || err_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
