@@ -45,6 +45,8 @@ module mkh_amo #(
     eop_want,
     res_valid,
     res_kind,
+    res_bounce,
+    res_bounce_why,
     m_erd_valid,
     m_erd_ready,
     m_erd_trk,
@@ -131,6 +133,8 @@ module mkh_amo #(
   output wire eop_want;  // a fill or a flush needs a line replaced
   input wire res_valid;
   input wire [DOP_W-1:0] res_kind;
+  input wire res_bounce;
+  input wire [BNC_W-1:0] res_bounce_why;
 
   // data buffer
   output wire m_erd_valid;
@@ -207,6 +211,10 @@ module mkh_amo #(
   wire [DATA_W-1:0] opnd_rd_data;
   wire [INFO_W-1:0] info_rd_data;
   wire issue_inflight;
+  wire repl_start;
+  wire repl_held;
+  wire repl_result;
+  reg [LINE_W-1:0] eop_line_reg;
 
   wire iss_valid;
   wire [AMO_SLOT_W-1:0] iss_slot;
@@ -324,6 +332,10 @@ module mkh_amo #(
       .slot_busy      (slot_busy),
       .cand_valid     (cand_valid),
       .cand_line      (cand_line),
+      .name_valid     (repl_start),
+      .refuse_valid   (repl_held),
+      .refuse_line    (eop_line_reg),
+      .taken_valid    (repl_result && !res_bounce),
       .slot_valid     (slot_valid),
       .slot_leaving   (slot_leaving),
       .leave_start    (leave_start),
@@ -542,7 +554,6 @@ module mkh_amo #(
   // One replacement is in flight at a time. A bounced or a taken one is followed
   // by a short hold, then the need is looked at again.
   reg eop_valid_reg;
-  reg [LINE_W-1:0] eop_line_reg;
   reg repl_busy_reg;
   reg [HOLD_W-1:0] hold_reg;
 
@@ -551,9 +562,10 @@ module mkh_amo #(
   wire leave_coming = (vc_valid && (vc_state == DIR_HOME)) || leave_start;
   wire repl_need = (fill_waiting && !free_any && !leaving_any) ||
       (flush_req && (|slot_valid));
-  wire repl_start = repl_need && cand_valid && !repl_busy_reg && !leave_coming &&
+  assign repl_start = repl_need && cand_valid && !repl_busy_reg && !leave_coming &&
       (hold_reg == {HOLD_W{1'b0}});
-  wire repl_result = res_valid && (res_kind == DOP_REPLACE);
+  assign repl_result = res_valid && (res_kind == DOP_REPLACE);
+  assign repl_held = repl_result && res_bounce && (res_bounce_why == BNC_SET_BUSY);
 
   always @(posedge clk) begin
     if (rst) begin

@@ -41,6 +41,10 @@ module mkh_amo_slots #(
     slot_busy,
     cand_valid,
     cand_line,
+    name_valid,
+    refuse_valid,
+    refuse_line,
+    taken_valid,
     slot_valid,
     slot_leaving,
     leave_start,
@@ -96,6 +100,10 @@ module mkh_amo_slots #(
   // replacement candidate
   output reg cand_valid;
   output reg [LINE_W-1:0] cand_line;
+  input wire name_valid;  // the candidate is sent to the directory
+  input wire refuse_valid;  // the directory refused it for its entry
+  input wire [LINE_W-1:0] refuse_line;
+  input wire taken_valid;  // the directory took a replacement
 
   // state out
   output wire [AMO_LINES-1:0] slot_valid;
@@ -309,9 +317,19 @@ module mkh_amo_slots #(
 
   // REPLACEMENT CANDIDATE
   // Registered, so it can be a cycle old. The directory checks it again.
+  // A line refused for its entry is passed over until a replacement is taken or
+  // every other candidate has been refused too. The least recently used line would
+  // otherwise be named again after each refusal for as long as its entry is held.
+  // Refusals are forgotten once a replacement is taken, so a line whose hold has
+  // ended is not kept from replacement.
   reg [AMO_LINES-1:0] eligible;
   reg [AMO_LINES-1:0] oldest;
   reg [AMO_SLOT_W-1:0] oldest_idx;
+  reg [AMO_LINES-1:0] refused_reg;
+  reg [AMO_SLOT_W-1:0] cand_slot_reg;
+  reg [AMO_SLOT_W-1:0] named_slot_reg;
+  wire [AMO_LINES-1:0] open = eligible & ~refused_reg;
+  wire round_over = (|eligible) && !(|open);
 
   always @(*) begin
     for (i = 0; i < AMO_LINES; i = i + 1) begin
@@ -319,7 +337,7 @@ module mkh_amo_slots #(
           && (flush_req || (use_reg[i] == {USE_W{1'b0}}));
     end
     for (i = 0; i < AMO_LINES; i = i + 1) begin
-      oldest[i] = eligible[i] && !(|(newer_reg[i] & eligible));
+      oldest[i] = open[i] && !(|(newer_reg[i] & open));
     end
     oldest_idx = {AMO_SLOT_W{1'b0}};
     for (i = AMO_LINES - 1; i >= 0; i = i - 1) begin
@@ -334,6 +352,37 @@ module mkh_amo_slots #(
       cand_valid <= |oldest;
     end
     cand_line <= line_reg[oldest_idx];
+    cand_slot_reg <= oldest_idx;
+  end
+
+  // REFUSED LINES
+  // The refusal counts only while the named slot still holds the refused line.
+  wire refuse_match = refuse_valid && valid_reg[named_slot_reg]
+      && (line_reg[named_slot_reg] == refuse_line);
+
+  always @(posedge clk) begin
+    if (name_valid) begin
+      named_slot_reg <= cand_slot_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      refused_reg <= {AMO_LINES{1'b0}};
+    end else begin
+      for (i = 0; i < AMO_LINES; i = i + 1) begin
+        if (round_over || taken_valid) begin
+          refused_reg[i] <= 1'b0;
+        end
+        if (refuse_match && (named_slot_reg == i[AMO_SLOT_W-1:0])) begin
+          refused_reg[i] <= 1'b1;
+        end
+        if ((fill_valid && (fill_slot == i[AMO_SLOT_W-1:0]))
+            || (release_valid && (release_slot == i[AMO_SLOT_W-1:0]))) begin
+          refused_reg[i] <= 1'b0;
+        end
+      end
+    end
   end
 
   // STATE OUT

@@ -954,6 +954,8 @@ module mkh_home #(
       .eop_want(eop_want),
       .res_valid(res_valid),
       .res_kind(res_kind),
+      .res_bounce(res_bounce),
+      .res_bounce_why(res_bounce_why),
       .m_erd_valid(erd_valid),
       .m_erd_ready(erd_ready),
       .m_erd_trk(erd_trk),

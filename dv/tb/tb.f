@@ -12,6 +12,7 @@ dv/sva/mkh_amo_flow_sva.sv
 dv/sva/mkh_amo_issue_sva.sv
 dv/sva/mkh_amo_line_sva.sv
 dv/sva/mkh_amo_sva.sv
+dv/sva/mkh_amo_slots_sva.sv
 dv/sva/mkh_dbuf_sva.sv
 dv/sva/mkh_dir_sva.sv
 dv/sva/mkh_fifo_sva.sv

@@ -4,6 +4,7 @@
 // Replacement ops that name the watched line, replacements taken, and for the error
 // pairs the cycles in which error atomics became ready and in which results left.
 longint pass_line;
+int pass_hold_key = -1;  // counts run while this request is open
 int pass_names;
 int pass_refused;
 int pass_taken;
@@ -14,12 +15,16 @@ bit [NUM_TRK-1:0] pair_err_last;
 
 `ifndef GATE_LEVEL
 always @(posedge clk)
-  if (!rst) begin
+  if (!rst && pass_hold_key >= 0 && reqs.exists(pass_hold_key) && reqs[pass_hold_key].phase != RQ_DONE) begin
     if (dut.u_amo.m_eop_valid && dut.u_amo.m_eop_ready && dut.u_amo.m_eop_line == pass_line) pass_names++;
     if (dut.u_amo.res_valid && dut.u_amo.res_kind == DOP_REPLACE && dut.res_bounce && dut.u_amo.m_eop_line ==
         pass_line)
       pass_refused++;
     if (dut.u_amo.res_valid && dut.u_amo.res_kind == DOP_REPLACE && !dut.res_bounce) pass_taken++;
+  end
+
+always @(posedge clk)
+  if (!rst) begin
     if (pair_watch) begin
       for (int t = 0; t < NUM_TRK; t++) if (dut.u_amo.iss_err[t] && !pair_err_last[t]) pair_ready.push_back(now);
       if (dut.u_amo.xres_valid) pair_result[now] = 1'b1;
@@ -37,8 +42,8 @@ always @(posedge clk)
 //   2  misses in the line's set, one of which victimizes it
 // A refused replacement must not come back to the held line while other lines can
 // go, so every waiting atomic completes before a long hold ends, the held line is
-// named at most once while its hold lasts, and each atomic stays within the
-// request completion bound.
+// named at most once more than the replacements taken while its hold lasts, and
+// each atomic stays within the request completion bound.
 localparam int PASS_HOLD = 3000;  // WritePartial data delay of mode 0
 
 int pass_hits[3];  // rounds of each mode in which the held line was refused
@@ -93,6 +98,7 @@ task automatic replace_pass_round(int mode, int round, int start_gap);
   if (mode == 0) begin
     key_hold = issue(io_agent(), REQ_WRITE_PARTIAL, line, -1, random_mask(), random_line());
     reqs[key_hold].data_delay = PASS_HOLD;
+    pass_hold_key = key_hold;
     wait_cycles(30);
   end
   for (int i = 0; i < waiting; i++) begin
@@ -105,14 +111,15 @@ task automatic replace_pass_round(int mode, int round, int start_gap);
   if (mode == 2) begin
     for (int i = 0; i < NUM_WAYS + 1; i++)
       misses.push_back(issue(other_agent(-1), REQ_READ_UNIQUE, line_in_set(line_set(line))));
-    key_hold = misses[0];
+    key_hold = misses[$];
   end
+  pass_hold_key = key_hold;
 
   foreach (keys[i]) wait_done(keys[i], PASS_HOLD * 4);
   wait_done(key_hold, PASS_HOLD * 4);
   foreach (misses[i]) wait_done(misses[i]);
 
-  $display("  %s: held line named %0d times, refused %0d times, %0d replacements taken", label, pass_names,
+  $display("  %s: held line named %0d times, refused %0d times, %0d replacements taken while held", label, pass_names,
            pass_refused, pass_taken);
   foreach (keys[i]) begin
     key = keys[i];
@@ -126,11 +133,12 @@ task automatic replace_pass_round(int mode, int round, int start_gap);
       fail($sformatf("%s: atomic %0d completed in cycle %0d, after the held WritePartial in cycle %0d", label, i,
                      reqs[key].done_cycle - reset_end, reqs[key_hold].done_cycle - reset_end));
   end
-  if (pass_names > 1)
-    fail($sformatf("%s: the held line was named for replacement %0d times while its entry was held", label,
-                   pass_names));
+  if (pass_names > pass_taken + 1)
+    fail($sformatf("%s: the held line was named for replacement %0d times while its entry was held, with %0d taken",
+                   label, pass_names, pass_taken));
   if (pass_refused > 0) pass_hits[mode]++;
   pass_line = -1;
+  pass_hold_key = -1;
   wait_quiet();
 `endif
 endtask
