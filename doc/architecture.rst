@@ -514,6 +514,11 @@ cycle with a place in the result queue already reserved. Results come back in
 issue order, take the requester fields from a queue kept in the same order,
 and alternate with the data buffer's CompData beats toward the mesh port.
 
+The error reply of a failed fill has a single register, in which it waits
+for a cycle without a result. No error pick is made while a reply is in the
+issue stage or in that register. The error pick leaves its own result slot
+empty, so the wait lasts at most four cycles.
+
 ``mkh_amo_job`` runs one job at a time between the data buffer and the home
 buffer. Jobs are bind, fill, copy, copy and release, and merge. A copy or
 merge waits until no atomic is in flight on the line. A fill is passed over
@@ -540,9 +545,10 @@ one. Recalls use them as follows.
 
 When a fill finds every line taken and no line leaving, the engine sends the
 least recently used line with no atomic bound to D0 as ``DOP_REPLACE``. A
-replacement that the directory refuses is tried again after a short hold with
-the line that is least recently used at that time, so a line whose entry is
-held is passed over. D3 reports ``BNC_NO_VICTIM`` for a replacement refused
+replacement that the directory refuses is tried again after a short hold.
+``mkh_amo_slots`` marks a line refused with ``BNC_SET_BUSY`` and leaves it out
+of the choice. The marks are dropped when a replacement is taken or every
+candidate is marked. D3 reports ``BNC_NO_VICTIM`` for a replacement refused
 only for want of a victim tracker, and ``BNC_SET_BUSY`` for one refused for
 its entry. The first kind takes one place in the victim trackers' queue under
 the index the op carries (``NUM_TRK-1``). The victim tracker reserved for it

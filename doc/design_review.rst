@@ -12,6 +12,9 @@ below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
 that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
 in ``make test`` at the default, minimum and maximum parameter sets.
 
+AR-1 and AR-2 were found by reading the far-atomic engine's RTL. A directed
+test confirmed each one on the earlier design before it was fixed.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -281,3 +284,36 @@ in ``make test`` at the default, minimum and maximum parameter sets.
        window that the D1 query did not see, so no later op takes a way that
        frees. The interface promises the ways in the order of first waiting.
      - ``top_busy_set_bound``, ``a_set_no_overtake``
+   * - AR-1
+     - The home buffer is full and a WritePartial holds the entry of its
+       least recently used line with its data late. Every replacement for a
+       waiting fill names that line, D3 refuses it with ``BNC_SET_BUSY``, and
+       after the hold the engine names it again, because it is still the
+       least recently used candidate. The fills wait for the WritePartial
+       (227 refusals in 3,000 cycles), and requests that kept the entry held
+       one after another would keep them waiting without bound. A recall by
+       ReadShared or a directory victim of the line showed no such wait,
+       because the line leaves the home buffer soon after.
+     - high
+     - The replacement result now gives the engine its bounce reason. A line
+       refused for its entry is passed over until a replacement is taken or
+       every other candidate has been refused. The marks are dropped when a
+       replacement is taken, so a line whose hold has ended is not kept in
+       the buffer, and a hold that lasts costs at most one refusal for each
+       replacement taken.
+     - ``top_amo_replace_pass``, which fails at the three sets on the
+       earlier design, and ``a_refused_passed_over`` of the slot checker
+   * - AR-2
+     - Two atomics whose fills failed are picked within three cycles of each
+       other while results of earlier atomics leave the pipeline in every
+       cycle. The first error reply waits in its register for a cycle
+       without a result, the second one overwrites it, and the first
+       tracker never gets its reply and never frees.
+     - high
+     - No error pick is made while an error reply is in the issue stage or
+       waits. The reply leaves at the latest in the result slot that its own
+       pick left empty, so an error atomic is held back by at most four
+       cycles and atomics that issue are not held back at all.
+     - ``top_amo_error_pair``, which fails at the three sets on the earlier
+       design with ``a_err_kept`` of the issue checker firing and the first
+       error atomic never completing, and ``a_err_kept`` and ``a_err_wait``

@@ -1497,8 +1497,10 @@ clears its entry and hands it to a free victim tracker. The victim tracker
 writes the line to memory and releases the home buffer line, and requests to
 that line wait for it as for any victim. When the entry is held by a
 transaction or no victim tracker is free, the replacement is tried again
-after a few cycles with the line that is then least recently used, so a line
-whose entry is held is passed over. A replacement refused because no victim
+after a few cycles. A line refused because its entry is held is passed over
+until another replacement has been taken or every other candidate has been
+refused as well (tested by ``top_amo_replace_pass``). A replacement refused
+because no victim
 tracker is free waits for one in the same oldest-first order as the lookups
 (see Stalls). Fills that wait for a line get the lines that free in the order
 in which their fill data arrived (the last beat of the memory read, or the

@@ -601,6 +601,29 @@ Far atomics above, and every line ends with the memory comparison.
        delay. One round has both ready for issue in the same cycle, where the
        round-robin assertion of the atomic checker requires tracker 1 to go
        first. Both result orders must occur in the sweep.
+   * - ``top_amo_replace_pass``
+     - Review row AR-1. The home buffer is full and its least recently used
+       line has no atomic queued. Its entry is then held by a WritePartial
+       with its data 3,000 cycles late (2 rounds), by a ReadShared that
+       recalls it, or by misses in its set that victimize it, while atomics
+       on new lines (six, three at 16 trackers) wait for lines. The recall
+       and the misses follow the atomics by 28 to 50 cycles, 12 rounds
+       each, so that some rounds have the line refused. Every waiting atomic
+       must complete with ``STS_OK`` within the completion bound, and behind
+       the WritePartial before it completes. While the entry is held the
+       line may be named for replacement at most once more than the
+       replacements that the directory takes. Each of the three holds must
+       have the line refused in at least one round.
+   * - ``top_amo_error_pair``
+     - Review row AR-2. A resident line has an atomic whose operand is 300
+       cycles late and up to 12 atomics queued behind it, which then issue
+       one per cycle. Two atomics on new lines whose fill reads end in
+       SLVERR and DECERR get their operands at offsets of -4 to the queue
+       length and 0 to 3 cycles apart, one round each. Both must end with
+       ``STS_DATA_ERR``, and at least 3 rounds must have both error atomics
+       ready within three cycles while a result leaves in every cycle from
+       two cycles before to three after. The issue checker asserts that a
+       waiting error reply is never replaced.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of

@@ -157,10 +157,13 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   set-queue query; the sharer encoder's proof is complete. No formal proof
   covers the far-atomic engine or the RAS unit, whose properties run only as
   assertions in simulation.
-- A home buffer replacement that the directory refuses because the line's
-  entry is held (for example during a recall) may name the same line again
-  after each hold, since it stays the least recently used. This was found
-  by reading and is not tested.
+- While the entry of a home buffer line stays held, the line is named for
+  replacement again after every replacement that the directory takes, so
+  each such replacement can cost one refused op and its hold. The
+  derivation of the interface's wait term for a home buffer line (`A`) does
+  not count such refusals. The completion bound checked in `top_amo_replace_pass` is far above what the
+  test measures, so its sharp checks are the order against the held
+  WritePartial and the count of refusals.
 - The flush bound stated in the interface is far above what
   `top_flush_bound` measures (1,958 cycles against 13.6 million at the
   minimum set), so the test catches a flush that never ends rather than a
