@@ -328,8 +328,8 @@ module mkh_amo_slots #(
   reg [AMO_LINES-1:0] refused_reg;
   reg [AMO_SLOT_W-1:0] cand_slot_reg;
   reg [AMO_SLOT_W-1:0] named_slot_reg;
-  wire [AMO_LINES-1:0] open = eligible & ~refused_reg;
-  wire round_over = (|eligible) && !(|open);
+  wire [AMO_LINES-1:0] candidate = eligible & ~refused_reg;
+  wire round_over = (|eligible) && !(|candidate);
 
   always @(*) begin
     for (i = 0; i < AMO_LINES; i = i + 1) begin
@@ -337,7 +337,7 @@ module mkh_amo_slots #(
           && (flush_req || (use_reg[i] == {USE_W{1'b0}}));
     end
     for (i = 0; i < AMO_LINES; i = i + 1) begin
-      oldest[i] = open[i] && !(|(newer_reg[i] & open));
+      oldest[i] = candidate[i] && !(|(newer_reg[i] & candidate));
     end
     oldest_idx = {AMO_SLOT_W{1'b0}};
     for (i = AMO_LINES - 1; i >= 0; i = i - 1) begin
