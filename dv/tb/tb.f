@@ -9,9 +9,11 @@ dv/tb/tb_rready_check.sv
 dv/sva/mkh_admit_sva.sv
 dv/sva/mkh_amo_exec_sva.sv
 dv/sva/mkh_amo_flow_sva.sv
+dv/sva/mkh_amo_issue_sva.sv
 dv/sva/mkh_amo_job_sva.sv
 dv/sva/mkh_amo_line_sva.sv
 dv/sva/mkh_amo_slots_sva.sv
+dv/sva/mkh_amo_slots_refuse_sva.sv
 dv/sva/mkh_amo_sva.sv
 dv/sva/mkh_dbuf_sva.sv
 dv/sva/mkh_dir_sva.sv

@@ -167,10 +167,6 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   joined yet (cover `c_join_passes_older` of `fill_queue.sby`, at step 3).
   The interface promises lines in the order in which the fill data arrived.
   This was found by the formal cover and is not tested at the top level.
-- A home buffer replacement that the directory refuses because the line's
-  entry is held (for example during a recall) may name the same line again
-  after each hold, since it stays the least recently used. This was found
-  by reading and is not tested.
 - The flush steps after the drain, the set queue's rate and the fill
   queue's rate are bounded by chains over the work found, and
   `top_flush_bound`, `top_busy_set_bound` and `top_amo_replace_order` check
@@ -187,6 +183,13 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   (`top_completion_bound`, reads and invalidating ReadUniques) is held to a
   close bound, and the design latencies of these close bounds were set from
   measurements with a margin of a few cycles (see the verification plan).
+- While the entry of a home buffer line stays held, the line is named for
+  replacement again after every replacement that the directory takes, so
+  each such replacement can cost one refused op and its hold. The
+  derivation of the interface's wait term for a home buffer line (`A`) does
+  not count such refusals. The completion bound checked in
+  `top_amo_replace_pass` is far above what the test measures, so its sharp checks are the order against the held
+  WritePartial and the count of refusals.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
