@@ -31,6 +31,10 @@ module mkh_amo_slots_fv #(
     use_dec_valid,
     use_dec_slot,
     slot_busy,
+    name_valid,
+    refuse_valid,
+    refuse_line_pick,
+    taken_valid,
     watch_pick
 );
   `include "mkh_defs.vh"
@@ -58,6 +62,10 @@ module mkh_amo_slots_fv #(
   input wire use_dec_valid;
   input wire [AMO_SLOT_W-1:0] use_dec_slot;
   input wire [AMO_LINES-1:0] slot_busy;
+  input wire name_valid;  // replacement results are free
+  input wire refuse_valid;
+  input wire [LINE_BITS-1:0] refuse_line_pick;
+  input wire taken_valid;
   input wire [2*AMO_SLOT_W-1:0] watch_pick;  // two slots for the pairwise job, fixed after reset
 
   localparam USE_W = TRK_W + 1;
@@ -66,6 +74,7 @@ module mkh_amo_slots_fv #(
   wire [LINE_W-1:0] job_line = {{(LINE_W - LINE_BITS) {1'b0}}, job_line_pick};
   wire [LINE_W-1:0] vc_line = {{(LINE_W - LINE_BITS) {1'b0}}, vc_line_pick};
   wire [LINE_W-1:0] fill_line = {{(LINE_W - LINE_BITS) {1'b0}}, fill_line_pick};
+  wire [LINE_W-1:0] refuse_line = {{(LINE_W - LINE_BITS) {1'b0}}, refuse_line_pick};
 
   // DESIGN PORTS
   wire probe_hit;
@@ -123,6 +132,10 @@ module mkh_amo_slots_fv #(
       .slot_busy      (slot_busy),
       .cand_valid     (cand_valid),
       .cand_line      (cand_line),
+      .name_valid     (name_valid),
+      .refuse_valid   (refuse_valid),
+      .refuse_line    (refuse_line),
+      .taken_valid    (taken_valid),
       .slot_valid     (slot_valid),
       .slot_leaving   (slot_leaving),
       .leave_start    (leave_start),
