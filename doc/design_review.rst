@@ -14,6 +14,9 @@ in ``make test`` at the default, minimum and maximum parameter sets.
 JU-1 was found in the RTL of the far-atomic job unit, against the rule that
 no one-request-at-a-time state machine sits where throughput is specified.
 
+SQ-1 came from a test whose expectation the design did not meet, and which
+the specification did not settle.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -350,3 +353,17 @@ no one-request-at-a-time state machine sits where throughput is specified.
        bound is unchanged and stays in the README's known issues.
      - ``top_completion_bound``, which fails when the memory port loads AR
        in one cycle of eight.
+   * - SQ-1
+     - ReadUniques hold every way of a set, and misses on L1 and L0 wait in
+       its queue. Only the holder of L3 completes, L1 replaces L3, and once
+       L1 has completed L0 replaces L1 while a ReadOnce of L1 waits behind
+       it. The test expected L0 to wait for the other holders and took the
+       ReadOnce's memory read for L1's. The interface did not say when a way
+       is held, nor whether a request waiting for its lookup holds its line.
+     - low
+     - No change to the design. "Manukau-HN interface" now states that a
+       way is held from the lookup that takes it until that transaction
+       completes, and that a tracker holds its line from its accepted
+       lookup. The test checks that L0 reads memory after L1 completes, that
+       no held line is snooped, and counts the first read of each line.
+     - ``top_set_queue_readonce_victim``, the set queue checker

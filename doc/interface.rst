@@ -1090,7 +1090,8 @@ Serialization
 Admission takes one request per cycle in arrival order. A request that needs
 a tracker gets one (or a RetryAck, see Retry and QoS) and is looked up in the
 directory once it is the oldest tracker on its line. Trackers on one line form
-a chain in arrival order, and each one holds the line until it completes.
+a chain in arrival order, and each one holds the line from its accepted
+lookup until it completes.
 While a line is held no other request looks it up and no snoop is sent for it
 by another tracker, so every snoop and every reply on a line belongs to the
 one transaction in progress.
@@ -1946,7 +1947,11 @@ The home may delay traffic only in these ways:
   set's queue may take a way of that set, and any other lookup that would
   take one waits behind it in the same queue. A lookup that takes no way (a
   ReadOnce, WriteBack or WritePartial that misses) is never delayed by a
-  queue.
+  queue. A way is held from the lookup that takes it until that transaction
+  completes. A request whose lookup waits, in its line's chain or in a set
+  queue, holds no way. The entry of a way whose transaction has completed
+  can therefore be replaced while a hit on it waits in the queue, and that
+  request then misses (see Victim).
 - It holds ``RREADY`` low in cycles in which data from the mesh writes the
   data buffer, and may hold ``BREADY`` low.
 - It sends on an output channel only with a credit.

@@ -914,4 +914,4 @@ The testbench must check each outcome.
        The L0 miss takes the next way, then the ReadOnce of L3 looks up (a
        miss that takes no way), and then the ReadOnce of L1. Ways of S are
        taken in queue order. Covered by
-       ``top_set_queue_readonce_victim``, which fails (listed as known).
+       ``top_set_queue_readonce_victim``.

@@ -852,12 +852,14 @@ These tests reach states that the first coverage run left unvisited.
        ReadOnce of L3. L3's CompAck is let go 0 to 15 cycles after the
        ReadOnce's request flit (16 rounds), so L1 can only replace L3. Once
        L1 completes, a ReadOnce of L1 is sent, and the other CompAcks are
-       let go 300 cycles later. L0 must not complete before that, L1 must
-       read memory before L0, both ReadOnces must get CompData I with the
-       model's data, and a later miss in the set and a ReadShared of L3
-       must give the model's outcome. The test fails at all three sets and
-       is listed as known: L0 reads memory some 17 cycles before L1 and both
-       complete while the other ways are still held.
+       let go 300 cycles later. No held line may be snooped before then.
+       L1 must read memory after L3's CompAck is let go, and L0 after L1
+       has completed, because L1 holds the only way that frees. L0 may
+       complete while the other ways are held, by replacing L1, and the
+       ReadOnce of L1 then misses. The first read of each line counts. Both
+       ReadOnces must get CompData I with the model's data, and a later
+       miss in the set and a ReadShared of L3 must give the model's
+       outcome.
 
 Random tests
 ------------

@@ -131,24 +131,28 @@ endtask
 // READONCE IN A SET QUEUE WHOSE ENTRY A VICTIM TAKES
 // Holder 0 keeps L3 and the others the rest of the set. Misses on L1 and L0 queue,
 // and a ReadOnce of L3 waits behind holder 0. Holder 0 is let go first, so L1 can
-// only replace L3, and the ReadOnce of L3 meets the victim. The other holders are
-// let go once the victim has ended and a ReadOnce of L1 waits too.
+// only replace L3, and the ReadOnce of L3 meets the victim. A ReadOnce of L1 then
+// queues behind L0. Once L1 has completed its way is held no longer, so L0 may
+// replace L1 while holders 1 to 3 are still held, and both ReadOnces then miss.
 localparam int SETQ_ONCE_ROUNDS = 16;
 localparam int SETQ_ONCE_HOLD = 300;  // cycles between the two releases, far above a victim's life
 
+// The first read of each line counts, because a ReadOnce that misses later reads it again.
 longint setq_ar[longint];
 bit setq_ar_on;
+wire [ADDR_W-OFFSET_W-1:0] setq_ar_line = m_axi_araddr[ADDR_W-1:OFFSET_W];
 
 always @(posedge clk)
-  if (!rst && setq_ar_on && m_axi_arvalid && m_axi_arready)
-    setq_ar[longint'(m_axi_araddr[ADDR_W-1:OFFSET_W])] = now;
+  if (!rst && setq_ar_on && m_axi_arvalid && m_axi_arready && !setq_ar.exists(longint'(setq_ar_line)))
+    setq_ar[longint'(setq_ar_line)] = now;
 
 task automatic test_set_queue_readonce_victim();
   longint held[$];
   int holders[$];
   int avoid[$];
   int set, agent_one, agent_zero, once_three, once_one;
-  longint line_one, line_zero;
+  longint line_one, line_zero, let_go;
+  int snoop_base[$];
   int key_one, key_zero, key_three, key_once_one;
   mesh_quiet_knobs();
   for (int round = 0; round < SETQ_ONCE_ROUNDS && !test_over; round++) begin
@@ -159,6 +163,8 @@ task automatic test_set_queue_readonce_victim();
     avoid.push_back(agent_one);
     avoid.push_back(agent_zero);
     hold_ways(set, NUM_WAYS, avoid, held, holders);
+    snoop_base.delete();
+    foreach (held[i]) snoop_base.push_back(snoops_of(held[i]));
     line_one = line_in_set(set);
     line_zero = line_in_set(set);
     setq_ar.delete();
@@ -176,6 +182,7 @@ task automatic test_set_queue_readonce_victim();
 
     // L3 freed, L1 replaces it, then a ReadOnce of L1
     release_responses(holders[0]);
+    let_go = now;
     $display("  round %0d: L1 sent %0d, L0 sent %0d, ReadOnce of L3 sent %0d, L3 holder let go %0d", round,
              reqs[key_one].first_send - reset_end, reqs[key_zero].first_send - reset_end,
              reqs[key_three].first_send - reset_end, now - reset_end);
@@ -183,12 +190,14 @@ task automatic test_set_queue_readonce_victim();
     once_one = io_agent();
     key_once_one = issue(once_one, REQ_READ_ONCE, line_one);
     wait_cycles(SETQ_ONCE_HOLD);
-    if (reqs[key_zero].phase == RQ_DONE) begin
-      foreach (held[i])
+
+    // held lines are never snooped, so no victim takes their ways
+    for (int i = 1; i < holders.size(); i++)
+      if (snoops_of(held[i]) != snoop_base[i]) begin
         $display("  round %0d: holder %0d line %h, %0d snoops, CompAck still held %0d", round, i, held[i],
-                 snoops_of(held[i]), out_queue[holders[i]*3+OUT_RSP].size());
-      fail($sformatf("round %0d: the miss on L0 completed while every other way was held", round));
-    end
+                 snoops_of(held[i]) - snoop_base[i], out_queue[holders[i]*3+OUT_RSP].size());
+        fail($sformatf("round %0d: holder %0d was snooped while its CompAck was held", round, i));
+      end
     for (int i = 1; i < holders.size(); i++) release_responses(holders[i]);
 
     wait_done(key_zero);
@@ -198,9 +207,18 @@ task automatic test_set_queue_readonce_victim();
     setq_ar_on = 1'b0;
     if (!setq_ar.exists(line_one) || !setq_ar.exists(line_zero))
       fail($sformatf("round %0d: a miss of the queue read no memory", round));
-    else if (setq_ar[line_zero] <= setq_ar[line_one])
-      fail($sformatf("round %0d: the miss on L0 read memory in cycle %0d, before the miss on L1 ahead of it in %0d",
-                     round, setq_ar[line_zero] - reset_end, setq_ar[line_one] - reset_end));
+    else begin
+      if (setq_ar[line_one] <= let_go)
+        fail($sformatf("round %0d: the miss on L1 read memory in cycle %0d, before L3's CompAck was let go in %0d",
+                       round, setq_ar[line_one] - reset_end, let_go - reset_end));
+      if (setq_ar[line_zero] <= setq_ar[line_one])
+        fail($sformatf("round %0d: the miss on L0 read memory in cycle %0d, before the miss on L1 ahead of it in %0d",
+                       round, setq_ar[line_zero] - reset_end, setq_ar[line_one] - reset_end));
+      // L1 holds the only way that freed until it completes
+      if (setq_ar[line_zero] <= reqs[key_one].done_cycle)
+        fail($sformatf("round %0d: the miss on L0 read memory in cycle %0d, before L1 completed in %0d", round,
+                       setq_ar[line_zero] - reset_end, reqs[key_one].done_cycle - reset_end));
+    end
     if (!reqs[key_three].got_data || reqs[key_once_one].rstate != LST_I || reqs[key_three].rstate != LST_I)
       fail($sformatf("round %0d: ReadOnce replies %0d state %0d and %0d", round, reqs[key_three].got_data,
                      reqs[key_three].rstate, reqs[key_once_one].rstate));
