@@ -1,5 +1,7 @@
-==================Manukau-HN design review
-==================
+========================
+Manukau-HN design review
+========================
+
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases through
 it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
@@ -16,6 +18,9 @@ no one-request-at-a-time state machine sits where throughput is specified.
 
 AR-1 and AR-2 were found by reading the far-atomic engine's RTL. A directed
 test confirmed each one on the earlier design before it was fixed.
+
+SQ-1 came from a test whose expectation the design did not meet, and which
+the specification did not settle.
 
 .. list-table::
    :header-rows: 1
@@ -386,3 +391,17 @@ test confirmed each one on the earlier design before it was fixed.
      - ``top_amo_error_pair``, which fails at the three sets on the earlier
        design with ``a_err_kept`` of the issue checker firing and the first
        error atomic never completing, and ``a_err_kept`` and ``a_err_wait``
+   * - SQ-1
+     - ReadUniques hold every way of a set, and misses on L1 and L0 wait in
+       its queue. Only the holder of L3 completes, L1 replaces L3, and once
+       L1 has completed L0 replaces L1 while a ReadOnce of L1 waits behind
+       it. The test expected L0 to wait for the other holders and took the
+       ReadOnce's memory read for L1's. The interface did not say when a way
+       is held, nor whether a request waiting for its lookup holds its line.
+     - low
+     - No change to the design. "Manukau-HN interface" now states that a
+       way is held from the lookup that takes it until that transaction
+       completes, and that a tracker holds its line from its accepted
+       lookup. The test checks that L0 reads memory after L1 completes, that
+       no held line is snooped, and counts the first read of each line.
+     - ``top_set_queue_readonce_victim``, the set queue checker
