@@ -124,6 +124,7 @@ report_memories > $out_dir/memories.txt
 report_estimate > $out_dir/estimate.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 5 > $out_dir/paths.txt
+report_checks -path_count 2000 -format end > $out_dir/near.txt
 report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/violations.txt
 report_worst_slack > $out_dir/worst_slack.txt
 report_tns > $out_dir/tns.txt
