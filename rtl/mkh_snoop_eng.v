@@ -412,6 +412,32 @@ module mkh_snoop_eng #(
   wire djob_skip_first = djob_skip && (djob_excl_ptr == {PTR_W{1'b0}});
   wire tjob_skip_first = tjob_skip && (tjob_excl_ptr == {PTR_W{1'b0}});
 
+  // BROADCAST START OF A D3 JOB
+  // The cursor and skip flags of a D3 job are loaded one cycle after the job,
+  // from registered copies, because the excluded agent comes late out of the
+  // sharer encoder. The group candidate is registered, so a broadcast is first
+  // served two cycles after its job and never reads the flags early.
+  reg dload_valid_reg;
+  reg [TRK_W-1:0] dload_trk_reg;
+  reg dload_first_reg;
+  reg dload_skip_reg;
+  reg [PTR_W-1:0] dload_prev_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dload_valid_reg <= 1'b0;
+    end else begin
+      dload_valid_reg <= s_djob_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    dload_trk_reg   <= s_djob_trk;
+    dload_first_reg <= djob_skip_first;
+    dload_skip_reg  <= djob_skip && !djob_skip_first;
+    dload_prev_reg  <= djob_excl_ptr - 1'b1;
+  end
+
   // PER-TRACKER JOB STATE
   genvar t;
   generate
@@ -428,6 +454,7 @@ module mkh_snoop_eng #(
       reg [PTR_W-1:0] skip_prev_reg;
 
       wire dstart = s_djob_valid && (s_djob_trk == t);
+      wire dload = dload_valid_reg && (dload_trk_reg == t);
       wire tstart = tjob_fire && (s_tjob_trk == t);
       wire rsp_hit = rsp_counts && (s_rspi_htxn == t);
       wire dat_hit = dat_counts && (s_dati_htxn == t);
@@ -485,9 +512,10 @@ module mkh_snoop_eng #(
           skip_prev_reg <= {PTR_W{1'b0}};
         end else if (dstart) begin
           bcast_reg <= s_djob_mode == SJOB_BCAST;
-          cursor_reg <= {{(PTR_W - 1) {1'b0}}, djob_skip_first};
-          skip_valid_reg <= djob_skip && !djob_skip_first;
-          skip_prev_reg <= djob_excl_ptr - 1'b1;
+        end else if (dload) begin
+          cursor_reg <= {{(PTR_W - 1) {1'b0}}, dload_first_reg};
+          skip_valid_reg <= dload_skip_reg;
+          skip_prev_reg <= dload_prev_reg;
         end else if (tstart) begin
           bcast_reg <= s_tjob_mode == SJOB_BCAST;
           cursor_reg <= {{(PTR_W - 1) {1'b0}}, tjob_skip_first};

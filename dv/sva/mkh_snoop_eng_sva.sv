@@ -46,7 +46,10 @@ module mkh_snoop_eng_sva #(
     issue,
     serve_list,
     serve_bcast,
-    turn_req
+    turn_req,
+    bcast_sel,
+    dload_valid_reg,
+    dload_trk_reg
 );
   `include "mkh_defs.vh"
 
@@ -90,6 +93,9 @@ module mkh_snoop_eng_sva #(
   input wire serve_list;
   input wire serve_bcast;
   input wire [1:0] turn_req;
+  input wire [TRK_W-1:0] bcast_sel;
+  input wire dload_valid_reg;
+  input wire [TRK_W-1:0] dload_trk_reg;
 
   // HANDSHAKES
   a_snpo_hold :
@@ -169,6 +175,10 @@ module mkh_snoop_eng_sva #(
   a_staged_snoop_live :
   assert property (@(posedge clk) disable iff (rst)
       (hold_valid_reg || issue_valid_reg) |-> busy[m_snpo_htxn]);
+
+  a_skip_loaded_before_serve :
+  assert property (@(posedge clk) disable iff (rst)
+      serve_bcast |-> !(dload_valid_reg && (dload_trk_reg == bcast_sel)));
 
   a_turns_alternate_list :
   assert property (@(posedge clk) disable iff (rst)
