@@ -168,8 +168,8 @@ D0 takes its op in this order of priority:
 5. Scrub and flush ops from the RAS unit, only in cycles that no other
    source wants.
 
-Tracker ops (2 and 3) reach D0 through a registered round-robin stage, so
-every tracker gets its turn. The order drains work in flight before it takes
+Tracker ops (2 and 3) reach D0 through a round-robin stage that registers the
+pick and then the op, so every tracker gets its turn. The order drains work in flight before it takes
 new work.
 
 Bypasses
@@ -345,6 +345,15 @@ A tracker goes through these steps:
 The busy-way mask of a set, queried from D1, has a bit for every way locked by
 an active tracker or claimed by a lookup in the forwarding window.
 
+The directory ops, responses, CompData requests and memory requests of the
+trackers leave through round-robin output stages of two registers. The first
+holds the one-hot pick and the second the payload, which is selected from the
+registered pick, so the wide payload select never follows the arbiter. A
+tracker is granted when its payload is taken, and one that has dropped its
+request by then leaves an empty cycle. Each of these streams therefore takes
+one cycle more than the way release bus and the victim trackers' snoop jobs,
+which keep a single register.
+
 Admission
 =========
 
@@ -393,6 +402,10 @@ the decision) and from the victim trackers. Each tracker has at most one job.
   jobs share their turns round robin, and each steps through caching agents
   ``0 .. NUM_CA-1``, skipping the excluded one.
 - The channel carries one snoop per cycle under credit.
+- The broadcast cursor and skip flags of a job from D3 are loaded one cycle
+  after the job, from registered copies, because the excluded agent leaves
+  the sharer encoder late. The broadcast group registers its candidate, so a
+  job is served two cycles after it starts at the earliest.
 - The expected ack count is set when the job starts (valid slots less the
   excluded agent, or ``NUM_CA`` less one if the excluded agent is a caching
   agent), so early answers cannot underflow it. SnpResp counts on arrival,

@@ -827,7 +827,8 @@ module mkh_trk #(
   mkh_trk_oarb #(
       .N(NUM_TRK),
       .W(TOP_W),
-      .TWO_CLASS(1)
+      .TWO_CLASS(1),
+      .PICK_STAGE(1)
   ) u_top (
       .clk    (clk),
       .rst    (rst),
@@ -863,7 +864,8 @@ module mkh_trk #(
   mkh_trk_oarb #(
       .N(NUM_TRK),
       .W(TRSP_W),
-      .TWO_CLASS(0)
+      .TWO_CLASS(0),
+      .PICK_STAGE(1)
   ) u_trsp (
       .clk    (clk),
       .rst    (rst),
@@ -899,7 +901,8 @@ module mkh_trk #(
   mkh_trk_oarb #(
       .N(NUM_TRK),
       .W(CD_W),
-      .TWO_CLASS(0)
+      .TWO_CLASS(0),
+      .PICK_STAGE(1)
   ) u_cd (
       .clk    (clk),
       .rst    (rst),
@@ -928,7 +931,8 @@ module mkh_trk #(
   mkh_trk_oarb #(
       .N(NUM_TRK),
       .W(MREQ_W),
-      .TWO_CLASS(0)
+      .TWO_CLASS(0),
+      .PICK_STAGE(1)
   ) u_mreq (
       .clk    (clk),
       .rst    (rst),

@@ -365,7 +365,10 @@ module mkh_trk_entry #(
   wire set_pred_wait = set_wait_all[set_pred_reg];
   wire set_pred_left = set_chained_reg && !set_pred_wait;
   wire set_head = set_wait_reg && !(set_chained_reg && set_pred_wait);
-  wire set_cause = set_head && (set_rel_reg || set_gain_reg);
+  // The replay cause sees the head from registers only, to keep the queue vector's
+  // fan-out off the lookup request. A successor whose predecessor leaves replays a
+  // cycle later, when set_gain_reg is up.
+  wire set_cause = set_wait_reg && !set_chained_reg && (set_rel_reg || set_gain_reg);
 
   // A lookup joins at its first bounce for want of a way or a victim tracker, so the
   // queue also keeps the place of a miss that found a way but no victim tracker.
