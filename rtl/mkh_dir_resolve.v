@@ -289,15 +289,10 @@ module mkh_dir_resolve #(
     end
   endgenerate
   wire [NUM_VIC-1:0] vic_pick = vic_usable & ~(vic_usable - 1'b1);
-  reg vc_flush_reg;
   reg [LINE_W-1:0] vc_line_reg;
-  reg [LINE_W-1:0] fv_line_reg;
   reg [STATE_W-1:0] vc_state_reg;
   reg [SHR_W-1:0] vc_shr_reg;
-  reg [STATE_W-1:0] fv_state_reg;
-  reg [SHR_W-1:0] fv_shr_reg;
-  wire victim_match = (|vic_match) | (d4_vc_valid & ~vc_flush_reg & (vc_line_reg == d3_line)) |
-      (d4_vc_valid & vc_flush_reg & (fv_line_reg == d3_line));
+  wire victim_match = (|vic_match) | (d4_vc_valid & (vc_line_reg == d3_line));
 
   // HOME BUFFER REPLACEMENT
   // The line leaves through a victim tracker. A line that is no longer home owned,
@@ -536,8 +531,9 @@ module mkh_dir_resolve #(
   assign victim_line[LINE_SLICE_LSB+:SLICE_W] = d3_line[LINE_SLICE_LSB+:SLICE_W];
 
   // FLUSH VICTIM
-  // Kept apart from the replacement victim and merged after the D4 registers, so the flush
-  // way adds no mux to the way select path.
+  // Kept apart from the replacement victim up to the D4 registers and chosen there by the
+  // op kind, which is known early. The D4 victim line then leaves from a register, because
+  // it fans out to every tracker and home buffer line.
   wire flush_patched = ahead_write & (d4_way == flush_way);
   wire [ENTRY_W-1:0] flush_entry = flush_patched ? d4_entry :
       d3_code_row[flush_way*CODE_W+:ENTRY_W];
@@ -585,7 +581,6 @@ module mkh_dir_resolve #(
       d4_plru_touch <= 1'b0;
       d4_fix <= {NUM_WAYS{1'b0}};
       d4_vc_valid <= 1'b0;
-      vc_flush_reg <= 1'b0;
       d4_ecc_valid <= 1'b0;
     end else begin
       d4_valid <= d3_valid;
@@ -594,7 +589,6 @@ module mkh_dir_resolve #(
       d4_plru_touch <= claim;
       d4_fix <= (live & ~is_init) ? fix : {NUM_WAYS{1'b0}};
       d4_vc_valid <= (live & (need_victim | replace_go)) | flush_go;
-      vc_flush_reg <= flush_go;
       d4_ecc_valid <= live & ~is_init & (|report);
     end
   end
@@ -618,20 +612,18 @@ module mkh_dir_resolve #(
     d4_plru <= plru_next;
     d4_code_row <= d3_code_row;
     d4_vc_sel <= vic_pick;
-    vc_line_reg <= victim_line;
-    vc_state_reg <= victim_entry[ENT_STATE_LSB+:STATE_W];
-    vc_shr_reg <= victim_entry[ENT_SHR_LSB+:SHR_W];
-    fv_line_reg <= flush_line;
-    fv_state_reg <= flush_entry[ENT_STATE_LSB+:STATE_W];
-    fv_shr_reg <= flush_entry[ENT_SHR_LSB+:SHR_W];
+    vc_line_reg <= is_flush ? flush_line : victim_line;
+    vc_state_reg <= is_flush ? flush_entry[ENT_STATE_LSB+:STATE_W] :
+        victim_entry[ENT_STATE_LSB+:STATE_W];
+    vc_shr_reg <= is_flush ? flush_entry[ENT_SHR_LSB+:SHR_W] : victim_entry[ENT_SHR_LSB+:SHR_W];
     d4_ecc_fatal <= |report_fatal;
     d4_ecc_way <= report_way;
     d4_ecc_syndrome <= d3_syndrome[report_way*ECC_W+:ECC_W];
     d4_flush_again <= flush_again;
   end
 
-  assign d4_vc_line  = vc_flush_reg ? fv_line_reg : vc_line_reg;
-  assign d4_vc_state = vc_flush_reg ? fv_state_reg : vc_state_reg;
-  assign d4_vc_shr   = vc_flush_reg ? fv_shr_reg : vc_shr_reg;
+  assign d4_vc_line  = vc_line_reg;
+  assign d4_vc_state = vc_state_reg;
+  assign d4_vc_shr   = vc_shr_reg;
 
 endmodule
