@@ -112,40 +112,46 @@ hit then (a SnpInv to an agent with a WriteBack outstanding) is reached by
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
-period): 298,533 cells, 43,660 registers and 1,106 register-file macros in
-294,559 square microns. Worst setup slack is -21.4 ps with 25 failing
-endpoints (total -264 ps), so the 400 MHz target is missed by a small
-margin; see the known issues. No failing endpoint lies in the far-atomic
-engine or the RAS unit. The layout estimate of the same run is +3.1 ps.
+period), in two runs from clean build folders (`make synth
+BUILD=build/synth1` and `make synth BUILD=build/synth2`) on the current RTL:
+287,450 cells, 43,558 registers and 1,106 register-file macros in 293,173
+square microns. Both runs meet the clock with a worst setup slack of
++31.7 ps and no failing endpoint, and the layout estimate is +10.5 ps. The
+two runs give the same figures, because synthesis is deterministic. The
+worst paths are the far-atomic engine's commit lane adder (+31.7 ps) and
+tracker state into the engine's fill queue (+60.0 ps). The tracker output
+stages, the snoop engine's skip flags, admission and the data buffer masks
+have no endpoint among the 2,000 worst, which reach +344 ps.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the current
-RTL): the netlist of `make synth-pnr` meets the clock with +106.0 ps (layout
-estimate +3.5 ps), and the layout routes every net with no router
-violation, 245,523 standard cells and 158 register-file macros, 178,557
-square microns of die at 37.6 % utilization. Worst setup and hold slack are
-+138.5 and +34.0 ps at the slow corner and +656.2 and +12.7 ps at the fast
+RTL): the netlist of `make synth-pnr` meets the clock with +97.0 ps (layout
+estimate +11.6 ps), and the layout routes every net with no router
+violation, 239,001 standard cells and 158 register-file macros, 176,241
+square microns of die at 37.7 % utilization. Worst setup and hold slack are
++229.1 and +32.2 ps at the slow corner and +705.9 and +18.7 ps at the fast
 corner. `make equiv-pnr` proved the routed netlist equal to the RTL, and
 `make gates-pnr` (`top_flows`) and `make gates-pnr-reset` (`top_reset_only`
 from unknown state) passed on the netlist of `make synth-pnr`.
 
 ## Known issues
 
-- Full-size synthesis misses the 2.5 ns clock by 21.4 ps (25 endpoints,
-  `make synth`) on the current RTL. The failing paths are the trackers'
-  output stage pointer into the memory request payload and the directory's
-  D4 way into the snoop engine's skip flags. Over the last runs of the
-  current RTL and its two predecessors the miss moved between 13.5 and
-  52.1 ps and between paths from admission's allocation into the tracker
-  grants and data buffer masks, and from tracker state into the output
-  stages, so we list it after the rounds of RTL fixes rather than chase
-  each run.
+- Full-size synthesis meets the clock with only +31.7 ps on the far-atomic
+  engine's commit lane adder (`make synth`). Synthesis builds it as a ripple
+  of full adders, because its own layout estimate, which it optimizes for,
+  finds time to spare. The same path came out at -21.0 ps in a `make synth`
+  run of an earlier version of this RTL, which differed only in the
+  trackers and the directory's D4 victim registers, so an unrelated change
+  can turn it negative. It lies outside the paths that
+  were restructured for timing.
 - `make gates-pnr` runs `top_flows`, which sends no atomics, so the
   far-atomic engine is not exercised on the netlist by a make target.
 - The far-atomic engine's jobs (fills, copies, merges) run one at a time,
   which costs latency under many misses.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
   AXI R busy (25.7 %) figures are below the targets, which are met at the
-  default and maximum sets.
+  default and maximum sets. Since the trackers' output stages register
+  their pick, the `top_axi_r_busy` line of `make test` gives 24.6 % at the
+  minimum set, and the default and maximum sets stay at 100 %.
 - `make model-pipeline` took 613 s (`MODEL_TIMEOUT=5400`, 4 threads, load
   39 to 47 on 8 cores) against its five-minute limit, most of it in the
   single-threaded liveness step, and it runs a cut model (one request per
