@@ -145,19 +145,25 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   were restructured for timing.
 - `make gates-pnr` runs `top_flows`, which sends no atomics, so the
   far-atomic engine is not exercised on the netlist by a make target.
-- The far-atomic engine's jobs (fills, copies, merges) run one at a time,
-  which costs latency under many misses.
+- The far-atomic job unit is pipelined, but a stream of atomic misses is
+  paced by the engine's single replacement in flight (about 19 cycles per
+  line, of which the job unit takes some 12 for the victim's copy and the
+  next lookup), so `top_amo_miss_stream` moves 0.053 lines per cycle. A job
+  that waits in the lookup stage behind an earlier job of its line also
+  holds the jobs of other lines behind it, and no test yet holds a copy in
+  its job table entry while fills for other lines pass it.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
   AXI R busy (25.7 %) figures are below the targets, which are met at the
   default and maximum sets. Since the trackers' output stages register
   their pick, the `top_axi_r_busy` line of `make test` gives 24.6 % at the
   minimum set, and the default and maximum sets stay at 100 %.
-- `make model-pipeline` took 613 s (`MODEL_TIMEOUT=5400`, 4 threads, load
-  39 to 47 on 8 cores) against its five-minute limit, most of it in the
-  single-threaded liveness step, and it runs a cut model (one request per
-  agent, one atomic in the slice). The protocol model finishes in 248 s and
-  still models the second line in reduced form. Neither model contains the
-  set queues, the fill queue or the flush (see "Protocol and pipeline models").
+- `make model` took 317 s in all on a machine whose load average stayed
+  between 48 and 75 on 8 cores (protocol 74 s, pipeline 145 s, its liveness
+  pass 2 s, set queue 32 s). Each model is cut to stay within five minutes,
+  and the drain property of the pipeline model is checked at two lines
+  only, where no miss creates a victim. The set queue model has one set and
+  leaves out the victim tracker reservation. No model contains the fill
+  queue or the flush (see "Protocol and pipeline models").
 - The directory pipeline's slot-allocation proof is bounded at depth 20,
   which reaches the first victim (step 19), and k-induction did not close.
   Its harness answers the set-queue query within the trackers' rules but does
