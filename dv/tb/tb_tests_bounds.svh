@@ -200,11 +200,14 @@ always @(posedge clk)
   if (!rst && fb_on) begin : flush_monitor
     longint key, line, waited;
     // sequencer steps
+    // A netlist keeps no sequencer state, so top_flush_bound runs at RTL only.
+`ifndef GATE_LEVEL
     if (int'(dut.u_ras.u_seq.state_reg) != fb_state) begin
       fb_state = int'(dut.u_ras.u_seq.state_reg);
       fb_state_cycle[fb_state] = now;
       if (fb_state == 2) fb_drain_last = fb_last_event;
     end
+`endif
 
     // snoops out, answers in
     if ((fb_state == 3 || fb_state == 4 || fb_starve_always) && home_credits[IN_SNP] == 0) fb_snp_starved++;
@@ -445,6 +448,9 @@ task automatic test_flush_bound();
   longint drain, engine, walk, finish, bound_engine, bound_walk, bound_finish, last_free;
   string label;
   label = "flush bound";
+`ifdef GATE_LEVEL
+  fail("the flush bound test reads the sequencer's state, which a netlist does not keep");
+`endif
   mesh_defaults();
   withhold_rate = 0;
   apb_write(MKH_IRQ_ENABLE, MKH_IRQ_FLUSH_DONE_MASK);
