@@ -463,11 +463,11 @@ property fail whenever a fill is queued.
 Equivalent mutants
 ==================
 
-Three mutants of the mutation run survive every test. We try to prove them
+Four mutants of the mutation run survive every test. We try to prove them
 equivalent to the design instead of killing them with a new test. The
-proofs are SymbiYosys miters rather than eqy or mcy runs, because two of them
+proofs are SymbiYosys miters rather than eqy or mcy runs, because three of them
 need an assumption about the unit's environment, which eqy's partitioned
-checks cannot take. All three close.
+checks cannot take. All four close.
 
 .. list-table::
    :header-rows: 1
@@ -484,6 +484,9 @@ checks cannot take. All three close.
    * - M29
      - ``mkh_trk_entry.v``, reset branch
      - ``fix_which_reg <= 1'b0`` becomes ``1'b1``
+   * - M71
+     - ``mkh_trk_oarb.v``, high-class index of a one-class stage
+     - ``idx_hi = {IDX_W{1'b0}}`` becomes all ones
 
 ``formal/mutants/make_mutants.py`` writes each mutant as a renamed copy of its
 file below ``build/mutproof/src``, and stops if the original line is not found
@@ -606,6 +609,14 @@ directory never sends such a result, so we extended the assumption and the
 directory proof to clears rather than kill M21 and M29 with a test. With the
 extended assumption removed again, pdr finds this counterexample for both.
 
+M71 ties the high-class index of ``mkh_trk_oarb.v`` to all ones when the
+stage has one class. That index is read only while a high request is present,
+and every one-class instance (four in ``mkh_trk.v``, one in
+``mkh_victim_eng.v``) ties ``req_hi`` to zero. ``oarb_one_class.sby`` runs the
+original and the mutant with ``req_hi`` tied the same way, with the pick stage
+off (``direct``) and on (``staged``, and ``wide`` at 64 requesters). With
+``req_hi`` left free, pdr finds a counterexample at step 1.
+
 Results
 -------
 
@@ -662,6 +673,11 @@ Results
      - abc pdr
      - full proof, passes
      - 3 s and 2 s
+   * - ``oarb_one_class.sby direct``, ``staged``, ``wide``
+     - M71 output stage equals the original, all outputs
+     - abc pdr
+     - full proof, passes
+     - 3 s, 4 s and 17 s
 
 Running
 -------
@@ -684,6 +700,9 @@ The jobs run from the repository root and write their work folders below
    sby -f -d build/mutproof/oarb_payload formal/mutants/oarb_payload.sby
    sby -f -d build/mutproof/m29 formal/mutants/fix_entry.sby m29
    sby -f -d build/mutproof/m29_strict formal/mutants/fix_entry.sby m29_strict
+   sby -f -d build/mutproof/oarb_one_class_direct formal/mutants/oarb_one_class.sby direct
+   sby -f -d build/mutproof/oarb_one_class_staged formal/mutants/oarb_one_class.sby staged
+   sby -f -d build/mutproof/oarb_one_class_wide formal/mutants/oarb_one_class.sby wide
 
 ``formal/mutants/run.sh`` runs all of them but the pdr job on ``ptr_slot``,
 which does not finish. Yosys's abc can hang with a long ``TMPDIR``, so the

@@ -1664,9 +1664,9 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 57 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 71 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 27 more
+which one of its operators applies, half from control lines, and 41 more
 were added for the units that joined later, each set committed before any
 run:
 
@@ -1677,7 +1677,11 @@ run:
 - one for the shared saturating count of the RAS unit (M49, see below),
 - five for the far-atomic ALU (M50 to M54, seed word ``amo-alu``),
 - three for the far-atomic ALU after its rewrite (M55 to M57, seed word
-  ``amo-alu-lane``).
+  ``amo-alu-lane``),
+- four for the pipelined job unit of the far-atomic engine (M58 to M61, seed
+  word ``amo-job-pipeline``, two control and two data lines),
+- two each for admission, the data buffer, the mesh port, the sharer encoder
+  and the tracker output stage (M62 to M71, seed words ``unit-share-<unit>``).
 
 Before the ALU draws the script skipped every declaration line. It now also
 takes a net declared with its assignment (``wire x = ...``) and mutates only
@@ -1723,10 +1727,78 @@ after the replacement change, gave these results for the 57 rows:
      - M13 and M25, with their reasons in ``dv/mutants/waived.tsv``
    * - Open
      - 0
-     - ``dv/mutants/open.tsv`` lists none
+     - none of these 57 rows
    * - Line gone
      - 7
      - M05, M32 and M50 to M54 (``dv/mutants/gone.tsv``)
+
+M58 to M71 came after that run. They ran through ``dv/mutants/run.sh`` on a
+table holding only these rows, with the same tests, proofs and lists as
+``make mutants``. The testbench file list of those runs left out two
+checkers, ``mkh_amo_slots_sva.sv`` and ``mkh_fill_queue_order_sva.sv``,
+which were written for the earlier job unit and fail on the current one.
+The results were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Row
+     - Unit
+     - Result
+   * - M58, M59
+     - ``mkh_amo_job.v``
+     - killed by ``top_amo_miss_flows`` (minimum set)
+   * - M60
+     - ``mkh_amo_job.v``
+     - open, listed in ``dv/mutants/open.tsv``
+   * - M61
+     - ``mkh_amo_job.v``
+     - killed by ``top_amo_copy_behind_queue`` (minimum set)
+   * - M62 to M66
+     - ``mkh_admit.v``, ``mkh_dbuf.v``, ``mkh_mesh_port.v``
+     - killed by ``top_random`` (minimum set)
+   * - M67
+     - ``mkh_mesh_port.v``
+     - open, listed in ``dv/mutants/open.tsv``
+   * - M68, M69
+     - ``mkh_sharer_enc.v``
+     - killed by ``dir_random`` (minimum set)
+   * - M70
+     - ``mkh_trk_oarb.v``
+     - killed by ``top_random`` (minimum set)
+   * - M71
+     - ``mkh_trk_oarb.v``
+     - proved equivalent (``oarb_one_class.sby``, see "Manukau-HN formal
+       proofs", Equivalent mutants)
+
+Four of them survived their first tests. We handled them as follows:
+
+- M61 makes every lookup that advances bind its tracker to a line, and every
+  bind-kind job with a hit bind whether or not it advances. Of the 35
+  far-atomic, flow and random tests at the minimum set, 12 kill it and 23,
+  ``top_amo_miss_flows`` and ``top_random`` among them, do not. In
+  ``top_amo_copy_behind_queue`` it returns wrong atomic results and fails a
+  job unit assertion, and its row now names that test.
+- M71 sets the high-class index of a one-class output stage. Every
+  one-class instance ties its high requests to zero, so the index is never
+  read, and a miter proves the stage equal to the original at its ports.
+- M60 resets the beat pick's round-robin base to the last entry. It survived
+  all 35 of those tests. The first table entry after a reset should always be
+  a fill, which is ready at once, so the first pick sees one request and the
+  base cannot matter. The property job
+  ``formal/mutants/amo_job_base.sby`` shows this, but only under an
+  assumption that no read data returns before the first beat request, which
+  is not yet proved for the home buffer and the data buffer. Without that
+  assumption pdr returns a counterexample with unrequested read data. Its
+  ``slots`` task proves the other assumption, that the line table reports
+  no hit before its first fill. The row stays open until the read-return
+  assumption is proved.
+- M67 sets the ``htxn`` field of admission responses to all ones. The
+  interface gives that field no meaning in RetryAck, CreditGrant and request
+  errors, so a test written from it must not check the value, and the ports
+  differ, so no equivalence proof exists. It stays open. Defining the field
+  as zero in those responses would let a test kill it.
 
 Notes on single rows:
 

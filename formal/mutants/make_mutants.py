@@ -6,6 +6,7 @@ MUTANTS = {
     "m18": ("mkh_victim_eng", "vc_any_slot = 1'b0;", "vc_any_slot = 1'b1;"),
     "m21": ("mkh_trk_entry", "fix_ev_sent_reg <= 1'b1;", "fix_ev_sent_reg <= 1'b0;"),
     "m29": ("mkh_trk_entry", "fix_which_reg <= 1'b0;", "fix_which_reg <= 1'b1;"),
+    "m71": ("mkh_trk_oarb", "assign idx_hi   = {IDX_W{1'b0}};", "assign idx_hi   = {IDX_W{1'b1}};"),
 }
 
 

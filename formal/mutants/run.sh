@@ -22,3 +22,8 @@ sby -f -d "$out/oarb_payload" formal/mutants/oarb_payload.sby
 for task in m21 m29 m29_strict; do
   sby -f -d "$out/$task" formal/mutants/fix_entry.sby "$task"
 done
+
+# M71
+for task in direct staged wide; do
+  sby -f -d "$out/oarb_one_class_$task" formal/mutants/oarb_one_class.sby "$task"
+done
