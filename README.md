@@ -205,6 +205,13 @@ from unknown state) passed on the netlist of `make synth-pnr`.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
+- Two rows of the mutant table survive their tests and are listed as open
+  in `dv/mutants/open.tsv`. M60 (the reset value of the job unit's beat
+  round-robin base) survives every minimum-set atomic test, and its
+  equivalence proof closes only under an assumption about the buffers' read
+  data that is not proved. M67 (the `htxn` field of admission's responses)
+  changes a field that the interface gives no meaning there, so no test
+  written from the specification can see it.
 - CI aims at half an hour, and the estimate from step timings is still
   above it, mostly because of the test step (see the test plan, Run time).
   The coverage runs of the count saturation tests start the counts close to
