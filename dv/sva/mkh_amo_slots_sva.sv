@@ -91,8 +91,6 @@ module mkh_amo_slots_sva #(
   reg [AMO_LINES-1:0] leaving_reg;
   reg [LINE_W-1:0] line_reg[0:AMO_LINES-1];
   reg [USE_W-1:0] bound_reg[0:AMO_LINES-1];
-  reg take_open_reg;
-  reg [AMO_SLOT_W-1:0] take_slot_reg;
   reg vc_home_reg;
   reg [AMO_LINES-1:0] vc_match_reg;
   reg [AMO_LINES-1:0] choosable_reg;
@@ -132,18 +130,14 @@ module mkh_amo_slots_sva #(
       valid_reg <= {AMO_LINES{1'b0}};
       reserved_reg <= {AMO_LINES{1'b0}};
       leaving_reg <= {AMO_LINES{1'b0}};
-      take_open_reg <= 1'b0;
       vc_home_reg <= 1'b0;
     end else begin
       vc_home_reg <= vc_valid && (vc_state == DIR_HOME);
       leaving_reg <= leaving_reg | leave_now;
       if (take_valid) begin
-        take_open_reg <= 1'b1;
-        take_slot_reg <= free_slot;
         reserved_reg[free_slot] <= 1'b1;
       end
       if (fill_valid) begin
-        take_open_reg <= 1'b0;
         reserved_reg[fill_slot] <= 1'b0;
         valid_reg[fill_slot] <= 1'b1;
         leaving_reg[fill_slot] <= 1'b0;
@@ -201,15 +195,14 @@ module mkh_amo_slots_sva #(
   assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> ~($past(slot_valid) & ~slot_valid & ~slot_drop) == {AMO_LINES{1'b1}});
 
   // PROMISES OF THE ENGINE
-  // The proof assumes these of the slot inputs.
+  // The proof assumes these of the slot inputs. Several takes can be open at
+  // once, and their fills come back in any order.
   a_slots_take_free :
-  assert property (@(posedge clk) disable iff (rst) take_valid |-> free_any && !take_open_reg);
+  assert property (@(posedge clk) disable iff (rst) take_valid |-> free_any);
   a_slots_fill_taken :
-  assert property (@(posedge clk) disable iff (rst)
-      fill_valid |-> take_open_reg && (fill_slot == take_slot_reg) && !(|fill_vec));
+  assert property (@(posedge clk) disable iff (rst) fill_valid |-> reserved_reg[fill_slot] && !(|fill_vec));
   a_slots_release_resident :
-  assert property (@(posedge clk) disable iff (rst)
-      release_valid |-> valid_reg[release_slot] && !take_open_reg && !fill_valid);
+  assert property (@(posedge clk) disable iff (rst) release_valid |-> valid_reg[release_slot] && !fill_valid);
   a_slots_bind_probe_resident :
   assert property (@(posedge clk) disable iff (rst) use_inc_a_valid |-> valid_reg[use_inc_a_slot]);
   a_slots_bind_job_resident :

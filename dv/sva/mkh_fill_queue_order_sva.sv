@@ -16,7 +16,7 @@ module mkh_fill_queue_order_sva #(
     pick_idx,
     free_any,
     take_valid,
-    bind_trk,
+    look_trk,
     fill_queued_reg,
     fill_head_valid,
     fill_head_trk,
@@ -36,7 +36,7 @@ module mkh_fill_queue_order_sva #(
   input wire [TRK_W-1:0] pick_idx;
   input wire free_any;
   input wire take_valid;
-  input wire [TRK_W-1:0] bind_trk;
+  input wire [TRK_W-1:0] look_trk;
   input wire [NUM_TRK-1:0] fill_queued_reg;
   input wire fill_head_valid;
   input wire [TRK_W-1:0] fill_head_trk;
@@ -44,29 +44,33 @@ module mkh_fill_queue_order_sva #(
   input wire [TRK_W-1:0] join_idx;
 
   // JOBS
+  // A started fill is ahead of its take until its lookup takes a line. Jobs of
+  // other kinds and fills past their take overlap it freely.
   reg [NUM_TRK-1:0] started_reg;
-  reg job_open_reg;
-  reg [TRK_W-1:0] job_trk_reg;
-  reg [1:0] job_age_reg;
+  reg ahead_open_reg;
+  reg [TRK_W-1:0] ahead_trk_reg;
+  reg ahead_old_reg;  // the take is due from the lookup stage on
   integer t;
 
   always @(posedge clk) begin
     if (rst) begin
-      job_open_reg <= 1'b0;
       started_reg <= {NUM_TRK{1'b0}};
+      ahead_open_reg <= 1'b0;
     end else begin
-      if (start) begin
-        job_open_reg <= 1'b1;
-        job_trk_reg <= pick_idx;
-        job_age_reg <= 2'd0;
-        started_reg[pick_idx] <= 1'b1;
-      end else if (job_open_reg && (job_age_reg != 2'd2)) begin
-        job_age_reg <= job_age_reg + 2'd1;
-      end
+      if (start) started_reg[pick_idx] <= 1'b1;
       for (t = 0; t < NUM_TRK; t = t + 1) begin
         if (job_done[t]) started_reg[t] <= 1'b0;
       end
-      if (|job_done) job_open_reg <= 1'b0;
+      if (take_valid) begin
+        ahead_open_reg <= 1'b0;
+      end
+      if (start && is_fill[pick_idx]) begin
+        ahead_open_reg <= 1'b1;
+        ahead_trk_reg <= pick_idx;
+        ahead_old_reg <= 1'b0;
+      end else begin
+        ahead_old_reg <= 1'b1;
+      end
     end
   end
 
@@ -166,9 +170,19 @@ module mkh_fill_queue_order_sva #(
   assert property (@(posedge clk) disable iff (rst) ok_positions);
   a_fill_joined :
   assert property (@(posedge clk) disable iff (rst) ok_joined);
+
+  // TAKES
+  // One fill at a time is between its start and its take, and the take comes
+  // from its lookup while a line is still free.
+  a_fill_one_ahead :
+  assert property (@(posedge clk) disable iff (rst) start && is_fill[pick_idx] |-> !ahead_open_reg);
   a_fill_take_trk :
   assert property (@(posedge clk) disable iff (rst)
-      take_valid |-> job_open_reg && (job_age_reg == 2'd1) && (bind_trk == job_trk_reg) && is_fill[job_trk_reg]);
+      take_valid |-> ahead_open_reg && ahead_old_reg && (look_trk == ahead_trk_reg) && is_fill[ahead_trk_reg]);
+  a_fill_take_free :
+  assert property (@(posedge clk) disable iff (rst) take_valid |-> free_any);
+  a_fill_done_taken :
+  assert property (@(posedge clk) disable iff (rst) ahead_open_reg |-> !job_done[ahead_trk_reg]);
 
   // PROMISES OF THE TRACKERS AND THE LINE TABLE
   // The proof assumes these of the unit's inputs.
@@ -201,7 +215,7 @@ bind mkh_amo_job mkh_fill_queue_order_sva #(
     .pick_idx       (pick_idx),
     .free_any       (free_any),
     .take_valid     (take_valid),
-    .bind_trk       (bind_trk),
+    .look_trk       (trk_reg),
     .fill_queued_reg(fill_queued_reg),
     .fill_head_valid(fill_head_valid),
     .fill_head_trk  (fill_head_trk),
