@@ -21,7 +21,15 @@ module mkh_fill_queue_order_sva #(
     fill_head_valid,
     fill_head_trk,
     join_push,
-    join_idx
+    join_idx,
+    m_erd_valid,
+    m_erd_ready,
+    s_erd_valid,
+    s_erd_ready,
+    m_rd_valid,
+    m_rd_ready,
+    s_rd_valid,
+    s_rd_tag
 );
   `include "mkh_defs.vh"
 
@@ -42,6 +50,14 @@ module mkh_fill_queue_order_sva #(
   input wire [TRK_W-1:0] fill_head_trk;
   input wire join_push;
   input wire [TRK_W-1:0] join_idx;
+  input wire m_erd_valid;
+  input wire m_erd_ready;
+  input wire s_erd_valid;
+  input wire s_erd_ready;
+  input wire m_rd_valid;
+  input wire m_rd_ready;
+  input wire s_rd_valid;
+  input wire [TRK_W-1:0] s_rd_tag;
 
   // JOBS
   // A started fill is ahead of its take until its lookup takes a line. Jobs of
@@ -184,13 +200,35 @@ module mkh_fill_queue_order_sva #(
   a_fill_done_taken :
   assert property (@(posedge clk) disable iff (rst) ahead_open_reg |-> !job_done[ahead_trk_reg]);
 
-  // PROMISES OF THE TRACKERS AND THE LINE TABLE
+  // PROMISES OF THE TRACKERS, THE LINE TABLE AND THE BUFFERS
   // The proof assumes these of the unit's inputs.
   a_fill_req_held :
   assert property (@(posedge clk) disable iff (rst)
       $past(!rst) |-> ($past(job_req & ~job_done) & ~job_req) == {NUM_TRK{1'b0}});
   a_fill_free_kept :
   assert property (@(posedge clk) disable iff (rst) $past(!rst && free_any && !take_valid) |-> free_any);
+
+  // reads on their way back from the data buffer and the home buffer
+  reg [3:0] erd_out_reg;
+  reg [3:0] rd_out_reg;
+  reg rd_beat_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      erd_out_reg <= 4'd0;
+      rd_out_reg <= 4'd0;
+      rd_beat_reg <= 1'b0;
+    end else begin
+      erd_out_reg <= erd_out_reg + 4'(m_erd_valid && m_erd_ready) - 4'(s_erd_valid && s_erd_ready);
+      rd_out_reg <= rd_out_reg + 4'(m_rd_valid && m_rd_ready) - 4'(s_rd_valid);
+      if (s_rd_valid) rd_beat_reg <= !rd_beat_reg;
+    end
+  end
+
+  a_fill_erd_asked :
+  assert property (@(posedge clk) disable iff (rst) s_erd_valid |-> erd_out_reg != 4'd0);
+  a_fill_rd_asked :
+  assert property (@(posedge clk) disable iff (rst) s_rd_valid |-> rd_out_reg != 4'd0 && s_rd_tag[0] == rd_beat_reg);
 
   c_fill_front_served :
   cover property (@(posedge clk) disable iff (rst) fill_start && (count_reg >= 2));
@@ -220,5 +258,13 @@ bind mkh_amo_job mkh_fill_queue_order_sva #(
     .fill_head_valid(fill_head_valid),
     .fill_head_trk  (fill_head_trk),
     .join_push      (join_push),
-    .join_idx       (join_idx)
+    .join_idx       (join_idx),
+    .m_erd_valid    (m_erd_valid),
+    .m_erd_ready    (m_erd_ready),
+    .s_erd_valid    (s_erd_valid),
+    .s_erd_ready    (s_erd_ready),
+    .m_rd_valid     (m_rd_valid),
+    .m_rd_ready     (m_rd_ready),
+    .s_rd_valid     (s_rd_valid),
+    .s_rd_tag       (s_rd_tag)
 );
