@@ -152,8 +152,6 @@ module mkh_amo_slots_fv #(
   reg [AMO_LINES-1:0] leaving_reg;
   reg [LINE_W-1:0] line_reg[0:AMO_LINES-1];
   reg [USE_W-1:0] bound_reg[0:AMO_LINES-1];
-  reg take_open_reg;  // a fill job holds a taken line
-  reg [AMO_SLOT_W-1:0] take_slot_reg;
   reg vc_home_reg;
   reg [AMO_LINES-1:0] vc_match_reg;
 
@@ -192,18 +190,14 @@ module mkh_amo_slots_fv #(
       valid_reg <= {AMO_LINES{1'b0}};
       reserved_reg <= {AMO_LINES{1'b0}};
       leaving_reg <= {AMO_LINES{1'b0}};
-      take_open_reg <= 1'b0;
       vc_home_reg <= 1'b0;
     end else begin
       vc_home_reg <= vc_valid && vc_state == DIR_HOME;
       leaving_reg <= leaving_reg | leave_now;
       if (take_valid) begin
-        take_open_reg <= 1'b1;
-        take_slot_reg <= free_slot;
         reserved_reg[free_slot] <= 1'b1;
       end
       if (fill_valid) begin
-        take_open_reg <= 1'b0;
         reserved_reg[fill_slot] <= 1'b0;
         valid_reg[fill_slot] <= 1'b1;
         leaving_reg[fill_slot] <= 1'b0;
@@ -294,6 +288,9 @@ module mkh_amo_slots_fv #(
   wire seen_leave = |leave_now;
   wire seen_drop_release = |(valid_past_reg & ~slot_valid);
   wire seen_two_lines = valid_reg[0] && valid_reg[1];
+  wire seen_two_taken = reserved_reg[0] && reserved_reg[1];
+  wire seen_fill_passes = fill_valid && fill_slot == 1 && reserved_reg[0];
+  wire seen_release_taken = release_valid && (|reserved_reg);
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -302,12 +299,12 @@ module mkh_amo_slots_fv #(
   always @* if (!started) assume (rst);
   always @* begin
     if (!rst) begin
-      // one job at a time, and a fill is started only while a line is free
-      assume (!take_valid || (free_any && !take_open_reg));
-      // a fill writes the line it took, then adds its line, which no slot holds
-      assume (!fill_valid || (take_open_reg && fill_slot == take_slot_reg && !(|fill_vec)));
-      // a copy and release runs on a resident line and not during a fill
-      assume (!release_valid || (valid_reg[release_slot] && !take_open_reg && !fill_valid));
+      // a fill takes a line only while one is free, and any number of takes may be open
+      assume (!take_valid || free_any);
+      // a fill writes a line that was taken and not yet filled, with a line no slot holds
+      assume (!fill_valid || (reserved_reg[fill_slot] && !(|fill_vec)));
+      // a copy and release names a resident line, in a cycle with no fill
+      assume (!release_valid || (valid_reg[release_slot] && !fill_valid));
       // admission binds to a probe hit, and the job unit to a job hit or to its fill
       assume (!use_inc_a_valid || (valid_reg[use_inc_a_slot] && bound_room[use_inc_a_slot]));
       assume (!use_inc_b_valid || ((valid_reg[use_inc_b_slot] ||
@@ -350,9 +347,6 @@ module mkh_amo_slots_fv #(
       assert (!(valid_reg[watch_b_reg] && reserved_reg[watch_b_reg]));
       assert (!valid_reg[watch_a_reg] || dut.line_reg[watch_a_reg] == line_reg[watch_a_reg]);
       assert (!valid_reg[watch_b_reg] || dut.line_reg[watch_b_reg] == line_reg[watch_b_reg]);
-      assert (!reserved_reg[watch_a_reg] || (take_open_reg && take_slot_reg == watch_a_reg));
-      assert (!reserved_reg[watch_b_reg] || (take_open_reg && take_slot_reg == watch_b_reg));
-      assert (!take_open_reg || reserved_reg[take_slot_reg]);
     end
   end
 `elsif LEMMAS
@@ -366,7 +360,6 @@ module mkh_amo_slots_fv #(
         assert (dut.reserved_reg[s] == reserved_reg[s]);
         assert (!valid_reg[s] || dut.line_reg[s] == line_reg[s]);
         assert (!(valid_reg[s] && reserved_reg[s]));
-        assert (!reserved_reg[s] || (take_open_reg && take_slot_reg == s));
         assert (!valid_reg[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
             + (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)
             - (dut.use_dec_valid_reg && dut.use_dec_slot_reg == s) == bound_reg[s]);
@@ -382,7 +375,6 @@ module mkh_amo_slots_fv #(
       assert (dut.vc_home_reg == vc_home_reg);
       assert (dut.probe_match == probe_vec && dut.job_match == job_vec);
       assert (!cand_valid || (choosable_reg[cand_slot_reg] && line_reg[cand_slot_reg] == cand_line));
-      assert (!take_open_reg || reserved_reg[take_slot_reg]);
     end
   end
 `endif
@@ -394,6 +386,9 @@ module mkh_amo_slots_fv #(
       c_leave: cover (seen_leave);
       c_drop_release: cover (seen_drop_release);
       c_two_lines: cover (seen_two_lines && cand_valid);
+      c_two_taken: cover (seen_two_taken);
+      c_fill_passes: cover (seen_fill_passes);
+      c_release_taken: cover (seen_release_taken);
     end
   end
 `endif
