@@ -201,7 +201,7 @@ formal-slots:
 	$(call step,formal-amo-slots-cover,$(call FORMAL_SBY,amo_slots_cover,amo_slots,cover))
 
 formal-fill:
-	$(call step,formal-fill-queue-prove,$(call FORMAL_SBY,fill_queue_prove,fill_queue,prove))
+	$(call step,formal-fill-queue-bmc,$(call FORMAL_SBY,fill_queue_bmc,fill_queue,bmc))
 	$(call step,formal-fill-queue-cover,$(call FORMAL_SBY,fill_queue_cover,fill_queue,cover))
 
 formal-sva:

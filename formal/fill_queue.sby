@@ -1,14 +1,18 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
+bmc: mode bmc
+bmc: depth 16
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -20,6 +24,9 @@ memory_map -formal
 prove: techmap
 prove: opt -fast
 prove: setundef -anyseq
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -anyseq
 
 [files]
 rtl/mkh_defs.vh rtl/mkh_defs.vh

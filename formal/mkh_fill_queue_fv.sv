@@ -156,8 +156,8 @@ module mkh_fill_queue_fv #(
   wire [NUM_TRK-1:0] queued = dut.fill_queued_reg;
 
   // JOBS SEEN AT THE PORTS
-  // A fill is waiting from its request until its job takes a line, which the
-  // take and the job's tracker number (bind_trk) show two cycles after the start.
+  // A fill is waiting from its request until its job starts. It then takes a
+  // line from the lookup stage, at least two cycles after the start.
   reg [NUM_TRK-1:0] is_fill;
   reg [NUM_TRK-1:0] started_reg;  // the job of this request has started
   always @* begin
@@ -166,33 +166,36 @@ module mkh_fill_queue_fv #(
     end
   end
 
-  // job in flight, from its start to its done
-  reg job_open_reg;
-  reg [TRK_W-1:0] job_trk_reg;
-  reg [1:0] job_age_reg;  // cycles since the start, saturating at 2
+  // fill from its start to its take
+  reg ahead_open_reg;
+  reg [TRK_W-1:0] ahead_trk_reg;
+  reg ahead_old_reg;  // the take is due from the lookup stage on
   wire job_start = dut.start;
   wire [TRK_W-1:0] job_start_trk = dut.pick_idx;
+  wire [TRK_W-1:0] look_trk = dut.trk_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      job_open_reg <= 1'b0;
       started_reg <= {NUM_TRK{1'b0}};
+      ahead_open_reg <= 1'b0;
     end else begin
       if (job_start) begin
-        job_open_reg <= 1'b1;
-        job_trk_reg <= job_start_trk;
-        job_age_reg <= 2'd0;
         started_reg[job_start_trk] <= 1'b1;
-      end else if (job_open_reg && job_age_reg != 2'd2) begin
-        job_age_reg <= job_age_reg + 2'd1;
       end
       for (t = 0; t < NUM_TRK; t = t + 1) begin
         if (job_done[t]) begin
           started_reg[t] <= 1'b0;
         end
       end
-      if (|job_done) begin
-        job_open_reg <= 1'b0;
+      if (take_valid) begin
+        ahead_open_reg <= 1'b0;
+      end
+      if (job_start && is_fill[job_start_trk]) begin
+        ahead_open_reg <= 1'b1;
+        ahead_trk_reg <= job_start_trk;
+        ahead_old_reg <= 1'b0;
+      end else begin
+        ahead_old_reg <= 1'b1;
       end
     end
   end
@@ -308,9 +311,13 @@ module mkh_fill_queue_fv #(
   wire ok_front_only = !fill_start || count_reg == 0 || job_start_trk == slot_trk_reg[0];
   wire ok_line_free = !fill_start || free_any;
 
-  // the line taken belongs to the fill that started two cycles before
-  wire ok_take_trk = !take_valid || (job_open_reg && job_age_reg == 2'd1 && bind_trk == job_trk_reg &&
-      is_fill[job_trk_reg]);
+  // one fill at a time between its start and its take, and the take is that
+  // fill's, made from the lookup while a line is still free
+  wire ok_one_ahead = !fill_start || !ahead_open_reg;
+  wire ok_take_trk = !take_valid || (ahead_open_reg && ahead_old_reg && look_trk == ahead_trk_reg &&
+      is_fill[ahead_trk_reg]);
+  wire ok_take_free = !take_valid || free_any;
+  wire ok_done_taken = !ahead_open_reg || !job_done[ahead_trk_reg];
 
   // fills whose requests rose in an earlier cycle than the joining one
   reg [NUM_TRK-1:0] req_seen_reg;
@@ -349,6 +356,25 @@ module mkh_fill_queue_fv #(
     take_past_reg <= take_valid;
   end
 
+  // reads on their way back from the data buffer and the home buffer
+  reg [3:0] erd_out_reg;
+  reg [3:0] rd_out_reg;
+  reg rd_beat_reg;  // beat of the next home buffer return
+  wire erd_req = m_erd_valid && m_erd_ready;
+  wire erd_ret = s_erd_valid && s_erd_ready;
+  wire rd_req = m_rd_valid && m_rd_ready;
+  always @(posedge clk) begin
+    if (rst) begin
+      erd_out_reg <= 4'd0;
+      rd_out_reg <= 4'd0;
+      rd_beat_reg <= 1'b0;
+    end else begin
+      erd_out_reg <= erd_out_reg + erd_req - erd_ret;
+      rd_out_reg <= rd_out_reg + rd_req - s_rd_valid;
+      if (s_rd_valid) rd_beat_reg <= !rd_beat_reg;
+    end
+  end
+
   always @* begin
     if (checking) begin
       for (t = 0; t < NUM_TRK; t = t + 1) begin
@@ -361,6 +387,9 @@ module mkh_fill_queue_fv #(
       end
       // a free line is used only by the take of a fill
       if (free_past_reg && !take_past_reg) assume (free_any);
+      // both buffers return only reads that were asked for, in order
+      assume (!s_erd_valid || erd_out_reg != 0);
+      assume (!s_rd_valid || (rd_out_reg != 0 && s_rd_tag[0] == rd_beat_reg));
     end
   end
 
@@ -375,7 +404,10 @@ module mkh_fill_queue_fv #(
       a_fill_line_free: assert (ok_line_free);
       a_fill_position: assert (ok_positions);
       a_fill_joined: assert (ok_joined);
+      a_fill_one_ahead: assert (ok_one_ahead);
       a_fill_take_trk: assert (ok_take_trk);
+      a_fill_take_free: assert (ok_take_free);
+      a_fill_done_taken: assert (ok_done_taken);
     end
   end
 
