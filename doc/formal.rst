@@ -72,22 +72,27 @@ Results
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof of ``a_line_once``, passes
-     - 12 s
+     - 8 s
    * - ``amo_slots.sby prove``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof, passes
-     - 1 min 54 s
+     - 41 s
    * - ``amo_slots.sby cover``
      - home buffer line table
      - smtbmc yices, depth 8
-     - all 4 cover points reached by step 5
-     - 18 s
+     - all 7 cover points reached by step 4
+     - 14 s
+   * - ``fill_queue.sby bmc``
+     - fill queue, 4 trackers
+     - abc bmc3
+     - bounded proof to depth 16, passes
+     - 1 min 45 s
    * - ``fill_queue.sby prove``
      - fill queue, 4 trackers
      - abc pdr
-     - full proof, passes
-     - 17 min 46 s
+     - no result after 19 min, not part of ``make formal``
+     - stopped
    * - ``fill_queue.sby cover``
      - fill queue
      - smtbmc yices, depth 16
@@ -106,12 +111,13 @@ therefore checks the D4 result of every sequence of up to 6 ops issued back
 to back after the sweep, from both sources, with any mix of lines, sets,
 agents, busy ways, victim tracker states and set-queue answers.
 
-Run times are wall times of ``make -j3 formal-enc formal-dir
-formal-fill formal-sva`` and ``make formal-slots``, run side by side on the
-shared machine at a load average of 80 to 110 on 8 cores. The first took 18
-minutes in all and the second 3 minutes. A sequential ``make
-formal`` needs the sum of the jobs, well past five minutes, most of it in the
-directory's bounded job and the fill queue's pdr job.
+Run times are wall times on the shared machine (8 cores). The encoder,
+directory and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
+formal-sva`` at a load average of 80 to 110. The line table and fill queue
+rows come from ``make formal-slots`` and ``make formal-fill``, rerun after
+the job unit became a pipeline, at a load average of 2 to 60. A sequential
+``make formal`` needs the sum of the jobs, well past five minutes, most of
+it in the directory's bounded job.
 
 Sharer encoder
 ==============
@@ -303,9 +309,12 @@ kept (``AMO_LINES`` is fixed), with 16 trackers. Lines differ in their low
 The inputs are held to the promises of the engine's job unit and admission
 ("Manukau-HN architecture", Far-atomic engine), each stated as an assumption:
 
-- One job runs at a time, and a fill job takes a line only while one is free.
-- A fill writes the slot it took, and its line is in no slot.
-- A copy and release names a resident line, and never runs during a fill.
+- A fill takes a line only while one is free. Any number of takes can be
+  open at once.
+- A fill writes a slot that was taken and not yet filled, and its line is in
+  no slot. Fills need not come back in the order of their takes.
+- A copy and release names a resident line, in a cycle with no fill. It can
+  come while takes are open.
 - Admission binds an atomic only to a resident line, and the job unit only
   to a job hit or to the line it fills in that cycle.
 - An issue names a line with an atomic bound to it.
@@ -319,6 +328,16 @@ table (``-D LEMMAS``). Without the split, the induction step had not finished
 after 25 minutes with either yices or boolector, and abc pdr had no result
 after 20 minutes. ``a_line_once`` and the lemmas read the unit's registers.
 All other properties use its ports.
+
+The job unit is a pipeline with a four-entry job table ("Manukau-HN
+architecture", Far-atomic engine, Job unit). A fill takes its line in the
+lookup stage and writes it when its beats are done, so up to four fills can
+hold taken lines, and one that finishes first writes first. Earlier forms of
+these promises allowed one open take and tied each fill to it. They described
+the serial job unit and fail on the pipeline. The table properties below did
+not change. The cover points ``c_two_taken``, ``c_fill_passes`` and
+``c_release_taken`` show two takes open, a fill that passes an older take and
+a release while a take is open.
 
 The checker ``mkh_amo_slots_sva`` states every property below again as a
 concurrent assertion (with the prefix ``a_slots_``) and asserts the same
@@ -357,19 +376,43 @@ Fill queue
 The fill queue lives in ``mkh_amo_job``, and the harness drives that unit at
 4 trackers with free inputs. The queue has no ports, so the harness reads the
 joins (``join_push``, ``join_idx``), the head and the queued bits inside the
-unit, and the job starts from ``start`` and ``pick_idx``. Everything else is
-taken at the ports. The abstract queue takes joins at the back, and a fill
-whose job starts leaves it from wherever it is, so a start by any fill but
-the front one shows up as a broken order.
+unit, the job starts from ``start`` and ``pick_idx``, and the tracker in the
+lookup stage (``trk_reg``), because a take carries no tracker number.
+Everything else is taken at the ports. The abstract queue takes joins at the
+back, and a fill whose job starts leaves it from wherever it is, so a start
+by any fill but the front one shows up as a broken order.
 
-Two promises are assumed. A tracker holds its job request, kind and line
+Three promises are assumed. A tracker holds its job request, kind and line
 until its ``job_done`` (the trackers' job handshake), and ``free_any`` falls
 only after a take, because fills are the only users of free lines
-(``mkh_amo_slots``). The home buffer ports, the job probe and the busy mask
-are free. ``mkh_fill_queue_order_sva`` states the properties again as
-concurrent assertions and asserts both promises. ``a_fill_line_free`` is
-``a_fill_needs_line`` of ``mkh_fill_queue_sva``. The proof runs abc pdr on
-the bit-level model, prepared like the directory's bounded job.
+(``mkh_amo_slots``). The data buffer and the home buffer return only reads
+that were asked for, and the home buffer returns the beats of its reads in
+order. The ready signals, the job probe and the busy mask are free.
+``mkh_fill_queue_order_sva`` states the properties again as concurrent
+assertions and asserts the three promises. ``a_fill_line_free`` is
+``a_fill_needs_line`` of ``mkh_fill_queue_sva``. The proofs run on the
+bit-level model, prepared like the directory's bounded job.
+
+The full proof (abc pdr) passed on the serial job unit. On the pipelined
+unit it had no result after 19 minutes at a load average of 2 to 60, so
+``make formal-fill`` runs the bounded job (abc bmc3, depth 16) instead. It
+checks every sequence of 16 cycles from reset, which includes queues of two
+fills served in turn (the cover points reach them by step 3), but a longer
+sequence, such as four queued fills each waiting for a line, is not checked.
+The pdr job stays in ``fill_queue.sby`` as the ``prove`` task.
+
+The pipeline kept the queue as it was, popped when the head's job starts,
+so the queue properties did not change. The serial unit's take property
+required the take exactly two cycles after the start of the one job in
+flight and read the fill's tracker from ``bind_trk``. In the pipeline a take
+can wait in the lookup stage while other jobs run, and ``bind_trk`` names
+the job that ends in that cycle, so the take properties below replace it.
+
+The buffer promise is new with the pipelined job unit. A return that no read
+asked for would finish a job table entry that is not valid, and the
+resulting ``job_done`` would end a fill before its take, which
+``a_fill_done_taken`` reports. The proof of the serial unit passed with
+free returns.
 
 .. list-table::
    :header-rows: 1
@@ -394,9 +437,16 @@ the bit-level model, prepared like the directory's bounded job.
    * - ``a_fill_joined``
      - A waiting fill joins the queue within NUM_TRK cycles in which the
        queue is open (no line free, or fills queued).
+   * - ``a_fill_one_ahead``
+     - A fill starts only when no started fill is still before its take.
    * - ``a_fill_take_trk``
-     - A take belongs to the fill whose job started two cycles before, and
-       ``bind_trk`` names its tracker.
+     - A take belongs to the fill that started last, at least two cycles
+       before, and comes from its lookup stage.
+   * - ``a_fill_take_free``
+     - A take comes only while a line is free, which is the line table's
+       first promise.
+   * - ``a_fill_done_taken``
+     - A started fill is not done before its take.
 
 Lines reach the queue only as fast as replacements and recalls free them, so
 the bound is stated in lines given, not in cycles. The time for one line is

@@ -155,13 +155,14 @@ from unknown state) passed on the netlist of `make synth-pnr`.
 - The directory pipeline's slot-allocation proof is bounded at depth 20,
   which reaches the first victim (step 19), and k-induction did not close.
   Its harness answers the set-queue query within the trackers' rules but does
-  not model the order inside a queue. The far-atomic engine's line table and
-  fill queue proofs are complete, at 32 slots and at 4 trackers. No formal
-  proof covers the set queues inside the trackers, the rest of the
-  far-atomic engine or the RAS unit, whose properties run only as assertions
-  in simulation. `make formal` takes well over five minutes (`make
-  formal-dir` alone took 18 minutes and `make formal-fill` 18 minutes on the
-  loaded machine); see "Formal proofs".
+  not model the order inside a queue. The far-atomic engine's line table
+  proof is complete at 32 slots. The fill queue proof at 4 trackers is
+  bounded at depth 16, because its full proof (abc pdr) had no result after
+  19 minutes on the pipelined job unit. No formal proof covers the set
+  queues inside the trackers, the rest of the far-atomic engine or the RAS
+  unit, whose properties run only as assertions in simulation. `make
+  formal` takes well over five minutes (`make formal-dir` alone took 18
+  minutes on the loaded machine); see "Formal proofs".
 - Fills join the fill queue one per cycle in round-robin order, so a fill
   whose data arrived a cycle later can be queued ahead of one that has not
   joined yet (cover `c_join_passes_older` of `fill_queue.sby`, at step 3).
