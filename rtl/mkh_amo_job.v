@@ -131,20 +131,37 @@ module mkh_amo_job #(
   // copy that frees one. While fills wait in the fill queue, only its head may
   // take a line. A fill is not picked while another fill is ahead of its line
   // take, because free_any does not yet count that take.
+  reg [NUM_TRK-1:0] req_reg;
+  reg [NUM_TRK*AJOB_W-1:0] req_kind_reg;
   reg [NUM_TRK-1:0] is_fill;
-  reg [NUM_TRK-1:0] serving_reg;  // picked and not yet done
+  reg [NUM_TRK-1:0] serving_reg;  // picked, through the cycle after done
+  reg [NUM_TRK-1:0] done_last_reg;  // done in the previous cycle
   wire [NUM_TRK-1:0] fill_allowed;
   wire fill_ahead;
   integer t;
   integer e;
 
+  // The pick and the fill queue read the requests a cycle late, which keeps the
+  // tracker state off them. A request drops in the cycle after its done pulse,
+  // so the tracker counts as served for that cycle too.
+  always @(posedge clk) begin
+    if (rst) begin
+      req_reg <= {NUM_TRK{1'b0}};
+      done_last_reg <= {NUM_TRK{1'b0}};
+    end else begin
+      req_reg <= job_req;
+      done_last_reg <= job_done;
+    end
+    req_kind_reg <= job_kind;
+  end
+
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
-      is_fill[t] = job_kind[t*AJOB_W+:AJOB_W] == AJOB_FILL;
+      is_fill[t] = req_kind_reg[t*AJOB_W+:AJOB_W] == AJOB_FILL;
     end
   end
 
-  wire [NUM_TRK-1:0] eligible = job_req & ~serving_reg & ~(is_fill & ~fill_allowed);
+  wire [NUM_TRK-1:0] eligible = req_reg & ~serving_reg & ~(is_fill & ~fill_allowed);
 
   reg [TRK_W-1:0] base_reg;
   wire pick_found;
@@ -199,7 +216,7 @@ module mkh_amo_job #(
   always @(posedge clk) begin
     if (start) begin
       line_trk_reg  <= pick_idx;
-      line_kind_reg <= job_kind[pick_idx*AJOB_W+:AJOB_W];
+      line_kind_reg <= req_kind_reg[pick_idx*AJOB_W+:AJOB_W];
     end
     if (look_free && line_valid_reg) begin
       trk_reg  <= line_trk_reg;
@@ -563,14 +580,14 @@ module mkh_amo_job #(
         serving_reg[t] <= 1'b0;
       end else if (start && (pick_idx == t[TRK_W-1:0])) begin
         serving_reg[t] <= 1'b1;
-      end else if (job_done[t]) begin
+      end else if (done_last_reg[t]) begin
         serving_reg[t] <= 1'b0;
       end
     end
   end
 
   assign job_idle = !(|serving_reg);
-  assign fill_waiting = |(job_req & is_fill & ~serving);
+  assign fill_waiting = |(req_reg & is_fill & ~serving);
 
   // FILL QUEUE
   // A fill that finds no free line, or finds fills already waiting, joins the queue,
@@ -583,7 +600,7 @@ module mkh_amo_job #(
   wire [TRK_W-1:0] fill_head_trk;
   wire fill_queue_ready;
   wire [$clog2(NUM_TRK+1)-1:0] fill_queue_count;
-  wire [NUM_TRK-1:0] fill_new = job_req & is_fill & ~fill_queued_reg & ~serving;
+  wire [NUM_TRK-1:0] fill_new = req_reg & is_fill & ~fill_queued_reg & ~serving;
   wire join_found;
   wire [TRK_W-1:0] join_idx;
 
