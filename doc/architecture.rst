@@ -547,7 +547,9 @@ beats:
      - Work
    * - Pick
      - Round robin over the trackers that request a job and are not in the
-       unit.
+       unit. The requests and their kinds are registered at the unit's
+       input, which keeps the trackers' state off the pick and the fill
+       queue's join.
    * - Line
      - Reads the tracker's line.
    * - Lookup
@@ -570,7 +572,9 @@ requests go round robin over the ready entries. A waiting job starts its
 beats once its line has no atomic in flight, and a copy checks this again at
 each home buffer read. While a copy has its turn at the read port, atomic
 issue is blocked, so the read gets the port and a busy line drains.
-Back-to-back fills take a line every three cycles, and their beats take two.
+Back-to-back fills take a line every three cycles, and their beats take two. A tracker's request drops in the cycle
+after its job is done, so the unit keeps the tracker marked as in the unit for
+one more cycle and never picks it again from the registered copy.
 
 We keep the jobs of one line in order by holding a job in the lookup stage
 while the table holds a job of the same line. The probe then also sees the
