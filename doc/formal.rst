@@ -435,8 +435,9 @@ free returns.
      - A fill that had *k* fills ahead of it when it joined starts with the
        (*k* + 1)th line given to the queue after its join.
    * - ``a_fill_joined``
-     - A waiting fill joins the queue within NUM_TRK cycles in which the
-       queue is open (no line free, or fills queued).
+     - A waiting fill joins the queue within NUM_TRK + 1 cycles in which the
+       queue is open (no line free, or fills queued). One of these cycles is
+       the job unit's input register of the trackers' requests.
    * - ``a_fill_one_ahead``
      - A fill starts only when no started fill is still before its take.
    * - ``a_fill_take_trk``

@@ -261,7 +261,8 @@ module mkh_fill_queue_fv #(
     end
   end
 
-  // cycles a waiting fill has gone without a place while the queue took joins
+  // cycles a waiting fill has gone without a place while the queue took joins,
+  // counted from the request, one cycle ahead of the unit's input register
   reg [3:0] unplaced_reg[0:NUM_TRK-1];
   wire queue_open = !free_any || head_valid;
   always @(posedge clk) begin
@@ -290,7 +291,7 @@ module mkh_fill_queue_fv #(
       if (member[t] != queued[t]) ok_members = 1'b0;
       if (member[t] && (takes_reg[t] > ahead_reg[t] || position[t] + takes_reg[t] != ahead_reg[t]))
         ok_positions = 1'b0;
-      if (unplaced_reg[t] > NUM_TRK) ok_joined = 1'b0;
+      if (unplaced_reg[t] > NUM_TRK + 1) ok_joined = 1'b0;
     end
   end
 

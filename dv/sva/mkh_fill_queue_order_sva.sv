@@ -162,7 +162,7 @@ module mkh_fill_queue_order_sva #(
       if (member[t] != fill_queued_reg[t]) ok_members = 1'b0;
       if (member[t] && (position[t] + takes_reg[t] != ahead_reg[t])) ok_positions = 1'b0;
       if (fill_queued_reg[t] && !waiting[t]) ok_members = 1'b0;
-      if (unplaced_reg[t] > NUM_TRK) ok_joined = 1'b0;
+      if (unplaced_reg[t] > NUM_TRK + 1) ok_joined = 1'b0;
     end
   end
 
@@ -181,7 +181,8 @@ module mkh_fill_queue_order_sva #(
 
   // SERVICE
   // A fill with k fills ahead when it joined is served by the (k + 1)th line given
-  // to the queue, and a waiting fill joins within NUM_TRK cycles of an open queue.
+  // to the queue, and a waiting fill joins within NUM_TRK + 1 cycles of an open
+  // queue, one of them for the job unit's input register.
   a_fill_position :
   assert property (@(posedge clk) disable iff (rst) ok_positions);
   a_fill_joined :
