@@ -86,77 +86,74 @@ runs each step is in `tools/README.rst`.
 
 ## Measured results
 
-Measured by `make test` (performance tests, seed 1), in the run in which 306
-lines of `dv/regress.list` ran and passed (the list then had no known
-issue; the three lines of `top_amo_replace_leaving` were added after it).
+Measured by `make test` (performance tests, seed 1) in the `.ci/run` of
+the current RTL, in which all 335 lines of `dv/regress.list` passed.
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
 | Read-miss flit to ARVALID | at most 8 cycles | 5 | 5 | 5 |
 | Dirty read to forward snoop | at most 6 cycles | 6 | 6 | 6 |
 | Directory acceptance, clean evicts and upgrades, 20,000 cycles | at least 0.9 per cycle | 1.000 | 0.292 | 1.000 |
-| AXI R busy, random read misses, 40-cycle memory | at least 90 % | 100 % | 25.7 % | 100 % |
+| AXI R busy, random read misses, 40-cycle memory | at least 90 % | 100 % | 24.6 % | 100 % |
 | Atomic throughput, 64 agents adding to one resident line | at least 0.5 per cycle | 0.969 | not run | not run |
+| Atomic misses to distinct lines (`top_amo_miss_stream`), information | none | 0.050 lines per cycle, mean 1,278 cycles | 0.050, mean 178 | 0.050, mean 1,278 |
+
+On the earlier RTL, whose job unit ran one job at a time, `top_amo_miss_stream`
+gave 0.044 lines per cycle and a mean latency of 1,470 cycles at the default
+set (205 at the minimum set).
 
 The minimum set has 16 trackers, 14 reads in flight and 256 directory
 entries, and its two throughput figures are printed as information. The
 atomic throughput test (`top_amo_throughput`) runs at the default set only.
 
-Measured by `make coverage` (top-level tests at the default set, Verilator):
-RTL lines 2,108 of 2,110 (99.9 %), branches 1,042 of 1,044 (99.8 %), and
-250 of the 251 cover bins that are not excluded, against a goal of 90 %, on
-the RTL before the set queues and the far-atomic review fixes. The bin not
-hit then (a SnpInv to an agent with a WriteBack outstanding) is reached by
-`top_writeback_snoop_inv`. The exclusions and their reasons are in
-`dv/coverage_exclusions.tsv`.
+Measured by `make coverage` (top-level tests at the default set, Verilator)
+in the `.ci/run` of the current RTL: RTL lines 2,304 of 2,308 (99.8 %),
+branches 1,145 of 1,149 (99.7 %) and all 251 cover bins that are not
+excluded, against a goal of 90 %. Every file is at 96 % or more of its lines
+and branches. The exclusions and their reasons are in
+`dv/coverage_exclusions.tsv`. The coverage runs of the count saturation tests
+start the counts close to 0xFFFF (`+count_preload`), and `make test` counts
+them from zero.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
-period), in two runs from clean build folders (`make synth
-BUILD=build/synth1` and `make synth BUILD=build/synth2`) on the current RTL:
-287,450 cells, 43,558 registers and 1,106 register-file macros in 293,173
-square microns. Both runs meet the clock with a worst setup slack of
-+31.7 ps and no failing endpoint, and the layout estimate is +10.5 ps. The
-two runs give the same figures, because synthesis is deterministic. The
-worst paths are the far-atomic engine's commit lane adder (+31.7 ps) and
-tracker state into the engine's fill queue (+60.0 ps). The tracker output
-stages, the snoop engine's skip flags, admission and the data buffer masks
-have no endpoint among the 2,000 worst, which reach +344 ps.
+period), in two runs from clean build folders on the current RTL: 291,327
+cells, 44,783 registers and 1,106 register-file macros in 293,821 square
+microns. Both runs meet the clock with a worst setup slack of +59.0 ps and
+no failing endpoint, and the layout estimate is +10.3 ps. The worst path is
+the far-atomic engine's commit lane adder.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the current
-RTL): the netlist of `make synth-pnr` meets the clock with +97.0 ps (layout
-estimate +11.6 ps), and the layout routes every net with no router
-violation, 239,001 standard cells and 158 register-file macros, 176,241
-square microns of die at 37.7 % utilization. Worst setup and hold slack are
-+229.1 and +32.2 ps at the slow corner and +705.9 and +18.7 ps at the fast
-corner. `make equiv-pnr` proved the routed netlist equal to the RTL, and
-`make gates-pnr` (`top_flows`) and `make gates-pnr-reset` (`top_reset_only`
-from unknown state) passed on the netlist of `make synth-pnr`.
+RTL): the layout routes every net with no router violation, 239,982
+standard cells and 158 register-file macros, 178,256 square microns of die
+at 37.5 % utilization. Worst setup and hold slack are +401.0 and +37.0 ps at
+the slow corner and +835.1 and +17.3 ps at the fast corner.
+`make equiv-pnr` proved the routed netlist equal to the RTL, and `make
+gates-pnr` (`top_flows` and `top_amo_apb_gates`, the far-atomic engine and
+APB registers) and `make gates-pnr-reset` (`top_reset_only` from unknown
+state) passed on the netlist of `make synth-pnr`.
 
 ## Known issues
 
-- Full-size synthesis meets the clock with only +31.7 ps on the far-atomic
-  engine's commit lane adder (`make synth`). Synthesis builds it as a ripple
-  of full adders, because its own layout estimate, which it optimizes for,
-  finds time to spare. The same path came out at -21.0 ps in a `make synth`
-  run of an earlier version of this RTL, which differed only in the
-  trackers and the directory's D4 victim registers, so an unrelated change
-  can turn it negative. It lies outside the paths that
-  were restructured for timing.
-- `make gates-pnr` runs `top_flows`, which sends no atomics, so the
-  far-atomic engine is not exercised on the netlist by a make target.
+- Full-size synthesis meets the clock by +59.0 ps (`make synth`), and the
+  worst path is the far-atomic engine's commit lane adder, which synthesis
+  builds as a ripple because its own layout estimate finds time to spare.
+  That path came out between -21.0 and +4.7 ps in runs of earlier versions
+  of this RTL that differed only in other units, so an unrelated change can
+  turn it negative. The issue stage's pick from tracker state into the
+  operand-info read has no structural fix and came out at -2.9 ps in one
+  such run (+139 ps now).
 - The far-atomic job unit is pipelined, but a stream of atomic misses is
   paced by the engine's single replacement in flight (about 19 cycles per
   line, of which the job unit takes some 12 for the victim's copy and the
-  next lookup), so `top_amo_miss_stream` moves 0.053 lines per cycle. A job
+  next lookup), so `top_amo_miss_stream` moves 0.050 lines per cycle. A job
   that waits in the lookup stage behind an earlier job of its line also
   holds the jobs of other lines behind it, and no test yet holds a copy in
   its job table entry while fills for other lines pass it.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
-  AXI R busy (25.7 %) figures are below the targets, which are met at the
-  default and maximum sets. Since the trackers' output stages register
-  their pick, the `top_axi_r_busy` line of `make test` gives 24.6 % at the
-  minimum set, and the default and maximum sets stay at 100 %.
+  AXI R busy (24.6 %) figures are below the targets, which are met at the
+  default and maximum sets. The minimum set has 16 trackers and 14 reads in
+  flight, so it cannot keep a 40-cycle memory busy.
 - `make model` took 317 s in all on a machine whose load average stayed
   between 48 and 75 on 8 cores (protocol 74 s, pipeline 145 s, its liveness
   pass 2 s, set queue 32 s). Each model is cut to stay within five minutes,
@@ -173,8 +170,8 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   19 minutes on the pipelined job unit. No formal proof covers the set
   queues inside the trackers, the rest of the far-atomic engine or the RAS
   unit, whose properties run only as assertions in simulation. `make
-  formal` takes well over five minutes (`make formal-dir` alone took 18
-  minutes on the loaded machine); see "Formal proofs".
+  formal` takes over five minutes (the directory's bounded proof took
+  about 15 minutes beside the test step of `.ci/run`); see "Formal proofs".
 - Fills join the fill queue one per cycle in round-robin order, so a fill
   whose data arrived a cycle later can be queued ahead of one that has not
   joined yet (cover `c_join_passes_older` of `fill_queue.sby`, at step 3).
@@ -213,10 +210,9 @@ from unknown state) passed on the netlist of `make synth-pnr`.
   data that is not proved. M67 (the `htxn` field of admission's responses)
   changes a field that the interface gives no meaning there, so no test
   written from the specification can see it.
-- CI aims at half an hour, and the estimate from step timings is still
-  above it, mostly because of the test step (see the test plan, Run time).
-  The coverage runs of the count saturation tests start the counts close to
-  0xFFFF (`+count_preload`); `make test` counts them from zero.
+- `.ci/run` took 30 minutes on a clean checkout of 8 cores, with the
+  coverage build and the proofs running beside the test step. It has no
+  margin under its aim of half an hour.
 
 ## Running
 
