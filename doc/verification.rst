@@ -1416,117 +1416,91 @@ half its limit is marked in that table. The mark does not fail the step.
 Longest runs
 ------------
 
-The table is filled from the final ``.ci/run``. Until then it holds the
-runs we measured ourselves, alone or in small lists with two at a time, on
-a machine shared with other work at a load average of 25 to 110 on 8 cores.
-Their wall times are therefore several times what CI would see. The CPU
-times grow with the load as well, because the simulator runs several
-threads a run.
+The tables come from the ``.ci/run`` of the current RTL on a clean checkout
+of 8 cores, where the test step ran 8 lines at a time beside the coverage
+build and the proofs (load average 2 at its start and 31 at its end) and the
+coverage runs ran 8 at a time (load average 12 at their start and 8 at
+their end). No run came within half of its 1,200 s limit.
 
-.. list-table::
+.. list-table:: Test step
    :header-rows: 1
-   :widths: 36 12 10 10 32
+   :widths: 50 25 25
 
-   * - Run
-     - Step
+   * - Line, seed 1
      - Wall (s)
      - CPU (s)
-     - How measured
-   * - ``top_mem_line_order`` max, seed 1
-     - test
-     - 975.9
-     - 144.2
-     - (a)
-   * - ``top_err_count_saturate`` max, seed 1
-     - test
-     - 362.3
-     - 256.4
-     - (e)
-   * - ``top_ecc_count_saturate`` max, seed 1
-     - test
-     - 325.0
-     - 160.3
-     - (e)
-   * - ``top_dir_accept`` max, seed 1
-     - test
-     - 310.0
-     - 157.2
-     - (a)
-   * - ``top_amo_rready_operand`` max, seed 1
-     - test
-     - 308.2
-     - 115.4
-     - (a)
-   * - ``top_random_contention`` max, seed 1
-     - test
-     - 204.1
-     - 85.2
-     - (a)
-   * - ``top_axi_r_busy`` max, seed 1
-     - test
-     - 189.4
-     - 77.1
-     - (a)
-   * - ``top_random_backpressure`` max, seed 1
-     - test
-     - 184.7
-     - 98.6
-     - (a)
-   * - ``top_mem_line_order`` default, seed 1
-     - test
-     - 174.6
-     - 65.7
-     - (c)
-   * - ``top_busy_set_bound`` max, seed 1
-     - test
-     - 173.6
-     - 54.1
-     - (a)
-   * - ``top_ecc_count_saturate`` default, seed 1
-     - test
-     - 63.2
-     - 61.4
-     - (b)
-   * - ``top_err_count_saturate`` default, seed 1
-     - test
-     - 53.0
-     - 65.6
-     - (b)
-   * - ``top_ecc_count_saturate``, seed 1
-     - coverage runs
-     - 75.4
-     - 74.8
-     - (d)
-   * - ``top_err_count_saturate``, seed 1
-     - coverage runs
-     - 13.2
-     - 13.2
-     - (d)
+   * - ``top_ecc_count_saturate`` max
+     - 505.1
+     - 270.8
+   * - ``top_err_count_saturate`` max
+     - 490.8
+     - 359.6
+   * - ``top_dir_accept`` max
+     - 201.1
+     - 111.8
+   * - ``top_qos_weights`` max
+     - 184.2
+     - 122.9
+   * - ``top_amo_replace_order`` max
+     - 178.1
+     - 81.3
+   * - ``top_amo_replace_pass`` max
+     - 166.8
+     - 147.2
+   * - ``top_clear_same_cycle`` max
+     - 165.0
+     - 131.7
+   * - ``top_amo_replace_leaving`` max
+     - 163.9
+     - 126.5
+   * - ``top_amo_replace_once`` max
+     - 147.3
+     - 114.3
+   * - ``top_mem_line_order`` max
+     - 139.7
+     - 142.5
 
-- (a) ``dv/regress.sh`` on a list of twelve lines of the maximum set, two at
-  a time, load average 87 to 101.
-- (b) ``dv/regress.sh`` on the two saturation lines at the default set, the
-  unit bench and ``top_err_count_clear``, two at a time, load average 36 at
-  the start and 46 at the end. Both lines still count from zero there. At a
-  load average of 82 to 103 they took 223.8 s (errors) and 187.1 s (ECC).
-- (c) ``dv/regress.sh`` on twelve top-level lines drawn at random, two at a
-  time, load average 75 to 86. ``top_random_backpressure`` at the default
-  set took 111.3 s (32.3 s of CPU time) in the same list.
-- (d) ``dv/coverage_run.sh`` on the coverage build, with these two lines and
-  ``top_smoke`` (11.4 s), three at a time, with ``+count_preload``, load
-  average 12 at the start and 34 at the end. At a load average of 92 the
-  same three took 164.6 s, 81.1 s and 97.1 s (83.1 s, 12.8 s and 16.5 s of
-  CPU time). Before the preload, ``top_ecc_count_saturate`` had taken 883 s
-  (623 s of CPU time) in the coverage build.
+.. list-table:: Coverage runs
+   :header-rows: 1
+   :widths: 50 25 25
 
-- (e) ``dv/regress.sh`` on the two saturation lines at the minimum and
-  maximum sets, two at a time, load average 45 at the start and 23 at the
-  end. At the minimum set both took about 24 s.
+   * - Line, seed 1
+     - Wall (s)
+     - CPU (s)
+   * - ``top_clear_same_cycle``
+     - 235.0
+     - 190.9
+   * - ``top_dir_accept``
+     - 139.6
+     - 114.6
+   * - ``top_amo_replace_leaving``
+     - 129.8
+     - 106.2
+   * - ``top_amo_replace_pass``
+     - 126.0
+     - 102.7
+   * - ``top_amo_replace_once``
+     - 124.0
+     - 101.2
+   * - ``top_qos_weights``
+     - 105.3
+     - 85.8
+   * - ``top_amo_replace_order``
+     - 93.0
+     - 78.3
+   * - ``top_ecc_two_errors``
+     - 85.9
+     - 69.1
+   * - ``top_set_head_release_window``
+     - 81.1
+     - 62.4
+   * - ``top_mem_line_order``
+     - 79.5
+     - 67.7
 
-The same two lines at the maximum set took 68.8 s (errors) and 106.9 s
-(ECC) of wall time, one at a time at a load average of about 8, before the
-changes (``make test`` runs them unchanged). The saturating count unit bench
-takes about 1 s.
+Before the preload, ``top_ecc_count_saturate`` had taken 883 s (623 s of
+CPU time) in the coverage build. The saturating count unit bench takes
+about 1 s.
 
 Cuts
 ----
@@ -1574,34 +1548,18 @@ save time.
   the merged coverage has not been measured, which would need the data of
   every run.
 
-Estimate
---------
+Measured time
+-------------
 
-We have not run ``.ci/run`` or a full ``make test`` since these changes, so
-the total below is an estimate from the timings of single steps and lines.
-
-- Lint, elab and formal took about 1.5 minutes together in the last
-  ``.ci/run`` and are unchanged.
-- The test step runs the same lines as before and took about 29 minutes.
-  Starting the longest lines first can shorten its end, and the coverage
-  build beside it adds about one core of load, so we take 29 to 31 minutes.
-- ``make mutants JOBS=3``, with the proofs after the rows, took 232 s at a
-  load average of 37 at the start and 14 at the end, and gave the results
-  of the table above (45 killed, 3 proved, 2 waived, 7 gone), against 12
-  minutes in the last ``.ci/run``. With 8 rows at a time on an otherwise
-  idle machine we expect 2 to 4 minutes.
-- The coverage build is hidden behind the test step. It took 46 minutes of
-  wall time (536 s of CPU time) with three compile jobs at a load average
-  of about 95, the last 8 minutes of it at a raised priority.
-- The coverage runs took 20 minutes because one run reached the limit. The
-  two saturation runs now take 75 s and 13 s. The other 87
-  runs repeat the default-set lines, whose simulator runs took 25 s of CPU
-  time on average in our sample of six, and the Verilator build took one to
-  three times the simulator's CPU time on the lines we ran in both. We
-  expect 7 to 11 minutes.
-
-That gives about 40 to 48 minutes, still above the half hour that CI aims
-at, and the test step is most of it.
+The ``.ci/run`` of the current RTL took 30 minutes 2 seconds of wall time
+and 183 minutes of CPU time on a clean checkout of 8 cores, and all its
+steps but one passed (417 passed, 1 failed). Lint took under a minute, the
+test step 21 minutes with the coverage build and the proofs beside it, elab
+a few seconds, the mutants about 2.5 minutes and the coverage runs with
+their report about 6. The failing step was the fill queue's
+bounded proof, whose join bound had not yet counted the job unit's new
+input register. It has been corrected and the step passed alone (``make
+formal-fill``).
 
 Coverage
 ========
