@@ -1558,8 +1558,9 @@ test step 21 minutes with the coverage build and the proofs beside it, elab
 a few seconds, the mutants about 2.5 minutes and the coverage runs with
 their report about 6. The failing step was the fill queue's
 bounded proof, whose join bound had not yet counted the job unit's new
-input register. It has been corrected and the step passed alone (``make
-formal-fill``).
+input register. It has been corrected, and a second ``.ci/run`` on a clean
+checkout of the corrected commit passed every step (419 passed, 0 failed)
+in 27 minutes 17 seconds of wall time and 180 minutes of CPU time.
 
 Coverage
 ========
