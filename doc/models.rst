@@ -88,7 +88,7 @@ model now proves liveness at a smaller size.
      - Size
      - States
      - Rules fired
-     - Verifier time (search)
+     - Verifier time
      - Result
    * - ``model-protocol``
      - 3 caching agents and 1 I/O agent, every one sending atomics, ReadOnce
@@ -96,7 +96,7 @@ model now proves liveness at a smaller size.
        and a second line that takes and frees the way and the slot
      - 1,525,927
      - 6,051,889
-     - 74 s (44 s)
+     - 51 s
      - no error, every cover reached, liveness proved
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
@@ -104,31 +104,37 @@ model now proves liveness at a smaller size.
        time, a home buffer of one line, drain property off
      - 3,487,179
      - 12,882,927
-     - 145 s (144 s)
+     - 54 s
      - no error, every cover reached
    * - ``model-pipeline-live``
      - as ``model-pipeline`` with 2 lines, drain property on
      - 63,662
      - 168,707
-     - 2 s (1 s)
+     - 3 s
      - no error, every cover reached (one true at two lines), liveness
        proved
    * - ``model-setq``
      - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
      - 527,801
      - 1,855,277
-     - 32 s (13 s)
+     - 33 s
      - no error, every cover reached, liveness proved
 
-We had no quiet machine. The figures come from one ``make model`` run with
-four verifier threads on the 8-core build machine while other jobs loaded it
-far beyond its cores. ``uptime`` showed a load average of 42 at the start,
-between 48 and 75 once a minute during the run, and 37 at the end, so each
-thread had a small share of a core. The whole target took 317 s of wall time
-and 327 s of processor time, from ``time``. Translation and compilation are
-outside the time limit and took, from the times of the files they wrote, 21 s
-for the protocol model, 19 s for ``model-pipeline``, 15 s for
-``model-pipeline-live`` and 8 s for ``model-setq``.
+The figures come from one ``make model`` run with four verifier threads on
+the 8-core build machine with nothing else running. ``uptime`` showed a load
+average of 0.7 at the start, 2.8 at most during the run and 1.9 at the end.
+The whole target took 241 s of wall time and 471 s of processor time, from
+``time``. The verifier times are the search times that each model prints,
+and the times of the files it wrote agree with them to the second.
+Translation and compilation are outside the time limit and took, from the
+times of the files they wrote, 38 s for the protocol model, 26 s for
+``model-pipeline``, 22 s for ``model-pipeline-live`` and 13 s for
+``model-setq``.
+
+Earlier runs on a loaded machine show how much margin the limit leaves. At a
+load average of 48 to 75 the verifier took 74 s for the protocol model, 145 s
+for ``model-pipeline``, 2 s for its liveness pass and 32 s for the set queue
+model (317 s for the whole target).
 
 An earlier run of the same protocol and pipeline models, with a set queue
 model that announced every release at once (477,300 states), saw a load
