@@ -1858,6 +1858,124 @@ With the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it
 passed on the netlist of ``make synth-pnr`` (not the routed one), 1,532
 cycles after reset.
 
+Sign-off
+========
+
+A release is signed off on one commit, with every check below run on that
+commit from a clean build folder. A result is read from the output of the
+make target in its row. A check that did not run, or whose output does not
+give its figure, counts as failed, and a target is never changed to fit a
+result. ``make ci`` runs the checks up to the mutants. The models, synthesis,
+layout, equivalence and gate-level runs are outside CI and must be started
+by hand on the release commit. No known issue of a release may be a data
+corruption or a hang.
+
+The two latency targets are checked at the three sets. The acceptance and
+R busy targets are checked at the default and maximum sets and printed as
+information at the minimum set (see Runs), and the atomic throughput test
+runs at the default set only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 34 22
+
+   * - Check
+     - Make target
+     - Target
+     - Result
+   * - Lint, Verilator ``-Wall`` and slang at the three sets
+     - ``make lint``
+     - Both tools pass, every waiver with its reason
+     - not yet run on the release commit
+   * - Unit and top-level tests at the three sets
+     - ``make test``
+     - Every line of ``dv/regress.list`` passes, apart from lines marked
+       ``known``, which must be listed known issues
+     - not yet run on the release commit
+   * - Read-miss flit to ARVALID
+     - ``make test`` (``top_latency``)
+     - At most 8 cycles
+     - not yet run on the release commit
+   * - Dirty read to its forward snoop
+     - ``make test`` (``top_latency``)
+     - At most 6 cycles
+     - not yet run on the release commit
+   * - Directory acceptance, hit-only clean Evicts and Upgrades
+     - ``make test`` (``top_dir_accept``)
+     - At least 0.9 requests per cycle over 20,000 cycles
+     - not yet run on the release commit
+   * - AXI R busy, random read misses against a 40-cycle memory
+     - ``make test`` (``top_axi_r_busy``)
+     - At least 90 % of cycles
+     - not yet run on the release commit
+   * - Atomic throughput, 64 agents sending AMOADD to one resident line
+     - ``make test`` (``top_amo_throughput``, default set)
+     - At least one atomic every 2 cycles
+     - not yet run on the release commit
+   * - Elaboration at the three sets
+     - ``make elab``
+     - No unintended latch, combinational loop, undriven or multiply
+       driven net
+     - not yet run on the release commit
+   * - Line and branch coverage of ``rtl/``
+     - ``make coverage``
+     - At least 90 % of lines and 90 % of branches, every exclusion with
+       its reason
+     - not yet run on the release commit
+   * - Cover points
+     - ``make coverage``
+     - Every bin hit that is not excluded
+     - not yet run on the release commit
+   * - Formal proofs and their SVA bench in the simulator
+     - ``make formal``
+     - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``,
+       and each bounded proof has its depth stated in "Manukau-HN formal
+       proofs"
+     - not yet run on the release commit
+   * - Mutants of ``dv/mutants/table.tsv``
+     - ``make mutants``
+     - Every row killed or proved equivalent, at most two waived with
+       their reasons, none open
+     - not yet run on the release commit
+   * - Murphi models
+     - ``make model``
+     - Every model passes within five minutes
+     - not yet run on the release commit
+   * - Full-size synthesis, 2.5 ns clock, slow corner
+     - ``make synth``
+     - No negative setup slack, every timing exception with its reason
+     - not yet run on the release commit
+   * - Layout at the pnr set, routing
+     - ``make pnr``
+     - Every net routed, no router violation
+     - not yet run on the release commit
+   * - Layout at the pnr set, slow corner (``WC``)
+     - ``make pnr``
+     - No negative setup or hold slack at the same clock, with minimum and
+       maximum delays on every port
+     - not yet run on the release commit
+   * - Layout at the pnr set, fast corner (``BC``)
+     - ``make pnr``
+     - No negative setup or hold slack at the same clock
+     - not yet run on the release commit
+   * - Equivalence of the routed netlist with the RTL
+     - ``make equiv-pnr``
+     - Proved equal (exit code 0)
+     - not yet run on the release commit
+   * - Gate-level test of the synthesized netlist at the pnr set
+     - ``make gates-pnr``
+     - ``top_flows`` and ``top_amo_apb_gates`` pass
+     - not yet run on the release commit
+   * - Gate-level reset from unknown state
+     - ``make gates-pnr-reset``
+     - Every control output known when the slice leaves reset, from
+       unknown register values
+     - not yet run on the release commit
+   * - CI time
+     - ``.ci/run``
+     - At most half an hour for all steps
+     - not yet run on the release commit
+
 Not covered yet
 ===============
 
