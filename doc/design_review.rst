@@ -120,9 +120,9 @@ the specification did not settle.
        stage. D1 is data out and syndromes, D2 correction, single-way
        patching, tag compare and membership, D3 way select, encoder, decode
        and new row, D4 encode and write.
-     - ``make synth`` (runs; the clock is missed by 163.6 ps, with every
-       failing path running from admission's allocation register into the
-       data buffer's byte masks and none inside D3), ``top_latency``,
+     - ``make synth`` (met, worst slack +59.0 ps in the far-atomic
+       engine's commit lane, and none of the 20 worst endpoints in the
+       directory pipeline), ``top_latency``,
        ``dir_same_set_back_to_back``, ``dir_alloc_free_race``
    * - DR-10
      - A whole-row forward, lane extract, 64-bit add, select and merge in one
@@ -133,8 +133,9 @@ the specification did not settle.
        forward only between consecutive ops on the same word, and send the
        old value straight to the data-out queue.
      - ``top_amo_throughput`` (default set only), ``top_amo_same_word``,
-       ``make synth-unit UNIT=mkh_amo`` (met, worst slack 43.5 ps) and
-       ``make synth-unit UNIT=mkh_amo_exec``
+       ``make synth-unit UNIT=mkh_amo`` (met, worst slack +234.9 ps) and
+       ``make synth-unit UNIT=mkh_amo_exec`` (met, worst slack +237.5 ps, on
+       the path into the commit lane)
    * - DR-11
      - At 512 sets the tag is 29 bits, so an entry is 60 data and 8 check
        bits, a row 1,103 bits, and the directory needs 18 macro columns, not
@@ -143,7 +144,10 @@ the specification did not settle.
      - The entry width formula is in the interface, the RAM wrapper derives
        its columns from it, and the floorplan places every bank and column
        that the wrapper builds.
-     - ``dir_ecc`` at the computed widths, ``make pnr``
+     - ``top_ecc_inject``, which takes the code word width from the entry
+       layout of the interface and checks each syndrome against it (at 64
+       and 4,096 sets, not at the 512 of the case), ``dir_ecc`` (at the
+       RTL's own widths), ``make pnr``
    * - SR-1
      - An agent sends an atomic to a line it still holds: in counted mode it
        is excluded from the broadcast and keeps a stale S copy, or it owns the
@@ -254,7 +258,8 @@ the specification did not settle.
        three sets. It also found ``RREADY`` held low for an atomic's operand
        beat alone, which the data buffer no longer does, and
        ``top_amo_rready_operand`` aims at that case. In
-       ``top_err_count_saturate`` and ``top_err_count_clear`` it found
+       ``top_err_count_saturate`` and ``top_err_count_clear`` (minimum set
+       only) it found
        ``RREADY`` low with no data flit at all, where the memory port held an
        R beat in error back so that a B error could take the log. An R error
        now always takes the log first and the B waits, and both tests pass.
@@ -280,7 +285,9 @@ the specification did not settle.
      - low
      - "Manukau-HN registers" now says that the injection lasts until the
        way is written again, with no event.
-     - none beyond ``top_ecc_inject``, which does not aim at that window
+     - ``top_ecc_window_overwrite``, whose ReadShared rewrites the faulty
+       way 0 to 11 cycles behind the Evict that freed it, and which requires
+       the fault to be reported by that ReadShared or by nothing
    * - TR-7
      - The interface promised the head of the set-reservation queue the next
        way that frees, while the architecture bound the reservation one
@@ -313,7 +320,8 @@ the specification did not settle.
        in the lookup stage while the table holds a job of its line. A fill
        can take a line every third cycle.
      - ``mkh_amo_job_sva`` in the atomic tests (``top_amo_*``) and the random
-       tests, and ``top_amo_miss_stream`` for the fill rate.
+       tests, and ``top_amo_miss_stream``, which prints the fill rate as
+       information and has no limit on it.
        ``top_amo_copy_behind_queue`` sends fills past a recalled line with a
        long queue, but it passes on the serial job unit as well, because a
        recall asks for its copy only once it heads the line's queue. No test
