@@ -1929,8 +1929,7 @@ runs at the default set only.
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``,
-       and each bounded proof has its depth stated in "Manukau-HN formal
-       proofs"
+       and each bounded proof has its depth stated in "Formal proofs"
      - not yet run on the release commit
    * - Mutants of ``dv/mutants/table.tsv``
      - ``make mutants``
