@@ -1835,7 +1835,7 @@ testbench instantiates the netlist without parameters, and leaves out the
 bound checkers, whose modules the netlist does not contain. Every register
 of the netlist starts unknown.
 
-- ``make gates-pnr`` runs ``top_flows``.
+- ``make gates-pnr`` runs ``top_flows`` and ``top_amo_apb_gates``.
 - ``make gates-pnr-reset`` runs ``top_reset_only``. Its port assertions
   require every control output (valids, credits, AXI valids and readies,
   ``PREADY``, ``PSLVERR`` and ``irq``) to be known and inactive from the
@@ -1853,10 +1853,7 @@ drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
 output is unknown"). No unreset register was planted.
 
 ``top_amo_apb_gates`` reads no internal signal, so that the far-atomic
-engine and the RAS unit run on the netlist too. No make target runs it yet.
-With the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it
-passed on the netlist of ``make synth-pnr`` (not the routed one), 1,532
-cycles after reset.
+engine and the RAS unit run on the netlist too.
 
 Sign-off
 ========
