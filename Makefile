@@ -23,7 +23,7 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-sva coverage coverage-build \
+.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-return formal-sva coverage coverage-build \
   coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr pnr pnr-summary mutants clean
 
 all: ci
@@ -169,7 +169,7 @@ model-%:
 FORMAL_TIMEOUT ?= 1800
 FORMAL_SBY = TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
 
-formal: formal-enc formal-dir formal-slots formal-fill formal-sva
+formal: formal-enc formal-dir formal-slots formal-fill formal-return formal-sva
 
 # The groups run side by side, and the step fails unless the sub-make passes.
 FORMAL_BG := $(BUILD)/formal-bg
@@ -203,6 +203,12 @@ formal-slots:
 formal-fill:
 	$(call step,formal-fill-queue-bmc,$(call FORMAL_SBY,fill_queue_bmc,fill_queue,bmc))
 	$(call step,formal-fill-queue-cover,$(call FORMAL_SBY,fill_queue_cover,fill_queue,cover))
+
+formal-return:
+	$(call step,formal-amo-return-home,$(call FORMAL_SBY,amo_return_home,mutants/amo_read_return,home))
+	$(call step,formal-amo-return-data,$(call FORMAL_SBY,amo_return_data,mutants/amo_read_return,data))
+	$(call step,formal-amo-return-home-cover,$(call FORMAL_SBY,amo_return_home_cover,mutants/amo_read_return,home_cover))
+	$(call step,formal-amo-return-data-cover,$(call FORMAL_SBY,amo_return_data_cover,mutants/amo_read_return,data_cover))
 
 formal-sva:
 	$(call step,formal-sva-1,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 1)

@@ -12,6 +12,8 @@ abc pdr
 job: read_slang -I rtl --top amo_job_base rtl/mkh_find_first.v rtl/mkh_find_first_tree.v rtl/mkh_fifo.v rtl/mkh_amo_job.v amo_job_base.sv
 job: prep -top amo_job_base
 job: flatten
+job: select -assert-count 1 w:u.fill_allowed
+job: cutpoint w:u.fill_allowed
 job: techmap
 job: opt -fast
 job: setundef -anyseq

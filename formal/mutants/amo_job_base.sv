@@ -190,10 +190,25 @@ module amo_job_base (
       .idx  (other_idx)
   );
 
-  // No read data returns before the first beat request. The home buffer and
-  // the data buffer are not shown to hold to this, so the proof stays open.
+  // NO READ DATA BEFORE A READ
+  // Neither buffer returns data before its first accepted read since the
+  // reset, which amo_read_return.sv proves of mkh_amo_exec and mkh_dbuf.
+  reg rd_asked_reg;
+  reg erd_asked_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_asked_reg  <= 1'b0;
+      erd_asked_reg <= 1'b0;
+    end else begin
+      if (m_rd_valid && m_rd_ready) rd_asked_reg <= 1'b1;
+      if (m_erd_valid && m_erd_ready) erd_asked_reg <= 1'b1;
+    end
+  end
+
   always @(*) begin
-    if (!first && !started_reg) assume (!s_rd_valid && !s_erd_valid);
+    if (!first && !rd_asked_reg) assume (!s_rd_valid);
+    if (!first && !erd_asked_reg) assume (!s_erd_valid);
   end
 
   always @(*) begin
