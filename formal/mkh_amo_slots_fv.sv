@@ -145,98 +145,85 @@ module mkh_amo_slots_fv #(
   );
 
   // ABSTRACT TABLE
-  // Lines, states and the number of atomics bound to each line, kept from the
-  // port events alone. An event counts from the cycle after it happens.
-  reg [AMO_LINES-1:0] valid_reg;
-  reg [AMO_LINES-1:0] reserved_reg;
-  reg [AMO_LINES-1:0] leaving_reg;
-  reg [LINE_W-1:0] line_reg[0:AMO_LINES-1];
-  reg [USE_W-1:0] bound_reg[0:AMO_LINES-1];
-  reg vc_home_reg;
-  reg [AMO_LINES-1:0] vc_match_reg;
+  wire [AMO_LINES-1:0] table_valid;
+  wire [AMO_LINES-1:0] table_reserved;
+  wire [AMO_LINES-1:0] table_leaving;
+  wire [AMO_LINES*LINE_W-1:0] table_line;
+  wire [AMO_LINES*USE_W-1:0] table_bound;
+  wire table_vc_home;
+  wire [AMO_LINES-1:0] table_vc_match;
+  wire [AMO_LINES-1:0] table_choosable;
+  wire [AMO_LINES-1:0] probe_vec;
+  wire [AMO_LINES-1:0] job_vec;
+  wire [AMO_LINES-1:0] fill_vec;
+  wire [AMO_LINES-1:0] cand_vec;
+  wire [AMO_LINES-1:0] bound_zero;
+  wire [AMO_LINES-1:0] free_vec;
+  wire [AMO_LINES-1:0] leave_now;
+  wire [AMO_LINES-1:0] closing;
 
-  reg [AMO_LINES-1:0] probe_vec;
-  reg [AMO_LINES-1:0] job_vec;
-  reg [AMO_LINES-1:0] fill_vec;
-  reg [AMO_LINES-1:0] vc_vec;
-  reg [AMO_LINES-1:0] inc_a_vec;
-  reg [AMO_LINES-1:0] inc_b_vec;
-  reg [AMO_LINES-1:0] dec_vec;
-  reg [AMO_LINES-1:0] bound_zero;
+  mkh_amo_slots_model #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) model (
+      .clk            (clk),
+      .rst            (rst),
+      .flush_req      (flush_req),
+      .probe_line     (probe_line),
+      .job_line       (job_line),
+      .vc_valid       (vc_valid),
+      .vc_state       (vc_state),
+      .vc_line        (vc_line),
+      .take_valid     (take_valid),
+      .free_slot      (free_slot),
+      .fill_valid     (fill_valid),
+      .fill_slot      (fill_slot),
+      .fill_line      (fill_line),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .use_inc_a_valid(use_inc_a_valid),
+      .use_inc_a_slot (use_inc_a_slot),
+      .use_inc_b_valid(use_inc_b_valid),
+      .use_inc_b_slot (use_inc_b_slot),
+      .use_dec_valid  (use_dec_valid),
+      .use_dec_slot   (use_dec_slot),
+      .slot_busy      (slot_busy),
+      .cand_line      (cand_line),
+      .table_valid    (table_valid),
+      .table_reserved (table_reserved),
+      .table_leaving  (table_leaving),
+      .table_line     (table_line),
+      .table_bound    (table_bound),
+      .table_vc_home  (table_vc_home),
+      .table_vc_match (table_vc_match),
+      .table_choosable(table_choosable),
+      .table_line_once(),
+      .probe_vec      (probe_vec),
+      .job_vec        (job_vec),
+      .fill_vec       (fill_vec),
+      .cand_vec       (cand_vec),
+      .bound_zero     (bound_zero),
+      .free_vec       (free_vec),
+      .leave_now      (leave_now),
+      .closing        (closing)
+  );
+
+  // LINE VIEW AND BIND ROOM
+  // The slot pair and the candidate read a line by a variable slot number,
+  // which an array does with a plain multiplexer.
+  reg [LINE_W-1:0] line_of[0:AMO_LINES-1];
   reg [AMO_LINES-1:0] bound_room;
-  reg [AMO_LINES-1:0] free_vec;
   integer s;
 
   always @* begin
     for (s = 0; s < AMO_LINES; s = s + 1) begin
-      probe_vec[s] = valid_reg[s] && line_reg[s] == probe_line;
-      job_vec[s] = valid_reg[s] && line_reg[s] == job_line;
-      fill_vec[s] = valid_reg[s] && line_reg[s] == fill_line;
-      vc_vec[s] = valid_reg[s] && line_reg[s] == vc_line;
-      inc_a_vec[s] = use_inc_a_valid && use_inc_a_slot == s;
-      inc_b_vec[s] = use_inc_b_valid && use_inc_b_slot == s;
-      dec_vec[s] = use_dec_valid && use_dec_slot == s;
-      bound_zero[s] = bound_reg[s] == {USE_W{1'b0}};
-      bound_room[s] = bound_reg[s] < NUM_TRK - 2;
-      free_vec[s] = !valid_reg[s] && !reserved_reg[s];
-    end
-  end
-
-  wire [AMO_LINES-1:0] leave_now = vc_home_reg ? (vc_match_reg & ~leaving_reg) : {AMO_LINES{1'b0}};
-  wire [AMO_LINES-1:0] closing = leaving_reg | leave_now;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      valid_reg <= {AMO_LINES{1'b0}};
-      reserved_reg <= {AMO_LINES{1'b0}};
-      leaving_reg <= {AMO_LINES{1'b0}};
-      vc_home_reg <= 1'b0;
-    end else begin
-      vc_home_reg <= vc_valid && vc_state == DIR_HOME;
-      leaving_reg <= leaving_reg | leave_now;
-      if (take_valid) begin
-        reserved_reg[free_slot] <= 1'b1;
-      end
-      if (fill_valid) begin
-        reserved_reg[fill_slot] <= 1'b0;
-        valid_reg[fill_slot] <= 1'b1;
-        leaving_reg[fill_slot] <= 1'b0;
-        line_reg[fill_slot] <= fill_line;
-      end
-      if (release_valid) begin
-        valid_reg[release_slot] <= 1'b0;
-        leaving_reg[release_slot] <= 1'b0;
-      end
-    end
-    vc_match_reg <= vc_vec;
-  end
-
-  always @(posedge clk) begin
-    for (s = 0; s < AMO_LINES; s = s + 1) begin
-      if (rst || (release_valid && release_slot == s)) begin
-        bound_reg[s] <= {USE_W{1'b0}};
-      end else if (fill_valid && fill_slot == s) begin
-        bound_reg[s] <= inc_a_vec[s] + inc_b_vec[s];
-      end else begin
-        bound_reg[s] <= bound_reg[s] + inc_a_vec[s] + inc_b_vec[s] - dec_vec[s];
-      end
-    end
-  end
-
-  // REPLACEMENT CHOICE SEEN A CYCLE LATE
-  // A line may be chosen when it is resident, not leaving, not busy in the issue
-  // stage and has no atomic bound, or under a flush. The candidate is registered.
-  reg [AMO_LINES-1:0] choosable_reg;
-  reg [AMO_LINES-1:0] cand_vec;
-  always @(posedge clk) begin
-    for (s = 0; s < AMO_LINES; s = s + 1) begin
-      choosable_reg[s] <= valid_reg[s] && !closing[s] && !slot_busy[s] && (flush_req || bound_zero[s]);
-    end
-  end
-
-  always @* begin
-    for (s = 0; s < AMO_LINES; s = s + 1) begin
-      cand_vec[s] = choosable_reg[s] && line_reg[s] == cand_line;
+      line_of[s] = table_line[s*LINE_W+:LINE_W];
+      bound_room[s] = table_bound[s*USE_W+:USE_W] < NUM_TRK - 2;
     end
   end
 
@@ -252,8 +239,8 @@ module mkh_amo_slots_fv #(
   wire ok_probe_miss = probe_hit || flush_req || !(|(probe_vec & ~closing));
   wire ok_job = job_hit == (|job_vec) && (!job_hit || job_vec[job_slot]);
   wire ok_free = free_any == (|free_vec) && (!free_any || free_vec[free_slot]);
-  wire ok_states = slot_valid == valid_reg && slot_leaving == leaving_reg &&
-      reserved_any == (|reserved_reg) && leaving_any == (|leaving_reg) && leave_start == vc_home_reg;
+  wire ok_states = slot_valid == table_valid && slot_leaving == table_leaving &&
+      reserved_any == (|table_reserved) && leaving_any == (|table_leaving) && leave_start == table_vc_home;
   wire ok_cand = !cand_valid || (|cand_vec);
   wire ok_free_drops = &(~(valid_past_reg & ~slot_valid) | slot_drop);
 
@@ -287,10 +274,10 @@ module mkh_amo_slots_fv #(
   wire seen_cand = cand_valid;
   wire seen_leave = |leave_now;
   wire seen_drop_release = |(valid_past_reg & ~slot_valid);
-  wire seen_two_lines = valid_reg[0] && valid_reg[1];
-  wire seen_two_taken = reserved_reg[0] && reserved_reg[1];
-  wire seen_fill_passes = fill_valid && fill_slot == 1 && reserved_reg[0];
-  wire seen_release_taken = release_valid && (|reserved_reg);
+  wire seen_two_lines = table_valid[0] && table_valid[1];
+  wire seen_two_taken = table_reserved[0] && table_reserved[1];
+  wire seen_fill_passes = fill_valid && fill_slot == 1 && table_reserved[0];
+  wire seen_release_taken = release_valid && (|table_reserved);
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -302,15 +289,15 @@ module mkh_amo_slots_fv #(
       // a fill takes a line only while one is free, and any number of takes may be open
       assume (!take_valid || free_any);
       // a fill writes a line that was taken and not yet filled, with a line no slot holds
-      assume (!fill_valid || (reserved_reg[fill_slot] && !(|fill_vec)));
+      assume (!fill_valid || (table_reserved[fill_slot] && !(|fill_vec)));
       // a copy and release names a resident line, in a cycle with no fill
-      assume (!release_valid || (valid_reg[release_slot] && !fill_valid));
+      assume (!release_valid || (table_valid[release_slot] && !fill_valid));
       // admission binds to a probe hit, and the job unit to a job hit or to its fill
-      assume (!use_inc_a_valid || (valid_reg[use_inc_a_slot] && bound_room[use_inc_a_slot]));
-      assume (!use_inc_b_valid || ((valid_reg[use_inc_b_slot] ||
+      assume (!use_inc_a_valid || (table_valid[use_inc_a_slot] && bound_room[use_inc_a_slot]));
+      assume (!use_inc_b_valid || ((table_valid[use_inc_b_slot] ||
           (fill_valid && fill_slot == use_inc_b_slot)) && bound_room[use_inc_b_slot]));
       // an issue is of an atomic bound to its line
-      assume (!use_dec_valid || (valid_reg[use_dec_slot] && !bound_zero[use_dec_slot]));
+      assume (!use_dec_valid || (table_valid[use_dec_slot] && !bound_zero[use_dec_slot]));
     end
   end
 
@@ -342,11 +329,11 @@ module mkh_amo_slots_fv #(
 `ifdef PAIR
   always @* begin
     if (checking) begin
-      assert (dut.valid_reg == valid_reg && dut.reserved_reg == reserved_reg);
-      assert (!(valid_reg[watch_a_reg] && reserved_reg[watch_a_reg]));
-      assert (!(valid_reg[watch_b_reg] && reserved_reg[watch_b_reg]));
-      assert (!valid_reg[watch_a_reg] || dut.line_reg[watch_a_reg] == line_reg[watch_a_reg]);
-      assert (!valid_reg[watch_b_reg] || dut.line_reg[watch_b_reg] == line_reg[watch_b_reg]);
+      assert (dut.valid_reg == table_valid && dut.reserved_reg == table_reserved);
+      assert (!(table_valid[watch_a_reg] && table_reserved[watch_a_reg]));
+      assert (!(table_valid[watch_b_reg] && table_reserved[watch_b_reg]));
+      assert (!table_valid[watch_a_reg] || dut.line_reg[watch_a_reg] == line_of[watch_a_reg]);
+      assert (!table_valid[watch_b_reg] || dut.line_reg[watch_b_reg] == line_of[watch_b_reg]);
     end
   end
 `elsif LEMMAS
@@ -357,24 +344,24 @@ module mkh_amo_slots_fv #(
   always @* begin
     if (checking) begin
       for (s = 0; s < AMO_LINES; s = s + 1) begin
-        assert (dut.reserved_reg[s] == reserved_reg[s]);
-        assert (!valid_reg[s] || dut.line_reg[s] == line_reg[s]);
-        assert (!(valid_reg[s] && reserved_reg[s]));
-        assert (!valid_reg[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
+        assert (dut.reserved_reg[s] == table_reserved[s]);
+        assert (!table_valid[s] || dut.line_reg[s] == table_line[s*LINE_W+:LINE_W]);
+        assert (!(table_valid[s] && table_reserved[s]));
+        assert (!table_valid[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
             + (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)
-            - (dut.use_dec_valid_reg && dut.use_dec_slot_reg == s) == bound_reg[s]);
-        assert (!valid_reg[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
+            - (dut.use_dec_valid_reg && dut.use_dec_slot_reg == s) == table_bound[s*USE_W+:USE_W]);
+        assert (!table_valid[s] || dut.use_reg[s] + (dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s)
             + (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)
             >= (dut.use_dec_valid_reg && dut.use_dec_slot_reg == s));
-        assert (bound_reg[s] < NUM_TRK);
+        assert (table_bound[s*USE_W+:USE_W] < NUM_TRK);
         assert (dut.use_coming[s] == ((dut.use_inc_a_valid_reg && dut.use_inc_a_slot_reg == s) ||
             (dut.use_inc_b_valid_reg && dut.use_inc_b_slot_reg == s)));
-        assert (!vc_home_reg || dut.vc_match_reg[s] == vc_match_reg[s]);
-        assert (!vc_home_reg || !(vc_match_reg[s] && reserved_reg[s]));
+        assert (!table_vc_home || dut.vc_match_reg[s] == table_vc_match[s]);
+        assert (!table_vc_home || !(table_vc_match[s] && table_reserved[s]));
       end
-      assert (dut.vc_home_reg == vc_home_reg);
+      assert (dut.vc_home_reg == table_vc_home);
       assert (dut.probe_match == probe_vec && dut.job_match == job_vec);
-      assert (!cand_valid || (choosable_reg[cand_slot_reg] && line_reg[cand_slot_reg] == cand_line));
+      assert (!cand_valid || (table_choosable[cand_slot_reg] && line_of[cand_slot_reg] == cand_line));
     end
   end
 `endif

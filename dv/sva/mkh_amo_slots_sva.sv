@@ -45,8 +45,6 @@ module mkh_amo_slots_sva #(
 );
   `include "mkh_defs.vh"
 
-  localparam USE_W = TRK_W + 1;
-
   input wire clk;
   input wire rst;
   input wire flush_req;
@@ -84,88 +82,70 @@ module mkh_amo_slots_sva #(
   input wire reserved_any;
 
   // ABSTRACT TABLE
-  // Lines and bound atomics kept from the port events. An event counts from the
-  // cycle after it.
-  reg [AMO_LINES-1:0] valid_reg;
-  reg [AMO_LINES-1:0] reserved_reg;
-  reg [AMO_LINES-1:0] leaving_reg;
-  reg [LINE_W-1:0] line_reg[0:AMO_LINES-1];
-  reg [USE_W-1:0] bound_reg[0:AMO_LINES-1];
-  reg vc_home_reg;
-  reg [AMO_LINES-1:0] vc_match_reg;
-  reg [AMO_LINES-1:0] choosable_reg;
+  wire [AMO_LINES-1:0] table_valid;
+  wire [AMO_LINES-1:0] table_reserved;
+  wire [AMO_LINES-1:0] table_leaving;
+  wire table_vc_home;
+  wire line_once;
+  wire [AMO_LINES-1:0] probe_vec;
+  wire [AMO_LINES-1:0] job_vec;
+  wire [AMO_LINES-1:0] fill_vec;
+  wire [AMO_LINES-1:0] cand_vec;
+  wire [AMO_LINES-1:0] bound_zero;
+  wire [AMO_LINES-1:0] free_vec;
+  wire [AMO_LINES-1:0] leave_now;
+  wire [AMO_LINES-1:0] closing;
 
-  reg [AMO_LINES-1:0] probe_vec;
-  reg [AMO_LINES-1:0] job_vec;
-  reg [AMO_LINES-1:0] fill_vec;
-  reg [AMO_LINES-1:0] vc_vec;
-  reg [AMO_LINES-1:0] cand_vec;
-  reg [AMO_LINES-1:0] bound_zero;
-  reg [AMO_LINES-1:0] free_vec;
-  reg line_once;
-  integer s;
-  integer other;
-
-  always @(*) begin
-    line_once = 1'b1;
-    for (s = 0; s < AMO_LINES; s = s + 1) begin
-      probe_vec[s] = valid_reg[s] && (line_reg[s] == probe_line);
-      job_vec[s] = valid_reg[s] && (line_reg[s] == job_line);
-      fill_vec[s] = valid_reg[s] && (line_reg[s] == fill_line);
-      vc_vec[s] = valid_reg[s] && (line_reg[s] == vc_line);
-      cand_vec[s] = choosable_reg[s] && (line_reg[s] == cand_line);
-      bound_zero[s] = bound_reg[s] == {USE_W{1'b0}};
-      free_vec[s] = !valid_reg[s] && !reserved_reg[s];
-      for (other = s + 1; other < AMO_LINES; other = other + 1) begin
-        if (valid_reg[s] && valid_reg[other] && (line_reg[s] == line_reg[other])) line_once = 1'b0;
-      end
-    end
-  end
-
-  wire [AMO_LINES-1:0] leave_now = vc_home_reg ? (vc_match_reg & ~leaving_reg) : {AMO_LINES{1'b0}};
-  wire [AMO_LINES-1:0] closing = leaving_reg | leave_now;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      valid_reg <= {AMO_LINES{1'b0}};
-      reserved_reg <= {AMO_LINES{1'b0}};
-      leaving_reg <= {AMO_LINES{1'b0}};
-      vc_home_reg <= 1'b0;
-    end else begin
-      vc_home_reg <= vc_valid && (vc_state == DIR_HOME);
-      leaving_reg <= leaving_reg | leave_now;
-      if (take_valid) begin
-        reserved_reg[free_slot] <= 1'b1;
-      end
-      if (fill_valid) begin
-        reserved_reg[fill_slot] <= 1'b0;
-        valid_reg[fill_slot] <= 1'b1;
-        leaving_reg[fill_slot] <= 1'b0;
-        line_reg[fill_slot] <= fill_line;
-      end
-      if (release_valid) begin
-        valid_reg[release_slot] <= 1'b0;
-        leaving_reg[release_slot] <= 1'b0;
-      end
-    end
-    vc_match_reg <= vc_vec;
-  end
-
-  always @(posedge clk) begin
-    for (s = 0; s < AMO_LINES; s = s + 1) begin
-      if (rst || (release_valid && (release_slot == s))) begin
-        bound_reg[s] <= {USE_W{1'b0}};
-      end else if (fill_valid && (fill_slot == s)) begin
-        bound_reg[s] <= USE_W'(use_inc_a_valid && (use_inc_a_slot == s))
-            + USE_W'(use_inc_b_valid && (use_inc_b_slot == s));
-      end else begin
-        bound_reg[s] <= bound_reg[s] + USE_W'(use_inc_a_valid && (use_inc_a_slot == s))
-            + USE_W'(use_inc_b_valid && (use_inc_b_slot == s))
-            - USE_W'(use_dec_valid && (use_dec_slot == s));
-      end
-      choosable_reg[s] <= valid_reg[s] && !closing[s] && !slot_busy[s] && (flush_req || bound_zero[s]);
-    end
-  end
+  mkh_amo_slots_model #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_model (
+      .clk            (clk),
+      .rst            (rst),
+      .flush_req      (flush_req),
+      .probe_line     (probe_line),
+      .job_line       (job_line),
+      .vc_valid       (vc_valid),
+      .vc_state       (vc_state),
+      .vc_line        (vc_line),
+      .take_valid     (take_valid),
+      .free_slot      (free_slot),
+      .fill_valid     (fill_valid),
+      .fill_slot      (fill_slot),
+      .fill_line      (fill_line),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .use_inc_a_valid(use_inc_a_valid),
+      .use_inc_a_slot (use_inc_a_slot),
+      .use_inc_b_valid(use_inc_b_valid),
+      .use_inc_b_slot (use_inc_b_slot),
+      .use_dec_valid  (use_dec_valid),
+      .use_dec_slot   (use_dec_slot),
+      .slot_busy      (slot_busy),
+      .cand_line      (cand_line),
+      .table_valid    (table_valid),
+      .table_reserved (table_reserved),
+      .table_leaving  (table_leaving),
+      .table_line     (),
+      .table_bound    (),
+      .table_vc_home  (table_vc_home),
+      .table_vc_match (),
+      .table_choosable(),
+      .table_line_once(line_once),
+      .probe_vec      (probe_vec),
+      .job_vec        (job_vec),
+      .fill_vec       (fill_vec),
+      .cand_vec       (cand_vec),
+      .bound_zero     (bound_zero),
+      .free_vec       (free_vec),
+      .leave_now      (leave_now),
+      .closing        (closing)
+  );
 
   // RESIDENT LINES
   // A line sits in one slot at most, and the CAM answers from that slot.
@@ -173,8 +153,8 @@ module mkh_amo_slots_sva #(
   assert property (@(posedge clk) disable iff (rst) line_once);
   a_slots_state :
   assert property (@(posedge clk) disable iff (rst)
-      slot_valid == valid_reg && slot_leaving == leaving_reg && leave_start == vc_home_reg
-      && leaving_any == |leaving_reg && reserved_any == |reserved_reg);
+      slot_valid == table_valid && slot_leaving == table_leaving && leave_start == table_vc_home
+      && leaving_any == |table_leaving && reserved_any == |table_reserved);
   a_slots_probe_hit :
   assert property (@(posedge clk) disable iff (rst)
       probe_hit |-> probe_vec[probe_slot] && !closing[probe_slot] && !flush_req);
@@ -200,17 +180,17 @@ module mkh_amo_slots_sva #(
   a_slots_take_free :
   assert property (@(posedge clk) disable iff (rst) take_valid |-> free_any);
   a_slots_fill_taken :
-  assert property (@(posedge clk) disable iff (rst) fill_valid |-> reserved_reg[fill_slot] && !(|fill_vec));
+  assert property (@(posedge clk) disable iff (rst) fill_valid |-> table_reserved[fill_slot] && !(|fill_vec));
   a_slots_release_resident :
-  assert property (@(posedge clk) disable iff (rst) release_valid |-> valid_reg[release_slot] && !fill_valid);
+  assert property (@(posedge clk) disable iff (rst) release_valid |-> table_valid[release_slot] && !fill_valid);
   a_slots_bind_probe_resident :
-  assert property (@(posedge clk) disable iff (rst) use_inc_a_valid |-> valid_reg[use_inc_a_slot]);
+  assert property (@(posedge clk) disable iff (rst) use_inc_a_valid |-> table_valid[use_inc_a_slot]);
   a_slots_bind_job_resident :
   assert property (@(posedge clk) disable iff (rst)
-      use_inc_b_valid |-> valid_reg[use_inc_b_slot] || (fill_valid && (fill_slot == use_inc_b_slot)));
+      use_inc_b_valid |-> table_valid[use_inc_b_slot] || (fill_valid && (fill_slot == use_inc_b_slot)));
   a_slots_issue_bound :
   assert property (@(posedge clk) disable iff (rst)
-      use_dec_valid |-> valid_reg[use_dec_slot] && !bound_zero[use_dec_slot]);
+      use_dec_valid |-> table_valid[use_dec_slot] && !bound_zero[use_dec_slot]);
 
   c_slots_cand :
   cover property (@(posedge clk) disable iff (rst) cand_valid);

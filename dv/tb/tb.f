@@ -12,6 +12,7 @@ dv/sva/mkh_amo_flow_sva.sv
 dv/sva/mkh_amo_issue_sva.sv
 dv/sva/mkh_amo_job_sva.sv
 dv/sva/mkh_amo_line_sva.sv
+dv/sva/mkh_amo_slots_model.sv
 dv/sva/mkh_amo_slots_sva.sv
 dv/sva/mkh_amo_slots_refuse_sva.sv
 dv/sva/mkh_amo_sva.sv
