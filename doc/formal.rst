@@ -72,17 +72,27 @@ Results
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof of ``a_line_once``, passes
-     - 8 s
+     - 3 min 27 s
    * - ``amo_slots.sby prove``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof, passes
-     - 41 s
+     - 15 min 0 s
    * - ``amo_slots.sby cover``
      - home buffer line table
      - smtbmc yices, depth 8
      - all 7 cover points reached by step 4
-     - 14 s
+     - 3 min 26 s
+   * - ``mutants/amo_read_return.sby home``, ``data``
+     - home buffer and data buffer read returns
+     - abc pdr
+     - full proof, passes
+     - 9 s and 10 s
+   * - ``mutants/amo_read_return.sby home_cover``, ``data_cover``
+     - home buffer and data buffer read returns
+     - smtbmc yices, depth 8
+     - a return reached at step 3 and step 4
+     - 12 s and 20 s
    * - ``fill_queue.sby bmc``
      - fill queue, 4 trackers
      - abc bmc3
@@ -113,9 +123,14 @@ agents, busy ways, victim tracker states and set-queue answers.
 
 Run times are wall times on the shared machine (8 cores). The encoder,
 directory and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
-formal-sva`` at a load average of 80 to 110. The line table and fill queue
-rows come from ``make formal-slots`` and ``make formal-fill``, rerun after
-the job unit became a pipeline, at a load average of 2 to 60. A sequential
+formal-sva`` at a load average of 80 to 110. The fill queue rows come from
+``make formal-fill``, rerun after the job unit became a pipeline, at a load
+average of 2 to 60. The line table rows come from ``make formal-slots``,
+rerun after the abstract table became a module of its own, and the
+read-return rows from ``make formal-return``, both at a load average of 55
+to 88. At that load the table jobs got about a tenth of a core. The
+``prove`` job used 101 s of processor time, and the same job before the
+change used 91 s at the same load (639 s of wall time). A sequential
 ``make formal`` needs the sum of the jobs, well past five minutes, most of
 it in the directory's bounded job.
 
@@ -343,6 +358,16 @@ The checker ``mkh_amo_slots_sva`` states every property below again as a
 concurrent assertion (with the prefix ``a_slots_``) and asserts the same
 promises, so a top-level test fails if the engine breaks one of them.
 
+The abstract table is written once, as the module ``mkh_amo_slots_model``
+in ``dv/sva/mkh_amo_slots_model.sv``. The harness and the checker both
+instantiate it, so the proof and the top-level tests compare the design
+against the same table. It holds the table's registers and the vectors the
+properties read (probe, job, fill and candidate matches, free slots, lines
+with no atomic bound and the lines that start to leave). The testbench file
+list and ``amo_slots.sby`` both read it. The harness keeps only what the
+proof needs beyond the table, which is the room left for binds, the slot
+pair of the ``pair`` job and the lemmas.
+
 .. list-table::
    :header-rows: 1
 
@@ -493,15 +518,15 @@ What the proofs leave out
 Running
 =======
 
-``make formal`` runs the four job files and the random testbench, in the
-groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill`` and
-``formal-sva``, which ``make -j`` runs side by side. Each job writes its work
-folder below ``build/formal/`` and fails when it has no result after
-``FORMAL_TIMEOUT`` seconds (1,800 by default). A failing job leaves its
-counterexample there as a VCD file, except the abc jobs, whose traces cannot
-be mapped back through the memory mapping of their scripts. Their
-counterexamples are found again with the smtbmc cover or a bounded run of
-the same harness.
+``make formal`` runs the five job files and the random testbench, in the
+groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill``,
+``formal-return`` and ``formal-sva``, which ``make -j`` runs side by side.
+Each job writes its work folder below ``build/formal/`` and fails when it
+has no result after ``FORMAL_TIMEOUT`` seconds (1,800 by default). A
+failing job leaves its counterexample there as a VCD file, except the abc
+jobs whose scripts map memories, because their traces cannot be mapped back
+through that step. Their counterexamples are found again with the smtbmc
+cover or a bounded run of the same harness.
 
 The checkers ``mkh_amo_slots_sva`` and ``mkh_fill_queue_order_sva`` run in
 every top-level test. We ran ``top_amo_random`` (default set, seeds 1 and 6,
@@ -511,14 +536,24 @@ fill queue holds a fill in ``top_amo_replace`` but never in
 ``top_amo_random`` at the default set, which we checked by making one
 property fail whenever a fill is queued.
 
+Since the abstract table became a module of its own, we ran the 29
+``top_amo_`` lines of ``dv/regress.list`` at the default set and
+``top_amo_random``, ``top_amo_replace`` and ``top_amo_copy_behind_queue``
+at the minimum and maximum sets, with ``top_amo_recall_queued`` at the
+minimum set. All 36 pass in the simulator. In a copy of the table module
+that no longer marks a slot reserved on a take, ``top_amo_ops`` at the
+minimum set fails ``a_slots_state``, so the checker reads the shared table.
+Verilator 5.052 accepts the testbench with it (``--lint-only`` with the
+coverage build's warning options). We did not run ``make coverage``.
+
 Equivalent mutants
 ==================
 
-Four mutants of the mutation run survive every test. We try to prove them
+Five mutants of the mutation run survive every test. We try to prove them
 equivalent to the design instead of killing them with a new test. The
-proofs are SymbiYosys miters rather than eqy or mcy runs, because three of them
+proofs are SymbiYosys jobs rather than eqy or mcy runs, because four of them
 need an assumption about the unit's environment, which eqy's partitioned
-checks cannot take. All four close.
+checks cannot take. All five close.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +573,9 @@ checks cannot take. All four close.
    * - M71
      - ``mkh_trk_oarb.v``, high-class index of a one-class stage
      - ``idx_hi = {IDX_W{1'b0}}`` becomes all ones
+   * - M60
+     - ``mkh_amo_job.v``, reset branch of the beat requests
+     - ``next_base_reg <= {JOB_ENTRY_W{1'b0}}`` becomes all ones
 
 ``formal/mutants/make_mutants.py`` writes each mutant as a renamed copy of its
 file below ``build/mutproof/src``, and stops if the original line is not found
@@ -567,7 +605,9 @@ a full proof. The unit miters run at this size:
      - 14
 
 The directory proofs that justify the assumptions run at 4 sets and 2 ways,
-like the rest of this document, with the other values above.
+like the rest of this document, with the other values above. The M60 jobs
+set NUM_PTRS to 1, which none of their units reads. M60 has no miter, as
+its section explains.
 
 Why the mutants are unseen
 ==========================
@@ -668,6 +708,65 @@ original and the mutant with ``req_hi`` tied the same way, with the pick stage
 off (``direct``) and on (``staged``, and ``wide`` at 64 requesters). With
 ``req_hi`` left free, pdr finds a counterexample at step 1.
 
+M60 resets the round-robin base of the job unit's beat pick
+(``next_base_reg``) to the last table entry instead of the first. The base
+is read only in a cycle in which a job starts its beats (``cur_start``),
+and that start loads it with one past the picked entry. The mutant and the
+design therefore agree until the first start after a reset, and from then
+on if both make the same first pick. That pick sees a single ready entry
+for these reasons:
+
+- A copy or merge enters the job table only on a job hit, and the line
+  table reports no hit before its first fill after a reset. The first
+  entry is therefore a fill.
+- A fill is ready as soon as it is in the table, and with no job running
+  the pick starts in the next cycle, before a second entry can arrive.
+- No entry is moved or drained before the first start, provided that no
+  read data arrives unasked. In the counterexample that pdr finds without
+  this assumption, data buffer beats that nobody asked for mark entries as
+  moved. Their drains report fills that no fill job made, the line table
+  may then hit, and two ready entries meet the first start.
+
+``amo_job_base.sby job`` runs the unmodified job unit with a second
+round-robin pick beside it whose base is all ones, and asserts that the two
+picks agree at the first start after every reset. With the argument above
+this proves M60 equal to the design at every port. The job rests on two
+assumptions, each proved by a job of its own on the unit that drives the
+signal:
+
+- No job hit before the first fill after a reset (``amo_job_base.sby
+  slots`` on ``mkh_amo_slots``).
+- Neither buffer returns read data before its first accepted read after a
+  reset (``amo_read_return.sby home`` on ``mkh_amo_exec``, which holds the
+  home buffer and its read pipeline, and ``amo_read_return.sby data`` on
+  ``mkh_dbuf``).
+
+The read-return assumption is written on the nets between the job unit and
+the buffers. The job harness counts a read as accepted when the job unit's
+``m_rd_valid`` and ``m_rd_ready`` (or ``m_erd_valid`` and ``m_erd_ready``)
+are both high, and the buffer harnesses assert the same expression on the
+buffer's own request and return ports. ``mkh_amo`` connects the home
+buffer's read port to the job unit alone, and ``mkh_home`` connects the data
+buffer's engine read port to the engine alone, with one reset for all
+three units. That connection is read from the RTL. The first form of the
+assumption tied the silence of both buffers to the job unit's first beat
+start, an internal event that the buffers cannot see. The form used now
+is weaker, and the job proof passes with it.
+
+The job task cuts the fill queue off the rest of the unit. ``fill_allowed``,
+the queue's only output into the request pick, is a free input (yosys
+``cutpoint``), so the proof holds for any fill queue and survives changes to
+the order in which waiting fills join it. The script fails if that net is
+not found. The harness reads ``cur_start``, ``entry_ready`` and ``next_idx``
+of the unit.
+
+Without the read-return assumption, pdr finds that counterexample for the
+job task in 10 steps. Each buffer proof fails, as it must, on a copy of its
+unit with one planted change: the home buffer's output stage valid on every
+cycle, and the data buffer's engine output queue filled by every RAM read.
+The cover tasks reach a return at step 3 (home buffer) and step 4 (data
+buffer).
+
 Results
 -------
 
@@ -729,6 +828,27 @@ Results
      - abc pdr
      - full proof, passes
      - 3 s, 4 s and 17 s
+   * - ``amo_job_base.sby job``
+     - M60 first beat pick is the same for both bases, given no hit before
+       the first fill and no unasked read data
+     - abc pdr
+     - full proof, passes
+     - 46 s
+   * - ``amo_job_base.sby slots``
+     - no job hit before the first fill after a reset
+     - abc pdr
+     - full proof, passes
+     - 3 min 3 s
+   * - ``amo_read_return.sby home``, ``data``
+     - no read data from either buffer before its first accepted read
+     - abc pdr
+     - full proof, passes
+     - 7 s and 18 s
+
+The M60 rows are wall times of ``dv/mutants/run.sh`` on a table that holds
+only M60, which runs the row as ``make mutants`` does. The mutant survived
+``top_amo_miss_flows`` at the minimum set and all four jobs passed, at a
+load average of 75 to 88 on the shared machine.
 
 Running
 -------
@@ -754,7 +874,14 @@ The jobs run from the repository root and write their work folders below
    sby -f -d build/mutproof/oarb_one_class_direct formal/mutants/oarb_one_class.sby direct
    sby -f -d build/mutproof/oarb_one_class_staged formal/mutants/oarb_one_class.sby staged
    sby -f -d build/mutproof/oarb_one_class_wide formal/mutants/oarb_one_class.sby wide
+   sby -f -d build/mutproof/amo_job_base_job formal/mutants/amo_job_base.sby job
+   sby -f -d build/mutproof/amo_job_base_slots formal/mutants/amo_job_base.sby slots
+   sby -f -d build/mutproof/amo_return_home formal/mutants/amo_read_return.sby home
+   sby -f -d build/mutproof/amo_return_data formal/mutants/amo_read_return.sby data
 
 ``formal/mutants/run.sh`` runs all of them but the pdr job on ``ptr_slot``,
-which does not finish. Yosys's abc can hang with a long ``TMPDIR``, so the
+which does not finish, and the four M60 jobs, which it does not list.
+``make formal-return`` (part of ``make formal``) runs the two read-return
+proofs and their cover tasks, and ``make mutants`` runs all four M60 jobs
+through ``dv/mutants/proved.tsv``. Yosys's abc can hang with a long ``TMPDIR``, so the
 script sets it to ``/tmp``.

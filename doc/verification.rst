@@ -1710,7 +1710,8 @@ The results were:
      - killed by ``top_amo_miss_flows`` (minimum set)
    * - M60
      - ``mkh_amo_job.v``
-     - open, listed in ``dv/mutants/open.tsv``
+     - proved equivalent (``amo_job_base.sby`` and ``amo_read_return.sby``,
+       see "Manukau-HN formal proofs", Equivalent mutants)
    * - M61
      - ``mkh_amo_job.v``
      - killed by ``top_amo_copy_behind_queue`` (minimum set)
@@ -1743,16 +1744,18 @@ Four of them survived their first tests. We handled them as follows:
   one-class instance ties its high requests to zero, so the index is never
   read, and a miter proves the stage equal to the original at its ports.
 - M60 resets the beat pick's round-robin base to the last entry. It survived
-  all 35 of those tests. The first table entry after a reset should always be
-  a fill, which is ready at once, so the first pick sees one request and the
-  base cannot matter. The property job
-  ``formal/mutants/amo_job_base.sby`` shows this, but only under an
-  assumption that no read data returns before the first beat request, which
-  is not yet proved for the home buffer and the data buffer. Without that
-  assumption pdr returns a counterexample with unrequested read data. Its
-  ``slots`` task proves the other assumption, that the line table reports
-  no hit before its first fill. The row stays open until the read-return
-  assumption is proved.
+  all 35 of those tests. The first table entry after a reset is always a
+  fill, which is ready at once, so the first pick sees one request and the
+  base cannot matter. ``formal/mutants/amo_job_base.sby`` proves this with
+  two assumptions, and each is proved of the unit that drives it. Its
+  ``slots`` task shows that the line table reports no hit before its first
+  fill, and ``formal/mutants/amo_read_return.sby`` shows that the home
+  buffer (``mkh_amo_exec``) and the data buffer (``mkh_dbuf``) return no
+  read data before their first accepted read. Without the second
+  assumption pdr returns a counterexample with unrequested read data. The
+  row is listed in ``dv/mutants/proved.tsv``, so ``make mutants`` runs these
+  four jobs when the mutant survives its test and counts the row as proved
+  only if all of them pass.
 - M67 sets the ``htxn`` field of admission responses to all ones. The
   interface gives that field no meaning in RetryAck, CreditGrant and request
   errors, so a test written from it must not check the value, and the ports
