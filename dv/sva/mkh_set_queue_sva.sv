@@ -53,10 +53,28 @@ module mkh_set_queue_sva #(
       && (res_bounce_why != BNC_VICTIM_MATCH);
 
   // QUEUE MODEL
-  // Queue membership and join cycle of every tracker, kept from the lookup results alone.
+  // Queue membership, join cycle and set of every tracker, kept from the lookup results
+  // alone. ahead and behind count the waiters of the same set that joined before and
+  // after, and passed counts the lookups accepted from that queue since the join.
   reg [NUM_TRK-1:0] waiting;
   longint cycle;
   longint join_cycle[NUM_TRK];
+  reg [SET_W-1:0] join_set[NUM_TRK];
+  int ahead[NUM_TRK];
+  int ahead_at_join[NUM_TRK];
+  int behind[NUM_TRK];
+  int passed[NUM_TRK];
+  int res_set_count;
+  wire res_waits = waiting[res_trk];
+  wire model_join = lookup_join && !res_waits;
+  wire model_leave = lookup_ok && res_waits;
+
+  always @* begin
+    res_set_count = 0;
+    for (int u = 0; u < NUM_TRK; u++) begin
+      if (waiting[u] && join_set[u] == res_set) res_set_count++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -64,9 +82,24 @@ module mkh_set_queue_sva #(
       cycle   <= 0;
     end else begin
       cycle <= cycle + 1;
-      if (lookup_join && !waiting[res_trk]) begin
-        waiting[res_trk]    <= 1'b1;
-        join_cycle[res_trk] <= cycle;
+      for (int u = 0; u < NUM_TRK; u++) begin
+        if (waiting[u] && (u != int'(res_trk)) && (join_set[u] == res_set)) begin
+          if (model_join) behind[u] <= behind[u] + 1;
+          if (model_leave) begin
+            passed[u] <= passed[u] + 1;
+            if (join_cycle[res_trk] < join_cycle[u]) ahead[u] <= ahead[u] - 1;
+            else behind[u] <= behind[u] - 1;
+          end
+        end
+      end
+      if (model_join) begin
+        waiting[res_trk]       <= 1'b1;
+        join_cycle[res_trk]    <= cycle;
+        join_set[res_trk]      <= res_set;
+        ahead[res_trk]         <= res_set_count;
+        ahead_at_join[res_trk] <= res_set_count;
+        behind[res_trk]        <= 0;
+        passed[res_trk]        <= 0;
       end
       if (lookup_ok) waiting[res_trk] <= 1'b0;
     end
@@ -91,6 +124,12 @@ module mkh_set_queue_sva #(
   a_set_wait_model :
   assert property (@(posedge clk) disable iff (rst) set_wait == waiting);
 
+  // A lookup that claims a way of a set with waiters comes from the head of that queue.
+  a_set_claim_head :
+  assert property (@(posedge clk) disable iff (rst)
+      lookup_claim && (res_set_count != 0) |-> res_waits && (ahead[res_trk] == 0)
+      && (join_set[res_trk] == res_set));
+
   // PER TRACKER
   wire [NUM_REQ_TRK-1:0] claim_over_wait;
 
@@ -99,9 +138,35 @@ module mkh_set_queue_sva #(
     for (t = 0; t < NUM_REQ_TRK; t = t + 1) begin : g_trk_check
       localparam [TRK_W-1:0] TRK = t;
       wire head = g_trk[t].u_entry.set_head;
+      wire chained = g_trk[t].u_entry.set_chained_reg;
+      wire succ = g_trk[t].u_entry.set_succ_reg;
+      wire [TRK_W-1:0] pred = g_trk[t].u_entry.set_pred_reg;
+      wire [SET_W-1:0] own_set = line[t*LINE_W+LINE_SET_LSB+:SET_W];
 
       a_set_wait_busy :
       assert property (@(posedge clk) disable iff (rst) set_wait[t] |-> busy[t]);
+
+      a_set_same_set :
+      assert property (@(posedge clk) disable iff (rst) waiting[t] |-> own_set == join_set[t]);
+
+      // The head is the oldest waiter of its set, and every other waiter links to the
+      // waiter just ahead of it, so each set has one chain without a cycle.
+      a_set_head_oldest :
+      assert property (@(posedge clk) disable iff (rst) head == (waiting[t] && (ahead[t] == 0)));
+      a_set_link_ahead :
+      assert property (@(posedge clk) disable iff (rst)
+          waiting[t] && (ahead[t] != 0) |-> chained && waiting[pred]
+          && (join_set[pred] == join_set[t]) && (join_cycle[pred] < join_cycle[t])
+          && (ahead[pred] == ahead[t] - 1));
+      a_set_tail_youngest :
+      assert property (@(posedge clk) disable iff (rst) waiting[t] |-> succ == (behind[t] != 0));
+
+      // A waiter heads its queue after exactly as many acceptances from that queue as
+      // it had waiters ahead when it joined, at most one per other request tracker.
+      a_set_served :
+      assert property (@(posedge clk) disable iff (rst)
+          waiting[t] |-> (ahead[t] + passed[t] == ahead_at_join[t])
+          && (ahead_at_join[t] <= NUM_REQ_TRK - 1));
 
       // Only the head of a queue has its lookup accepted.
       a_set_accept_head :
@@ -129,6 +194,8 @@ module mkh_set_queue_sva #(
   cover property (@(posedge clk) disable iff (rst) |claim_over_wait);
   c_set_head_accepted :
   cover property (@(posedge clk) disable iff (rst) lookup_claim && set_wait[res_trk]);
+  c_set_three_waiters :
+  cover property (@(posedge clk) disable iff (rst) model_join && (res_set_count >= 2));
 
 endmodule
 
