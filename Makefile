@@ -23,8 +23,9 @@ define step
 	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-sva coverage coverage-build \
-  coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr pnr pnr-summary mutants clean
+.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-setq formal-sva \
+  coverage coverage-build coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr \
+  pnr pnr-summary mutants clean
 
 all: ci
 
@@ -169,7 +170,7 @@ model-%:
 FORMAL_TIMEOUT ?= 1800
 FORMAL_SBY = TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
 
-formal: formal-enc formal-dir formal-slots formal-fill formal-sva
+formal: formal-enc formal-dir formal-slots formal-fill formal-setq formal-sva
 
 # The groups run side by side, and the step fails unless the sub-make passes.
 FORMAL_BG := $(BUILD)/formal-bg
@@ -177,7 +178,7 @@ FORMAL_BG := $(BUILD)/formal-bg
 formal-start:
 	@mkdir -p $(FORMAL_BG)
 	@rm -f $(FORMAL_BG)/rc
-	@( $(MAKE) --no-print-directory -k -j5 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
+	@( $(MAKE) --no-print-directory -k -j6 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
 	  echo $$! >$(FORMAL_BG)/pid
 
 formal-wait:
@@ -203,6 +204,10 @@ formal-slots:
 formal-fill:
 	$(call step,formal-fill-queue-bmc,$(call FORMAL_SBY,fill_queue_bmc,fill_queue,bmc))
 	$(call step,formal-fill-queue-cover,$(call FORMAL_SBY,fill_queue_cover,fill_queue,cover))
+
+formal-setq:
+	$(call step,formal-set-queue-induct,$(call FORMAL_SBY,setq_induct,setq,induct))
+	$(call step,formal-set-queue-cover,$(call FORMAL_SBY,setq_cover,setq,cover))
 
 formal-sva:
 	$(call step,formal-sva-1,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 1)
