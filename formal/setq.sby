@@ -1,13 +1,11 @@
 [tasks]
 bmc
-prove
 induct
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 20
-prove: mode prove
 induct: mode prove
 induct: depth 4
 cover: mode cover
@@ -15,7 +13,6 @@ cover: depth 24
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
 induct: smtbmc yices
 cover: smtbmc yices
 
@@ -30,9 +27,6 @@ memory_map -formal
 bmc: techmap
 bmc: opt -fast
 bmc: setundef -anyseq
-prove: techmap
-prove: opt -fast
-prove: setundef -anyseq
 
 [files]
 rtl/mkh_defs.vh rtl/mkh_defs.vh
