@@ -3,10 +3,11 @@ Formal proofs
 ==============
 
 We prove the slot-allocation invariants of the sharer encoder and of the
-directory pipeline at four caching agents, two pointers and four sets, and
-the home buffer line table and the fill queue of the far-atomic engine. The
-directory and encoder jobs run at this size, and the engine's jobs at the
-sizes given in their sections:
+directory pipeline at four caching agents, two pointers and four sets, the
+home buffer line table and the fill queue of the far-atomic engine, and the
+set queues of the trackers. The directory and encoder jobs run at this size,
+and the engine's and the trackers' jobs at the sizes given in their
+sections:
 
 .. list-table::
    :header-rows: 1
@@ -98,6 +99,16 @@ Results
      - smtbmc yices, depth 16
      - all 4 cover points reached by step 3
      - 1 s
+   * - ``setq.sby induct``
+     - set queues, 4 request trackers
+     - smtbmc yices, k-induction depth 4
+     - full proof, passes
+     - 17 s
+   * - ``setq.sby cover``
+     - set queues
+     - smtbmc yices, depth 24
+     - all 8 cover points reached, three waiters at step 9
+     - 1 min 34 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
@@ -115,9 +126,10 @@ Run times are wall times on the shared machine (8 cores). The encoder,
 directory and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
 formal-sva`` at a load average of 80 to 110. The line table and fill queue
 rows come from ``make formal-slots`` and ``make formal-fill``, rerun after
-the job unit became a pipeline, at a load average of 2 to 60. A sequential
-``make formal`` needs the sum of the jobs, well past five minutes, most of
-it in the directory's bounded job.
+the job unit became a pipeline, at a load average of 2 to 60. The set
+queue rows come from ``make formal-setq`` at a load average of 55 to 70. A
+sequential ``make formal`` needs the sum of the jobs, well past five
+minutes, most of it in the directory's bounded job.
 
 Sharer encoder
 ==============
@@ -481,8 +493,11 @@ What the proofs leave out
   counts past NUM_CA.
 - The directory pipeline beyond the stated depth, including a held bounce
   and ops that meet a live victim, except through the random testbench.
-- The order inside a set queue. The directory proof only takes the answers
-  that the trackers' queues can give, and no proof runs on ``mkh_trk``.
+- The set queues in cycles. Their proof bounds the wait in accepted
+  lookups, and the directory's choices in it are free rather than taken from
+  a directory state. It runs at 4 request trackers and 4 sets only, without
+  atomics queued on a resident line. The directory proof still takes the
+  set-queue answers as free inputs within what the queues can give.
 - The far-atomic engine outside the line table and the fill queue: the job
   unit's data moves, the issue stage, the ALU and the recall and flush
   sequences. The promises that the two proofs assume are asserted in
@@ -490,12 +505,187 @@ What the proofs leave out
 - The line table at other sizes than 32 slots, lines that differ beyond
   their low 6 bits, and the fill queue at other sizes than 4 trackers.
 
+Set queues
+==========
+
+The harness drives the whole of ``mkh_trk`` with its real RTL: the request
+tracker entries with their atomic steps, the victim engine, the op arbiters
+and the victim reservation queue. It runs with 4 request trackers and the 2
+victim trackers (NUM_TRK = 6), 4 sets and 2 ways, and the other sizes of the
+first table. Lines have a zero slice and two free tag bits, so each set has
+four lines, and a victim leaves from another line of the op's set. Fewer
+lines would not allow three waiters in one queue, because the later trackers
+of a line wait in its chain and look it up only after the first is done.
+
+The harness models the directory as its four stages. An op taken from
+``m_top`` is in D1 in the next cycle and gives its result from D4 three
+cycles later. D1 puts the busy-way query with the op's set and tracker, and
+its answers travel down the pipeline together with the joins of the next
+three cycles on the same set, which the directory adds as its window
+("Manukau-HN architecture", Set queues). Each D4 result takes four free
+choices: the line matches a victim, the lookup would claim a way (a hit or
+an allocating miss), the allocation replaces a valid entry, and every way of
+the set is busy. The harness then bounces as the directory does:
+
+- A victim match bounces with ``BNC_VICTIM_MATCH``.
+- A full set bounces with ``BNC_SET_BUSY``, and so does a claim when the D1
+  answer showed another head, or when a same-set lookup joined in the window
+  and the op's tracker waited in no queue.
+- An allocation that must replace an entry bounces with ``BNC_NO_VICTIM``
+  when no victim tracker is usable by the op in D3.
+- Any other lookup is accepted, with ``res_way_valid`` when it claims a way.
+  An accepted allocation that replaces an entry creates a victim in the
+  lowest usable victim tracker.
+
+The other inputs are free within the promises of the other units:
+
+- Admission allocates only free request trackers. It probes the admitted
+  line in the same cycle and chains the new tracker behind the line's tail
+  on a hit. A tracker that chains behind none gets its first lookup from
+  admission, which holds that op until the directory takes it and admits
+  nothing meanwhile. The directory takes it only in a cycle without a
+  tracker op, after a free delay.
+- Evicts take no tracker, and no atomic is queued on a resident line
+  (``alloc_res`` is 0).
+- Idle slots of the pipeline may carry home buffer replacements and flush
+  steps. A replacement is refused (``BNC_SET_BUSY``), bounced for want of a
+  victim tracker (``BNC_NO_VICTIM``) or creates a victim, and a flush step
+  may create a victim.
+- Responses, data, snoop completions and memory completions name only
+  trackers that hold a transaction. The atomic engine grants only an issue
+  or error request, one per cycle, finishes only requested jobs, reports a
+  result only after a grant and drops nothing.
+- ``m_top_ready``, the other ready signals, ``dbuf_busy``, ``eop_want``, the
+  snoop summaries and the reply fields are free.
+
+The model is kept from the lookup results alone. A lookup bounced for any
+cause but a victim match makes its tracker join, unless it waits already.
+The join records the set of the result, the trackers that wait at that
+moment and the number of them in that set. An accepted lookup takes the
+tracker out. For every waiter the model also counts the lookups accepted
+from its set's queue since it joined. The harness reads the wait, link and
+successor registers of each entry, its head signal and its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_setq_members``
+     - The trackers' wait bits equal the model, so no waiter is lost and
+       none joins twice.
+   * - ``a_setq_busy``
+     - A waiting tracker holds a transaction.
+   * - ``a_setq_set``
+     - A waiter's line lies in the set of the queue it joined.
+   * - ``a_setq_head``
+     - A tracker heads its queue exactly when it waits and no waiter of its
+       set joined before it. A queue with waiters has one head.
+   * - ``a_setq_link``
+     - Every other waiter links to the waiter of its set that joined just
+       before it. The links of a set form one chain from the youngest waiter
+       to the head, without a cycle.
+   * - ``a_setq_tail``
+     - A waiter has its successor bit exactly when a later waiter of its set
+       exists, so a queue has one tail, its youngest waiter.
+   * - ``a_setq_served``
+     - A waiter that had *k* waiters ahead of it when it joined is the head
+       after exactly *k* lookups have been accepted from its queue, and *k*
+       is at most NUM_TRK - 3.
+   * - ``a_setq_accept_head``
+     - A waiter has its lookup accepted only as the head.
+   * - ``a_setq_claim``
+     - A lookup accepted with a way on a set whose queue has waiters comes
+       from the head of that queue.
+   * - ``a_setq_one_join``
+     - At most one tracker joins in a cycle.
+
+``a_setq_head`` and ``a_setq_served`` together give the bounce order. The
+bound counts accepted lookups, not cycles. The time between two acceptances
+is the specification's ``R`` term and is not proved here.
+
+``setq.sby induct`` proves all ten properties by k-induction at depth 4,
+which holds for every reachable state, so queues of any length up to the
+four request trackers are covered. The job reads the harness with
+``-D LEMMAS``, which adds 13 lemmas, proved in the same run:
+
+- A waiter is busy and live and has had no accepted lookup. A live tracker
+  is busy, and a free one has no lookup pending or in flight. A lookup in
+  flight is pending, and a pending tracker has neither an issued atomic nor
+  an expected memory read.
+- A waiter linked to a predecessor was bounced with ``BNC_SET_BUSY`` and has
+  no lookup in flight.
+- A tracker's lookup is in flight exactly when admission holds it, the
+  output stage of ``u_top`` holds it or a directory stage holds it, and it
+  is in one of these places at most, on the tracker's own line. The pick
+  register of ``u_top`` is one-hot or empty.
+- The D1 answers carried in D2 to D4, together with the window, still
+  report every waiter of the op's set when the op's tracker waits in no
+  queue, and the own-wait answer equals the op's tracker's wait bit.
+- The model's join order is consistent between any two waiters of a set.
+
+The cover task reaches every cover point within its depth of 24:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Scenario
+     - Step
+   * - ``c_join_behind``
+     - A lookup joins behind a waiter.
+     - 7
+   * - ``c_joins_back_to_back``
+     - Two lookups join one queue in consecutive cycles.
+     - 7
+   * - ``c_window_bounce``
+     - A claim is bounced only because of a join in the window.
+     - 7
+   * - ``c_victim_ahead``
+     - A victim is created ahead of a waiter on its line.
+     - 7
+   * - ``c_three_waiters``
+     - A queue holds three waiters.
+     - 9
+   * - ``c_rebounce``
+     - A waiter is bounced again.
+     - 13
+   * - ``c_head_claims``
+     - The head takes a way while another waiter stays behind it.
+     - 13
+   * - ``c_join_as_head_window``
+     - A lookup joins an empty queue as its head after a bounce for the
+       window.
+     - 14
+
+We checked that the proof can fail, with faults applied to copies of
+``rtl/`` in the build folder. Each copy ran the bounded job ``setq.sby bmc``
+(abc bmc3, depth 20), which stops at the first failing property:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - ``bw_held`` tied to 0 in ``mkh_trk.v``
+     - ``a_setq_claim`` fails at step 10
+   * - ``set_head`` without the case of a predecessor that has just left
+       (``set_wait_reg && !set_chained_reg``) in ``mkh_trk_entry.v``
+     - ``a_setq_head`` fails at step 14
+   * - ``set_tail_match`` without ``!set_succ_reg`` in ``mkh_trk_entry.v``
+     - ``a_setq_head`` fails at step 9
+
+``setq.sby bmc`` is kept for such checks and is not part of ``make
+formal``. The checker ``mkh_set_queue_sva`` states every property above
+again as a concurrent assertion (see "Manukau-HN top-level verification",
+Set queue checker).
+
 Running
 =======
 
-``make formal`` runs the four job files and the random testbench, in the
-groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill`` and
-``formal-sva``, which ``make -j`` runs side by side. Each job writes its work
+``make formal`` runs the five job files and the random testbench, in the
+groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill``,
+``formal-setq`` and ``formal-sva``, which ``make -j`` runs side by side. Each job writes its work
 folder below ``build/formal/`` and fails when it has no result after
 ``FORMAL_TIMEOUT`` seconds (1,800 by default). A failing job leaves its
 counterexample there as a VCD file, except the abc jobs, whose traces cannot

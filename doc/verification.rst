@@ -251,6 +251,70 @@ The first grant of each class after reset may go to any agent with a pending
 retry. The mirror uses the ``LOW_WEIGHT`` that a test last wrote over APB, and
 its count of high grants carries over a write, as the hardware's does.
 
+Set queue checker
+-----------------
+
+The checker ``mkh_set_queue_sva`` is bound to ``mkh_trk`` and, unlike the
+rest of the testbench, reads the trackers' own state. It keeps a model of
+the set queues built from the lookup results alone. A lookup bounced for any
+cause but a victim match joins its tracker, unless the tracker waits
+already, and an accepted lookup takes it out. For each waiter the model
+keeps the cycle and set of its join, the number of waiters of that set that
+joined before it (ahead) and after it (behind), and the lookups accepted
+from its queue since its join. The counts change only on joins and
+acceptances, so the checker costs one pass over the trackers per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+   * - ``a_set_wait_model``
+     - The trackers' wait bits equal the model.
+   * - ``a_set_wait_busy``
+     - A waiting tracker is busy.
+   * - ``a_set_same_set``
+     - A waiter's line lies in the set of the queue it joined.
+   * - ``a_set_head_oldest``
+     - A tracker heads its queue exactly when it waits with no waiter ahead.
+   * - ``a_set_link_ahead``
+     - A waiter with waiters ahead links to the one that joined just before
+       it in its set.
+   * - ``a_set_tail_youngest``
+     - A waiter's successor bit is set exactly when a waiter of its set
+       joined after it.
+   * - ``a_set_served``
+     - Ahead plus the acceptances since the join equals ahead at the join,
+       which is at most NUM_TRK - 3.
+   * - ``a_set_accept_head``
+     - Only the head of a queue has its lookup accepted.
+   * - ``a_set_claim_head``
+     - A lookup accepted with a way on a set with waiters comes from the head
+       of that set's queue.
+   * - ``a_set_no_overtake``
+     - A claim on the set of a waiter comes from an older waiter of the same
+       queue.
+   * - ``a_set_one_head``, ``a_set_one_tail``, ``a_set_one_join``,
+       ``a_set_join_bounce``, ``a_set_join_behind_waiter``
+     - The busy-way query sees one head, a join sees one tail, one tracker
+       joins per cycle, only a bounced lookup joins, and a linked join
+       follows a waiter.
+
+Every property of the set queue proof (see "Manukau-HN formal proofs", Set
+queues) is one of these assertions, in the same order from
+``a_set_wait_model`` to ``a_set_claim_head``, with ``a_set_one_join``. The
+checker uses no ``$past``, because the generate loop would see the first
+tracker's history under Verilator. The checker passed ``top_busy_set_bound``,
+``top_set_head_release_window``, ``top_set_queue_readonce_victim`` and
+``top_victim_reservation`` at the three sets, seed 1. In
+``top_busy_set_bound`` at the default set, 317 lookups joined a queue that
+already held two waiters or more (``c_set_three_waiters``), which we counted
+by turning that cover point into a failing assertion on a copy. On copies of ``rtl/``
+with ``bw_held`` tied to 0, ``top_busy_set_bound`` fails at the minimum set
+on ``a_set_claim_head`` and ``a_set_no_overtake``. With ``set_head`` blind to
+a predecessor that has just left, the same test fails only on
+``a_set_head_oldest``, although its own checks pass.
+
 Register block monitors
 -----------------------
 
