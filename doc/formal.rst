@@ -498,6 +498,11 @@ What the proofs leave out
   a directory state. It runs at 4 request trackers and 4 sets only, without
   atomics queued on a resident line. The directory proof still takes the
   set-queue answers as free inputs within what the queues can give.
+- The directory's side of the held set. The set queue proof models the
+  bounce of a claim on a held set from ``mkh_dir_resolve``, while the
+  directory proof checks only that every bounce has a cause. No proof shows
+  that the directory bounces every such claim, so ``a_setq_claim`` rests on
+  that rule as read from the RTL and on ``a_set_claim_head`` in simulation.
 - The far-atomic engine outside the line table and the fill queue: the job
   unit's data moves, the issue stage, the ALU and the recall and flush
   sequences. The promises that the two proofs assume are asserted in
