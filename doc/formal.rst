@@ -611,7 +611,10 @@ is the specification's ``R`` term and is not proved here.
 
 ``setq.sby induct`` proves all ten properties by k-induction at depth 4,
 which holds for every reachable state, so queues of any length up to the
-four request trackers are covered. The job reads the harness with
+four request trackers are covered. We also ran the job once on copies of the
+harness with 6 request trackers (NUM_TRK = 8) and with 2 sets, and both
+passed, in 3 min 29 s and 14 s. Those sizes are not part of ``make
+formal``. The job reads the harness with
 ``-D LEMMAS``, which adds 13 lemmas, proved in the same run:
 
 - A waiter is busy and live and has had no accepted lookup. A live tracker

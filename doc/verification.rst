@@ -306,7 +306,10 @@ queues) is one of these assertions, in the same order from
 checker uses no ``$past``, because the generate loop would see the first
 tracker's history under Verilator. The checker passed ``top_busy_set_bound``,
 ``top_set_head_release_window``, ``top_set_queue_readonce_victim`` and
-``top_victim_reservation`` at the three sets, seed 1. In
+``top_victim_reservation`` at the three sets, seed 1, and the lines of
+``top_random``, ``top_random_contention``, ``top_random_overflow``,
+``top_reset_mid_traffic``, ``top_amo_random``, ``top_amo_victim_queued`` and
+``top_evict_behind_replacing_miss`` at the default and minimum sets. In
 ``top_busy_set_bound`` at the default set, 317 lookups joined a queue that
 already held two waiters or more (``c_set_three_waiters``), which we counted
 by turning that cover point into a failing assertion on a copy. On copies of ``rtl/``
