@@ -178,7 +178,7 @@ FORMAL_BG := $(BUILD)/formal-bg
 formal-start:
 	@mkdir -p $(FORMAL_BG)
 	@rm -f $(FORMAL_BG)/rc
-	@( $(MAKE) --no-print-directory -k -j6 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
+	@( $(MAKE) --no-print-directory -k -j7 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
 	  echo $$! >$(FORMAL_BG)/pid
 
 formal-wait:

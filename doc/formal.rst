@@ -716,7 +716,7 @@ Set queue checker).
 Running
 =======
 
-``make formal`` runs the seven job files and the random testbench, in the
+``make formal`` runs the six job files and the random testbench, in the
 groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill``,
 ``formal-setq``, ``formal-return`` and ``formal-sva``, which ``make -j``
 runs side by side. Each job writes its work folder below ``build/formal/``
