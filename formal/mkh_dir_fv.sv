@@ -715,12 +715,14 @@ module mkh_dir_fv #(
   wire [ENTRIES-1:0] entry_count_range;
   wire [ENTRIES-1:0] entry_tag_unique;
   wire [ENTRIES-1:0] entry_state_legal;
+  wire [NUM_SETS*ROW_W-1:0] stored_rows;
 
   genvar row;
   genvar col;
   generate
     for (row = 0; row < NUM_SETS; row = row + 1) begin : gen_row
       wire [ROW_W-1:0] stored_row = dut.u_ram.g_flops.mem[row];
+      assign stored_rows[row*ROW_W+:ROW_W] = stored_row;
 
       // sweep ops still to write this row
       assign init_pending[row] = (init_active && row >= init_set) ||
@@ -902,6 +904,167 @@ module mkh_dir_fv #(
   wire ok_evict_comp = m_ecomp_valid == expect_comp &&
       (!expect_comp || (m_ecomp_tgt == agent4 && m_ecomp_txn == txn4));
 
+  // OPS THE SOURCES CAN ISSUE
+  function op_legal;
+    input [OP_W-1:0] op;
+    reg [DOP_W-1:0] kind;
+    reg [REQ_OP_W-1:0] opcode;
+    reg [AGENT_W-1:0] agent;
+    reg picked;
+    reg io;
+    begin
+      kind = op[OP_W-1-:DOP_W];
+      opcode = op[OP_W-DOP_W-1-:REQ_OP_W];
+      agent = op[TXN_W+:AGENT_W];
+      picked = opcode == REQ_READ_SHARED || opcode == REQ_READ_UNIQUE || opcode == REQ_UPGRADE ||
+          opcode == REQ_WRITE_BACK || opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL;
+      io = kind == DOP_LOOKUP && (opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL);
+      op_legal = (kind == DOP_EVICT ? opcode == REQ_EVICT :
+          (kind == DOP_LOOKUP || kind == DOP_REMOVE || kind == DOP_CLEAR) && picked) &&
+          (io ? agent == IO_AGENT : agent < NUM_CA);
+    end
+  endfunction
+
+  reg ops_legal;
+  integer legal_stage;
+  always @* begin
+    ops_legal = !aop_pending_reg || (op_legal(aop_held_reg) &&
+        (aop_held_reg[OP_W-1-:DOP_W] == DOP_LOOKUP || aop_held_reg[OP_W-1-:DOP_W] == DOP_EVICT));
+    for (legal_stage = 1; legal_stage <= 4; legal_stage = legal_stage + 1) begin
+      if (stage_valid_reg[legal_stage] && !op_legal(stage_op_reg[(legal_stage-1)*OP_W+:OP_W]))
+        ops_legal = 1'b0;
+    end
+  end
+
+  // SWEEP STEP, cycles since reset until the last init op has left D4
+  localparam SWEEP_END = NUM_SETS + 4;
+  reg [SET_W+2:0] sweep_step_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_step_reg <= {(SET_W + 3) {1'b0}};
+    end else if (sweep_step_reg != SWEEP_END) begin
+      sweep_step_reg <= sweep_step_reg + 1'b1;
+    end
+  end
+
+  // Stage k holds the init op of set (step - k) while that lies in the sweep.
+  function init_stage_ok;
+    input integer stage;
+    input stage_valid;
+    input [DOP_W-1:0] stage_kind;
+    input [SET_W-1:0] stage_set;
+    input [SET_W+2:0] step;
+    reg in_sweep;
+    begin
+      in_sweep = step >= stage && step - stage < NUM_SETS;
+      init_stage_ok = stage_valid == in_sweep &&
+          (!in_sweep || (stage_kind == DOP_INIT && stage_set == step - stage));
+    end
+  endfunction
+
+  wire sweep_match =
+      sweep_step_reg <= SWEEP_END && init_done_reg == (sweep_step_reg == SWEEP_END) &&
+      init_active == (sweep_step_reg < NUM_SETS) &&
+      (!init_active || init_set == sweep_step_reg) &&
+      (init_done_reg || (
+          init_stage_ok(1, dut.d1_valid_reg, dut.d1_kind_reg, dut.d1_line_reg[LINE_SET_LSB+:SET_W], sweep_step_reg) &&
+          init_stage_ok(2, dut.d2_valid_reg, dut.d2_kind_reg, dut.d2_line_reg[LINE_SET_LSB+:SET_W], sweep_step_reg) &&
+          init_stage_ok(3, dut.d3_valid, dut.d3_kind, dut.d3_line[LINE_SET_LSB+:SET_W], sweep_step_reg) &&
+          init_stage_ok(4, dut.d4_valid, dut.d4_kind, dut.d4_set, sweep_step_reg) &&
+          !dut.d1_read_reg && !dut.d2_read_reg && !dut.d4_way_write && !dut.d4_vc_valid &&
+          !dut.hist1_way_write && !dut.hist2_way_write));
+
+  // WRITE HISTORY AGAINST THE RAM
+  // The D2 patch takes the way from the last two writes, so those must still be in the RAM.
+  wire [SET_W-1:0] hist1_set = dut.hist1_set;
+  wire [SET_W-1:0] hist2_set = dut.hist2_set;
+  wire [WAY_W-1:0] hist1_way = dut.hist1_way;
+  wire [WAY_W-1:0] hist2_way = dut.hist2_way;
+  wire [ROW_W-1:0] hist1_row = stored_rows[hist1_set*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] hist2_row = stored_rows[hist2_set*ROW_W+:ROW_W];
+  wire hist_same = dut.hist1_way_write && hist1_set == hist2_set && hist1_way == hist2_way;
+  wire ok_history =
+      (!dut.hist1_way_write || hist1_row[hist1_way*CODE_W+:ENTRY_W] == dut.hist1_entry) &&
+      (!dut.hist2_way_write || hist_same || hist2_row[hist2_way*CODE_W+:ENTRY_W] == dut.hist2_entry) &&
+      dut.d4_fix == {NUM_WAYS{1'b0}} && dut.hist1_fix == {NUM_WAYS{1'b0}} &&
+      dut.hist2_fix == {NUM_WAYS{1'b0}};
+
+  // ROWS READ BY D1, D2 AND D3
+  // A way rewritten since the read is patched from the history, so only the others are compared.
+  wire [SET_W-1:0] set1 = dut.d1_line_reg[LINE_SET_LSB+:SET_W];
+  wire [SET_W-1:0] set2 = dut.d2_line_reg[LINE_SET_LSB+:SET_W];
+  wire [SET_W-1:0] d3_set = dut.d3_line[LINE_SET_LSB+:SET_W];
+  wire [ROW_W-1:0] row1 = stored_rows[set1*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] row2 = stored_rows[set2*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] row3 = stored_rows[d3_set*ROW_W+:ROW_W];
+  wire [ROW_W-1:0] read1_row = dut.u_ram.g_flops.rd_data_reg;
+  wire [TAG_W-1:0] tag3_full = dut.d3_line[LINE_TAG_LSB+:TAG_W];
+  wire [NUM_WAYS-1:0] way_read1_ok;
+  wire [NUM_WAYS-1:0] way_read2_ok;
+  wire [NUM_WAYS-1:0] way_read3_ok;
+  wire [NUM_WAYS-1:0] way_hit3;
+
+  generate
+    for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin : gen_read
+      wire patch1 = dut.hist1_way_write && hist1_way == way_index;
+      wire patch2 = dut.hist2_way_write && hist2_way == way_index;
+      wire [CODE_W-1:0] code3 = dut.d3_code_row[way_index*CODE_W+:CODE_W];
+      wire [STATE_W-1:0] state3 = code3[ENT_STATE_LSB+:STATE_W];
+      wire valid3 = state3 >= DIR_PTR && state3 <= DIR_HOME;
+
+      assign way_read1_ok[way_index] = (patch1 && hist1_set == set1) ||
+          read1_row[way_index*CODE_W+:CODE_W] == row1[way_index*CODE_W+:CODE_W];
+      assign way_read2_ok[way_index] = (patch1 && hist1_set == set2) || (patch2 && hist2_set == set2) ||
+          (dut.d2_row_reg[way_index*CODE_W+:CODE_W] == row2[way_index*CODE_W+:CODE_W] &&
+           dut.d2_syndrome_reg[way_index*ECC_W+:ECC_W] == {ECC_W{1'b0}});
+      assign way_hit3[way_index] = valid3 && code3[ENT_TAG_LSB+:TAG_W] == tag3_full;
+      assign way_read3_ok[way_index] = code3[ENTRY_W-1:0] == row3[way_index*CODE_W+:ENTRY_W] &&
+          dut.d3_valid_mask[way_index] == valid3;
+    end
+  endgenerate
+
+  wire [CODE_W-1:0] hit3_code = dut.d3_code_row[dut.d3_hit_way*CODE_W+:CODE_W];
+  wire ok_read1 = !init_done_reg || !dut.d1_valid_reg || &way_read1_ok;
+  wire ok_read2 = !init_done_reg || !dut.d2_valid_reg || &way_read2_ok;
+  wire ok_read3 = !init_done_reg || !dut.d3_valid || (&way_read3_ok &&
+      dut.d3_hit == |way_hit3 &&
+      (!dut.d3_hit || (way_hit3[dut.d3_hit_way] &&
+          dut.d3_hit_state == hit3_code[ENT_STATE_LSB+:STATE_W] &&
+          dut.d3_hit_shr == hit3_code[ENT_SHR_LSB+:SHR_W])));
+  wire ok_clean3 = !dut.d3_valid || (dut.d3_fix == {NUM_WAYS{1'b0}} && dut.d3_report == {NUM_WAYS{1'b0}});
+
+  // D3 FLAGS AGAINST THE OP AHEAD AND THE QUERY ANSWERS
+  reg window_join3;
+  integer window_index;
+  always @* begin
+    window_join3 = 1'b0;
+    for (window_index = 0; window_index < 3; window_index = window_index + 1) begin
+      if (join_hist_reg[window_index] && join_set_hist_reg[window_index*SET_W+:SET_W] == d3_set)
+        window_join3 = 1'b1;
+    end
+  end
+
+  wire ok_flags3 =
+      dut.d2_held_reg == held_pipe_reg[2] && dut.d2_own_wait_reg == own_wait_pipe_reg[2] &&
+      (!dut.d3_valid || (dut.d3_own_wait == own_wait_pipe_reg[3] &&
+          dut.d3_agent_ca == (dut.d3_agent < NUM_CA) &&
+          dut.d3_same_set_ahead == (dut.d4_valid && dut.d4_set == d3_set) &&
+          (!init_done_reg || dut.d3_same_line_ahead == (dut.d3_same_set_ahead && tag4 == tag3)) &&
+          dut.d3_held == (held_pipe_reg[3] || (window_join3 && !own_wait_pipe_reg[3]))));
+
+  // D4 AND THE SET-QUEUE HISTORY
+  // A D4 write lands on the way of the op's own line, which the D3 line patch relies on.
+  wire ok_write4 = !init_done_reg || !dut.d4_way_write || (apply && (!hit || dut.d4_way == hit_way));
+
+  wire ok_flags4 =
+      (!dut.d4_way_write || dut.d4_valid) && (!dut.d4_vc_valid || dut.d4_valid) &&
+      (!(lookup4 && res_bounce) || (res_bounce_why == BNC_VICTIM_MATCH) == victim_match4) &&
+      dut.hist1_set_wait == join_hist_reg[0] && dut.hist2_set_wait == join_hist_reg[1] &&
+      (!dut.hist1_set_wait || hist1_set == join_set_hist_reg[0+:SET_W]) &&
+      (!dut.hist2_set_wait || hist2_set == join_set_hist_reg[SET_W+:SET_W]) &&
+      (!vc_valid || (vc_sel != {NUM_VIC{1'b0}} && (vc_sel & (vc_sel - 1'b1)) == {NUM_VIC{1'b0}} &&
+          (vc_sel & victim_live_reg) == {NUM_VIC{1'b0}}));
+
   // scenario flags for cover statements and the bench counters
   reg prev_write_reg;
   reg [SET_W-1:0] prev_set_reg;
@@ -963,6 +1126,16 @@ module mkh_dir_fv #(
   a_sweep: assert property (@(posedge clk) !checking || ok_sweep);
   a_load: assert property (@(posedge clk) !checking || ok_load);
   a_pipe: assert property (@(posedge clk) !checking || ok_pipe);
+  a_ops_legal: assert property (@(posedge clk) !checking || ops_legal);
+  a_sweep_match: assert property (@(posedge clk) !checking || sweep_match);
+  a_history: assert property (@(posedge clk) !checking || ok_history);
+  a_read1: assert property (@(posedge clk) !checking || ok_read1);
+  a_read2: assert property (@(posedge clk) !checking || ok_read2);
+  a_read3: assert property (@(posedge clk) !checking || ok_read3);
+  a_clean3: assert property (@(posedge clk) !checking || ok_clean3);
+  a_flags3: assert property (@(posedge clk) !checking || ok_flags3);
+  a_flags4: assert property (@(posedge clk) !checking || ok_flags4);
+  a_write4: assert property (@(posedge clk) !checking || ok_write4);
 `endif
 
   // REACHABILITY

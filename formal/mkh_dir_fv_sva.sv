@@ -58,7 +58,17 @@ module mkh_dir_fv_sva #(
     ok_states,
     ok_sweep,
     ok_load,
-    ok_pipe
+    ok_pipe,
+    ops_legal,
+    sweep_match,
+    ok_history,
+    ok_read1,
+    ok_read2,
+    ok_read3,
+    ok_clean3,
+    ok_flags3,
+    ok_flags4,
+    ok_write4
 );
   `include "mkh_defs.vh"
 
@@ -114,6 +124,16 @@ module mkh_dir_fv_sva #(
   input wire ok_sweep;
   input wire ok_load;
   input wire ok_pipe;
+  input wire ops_legal;
+  input wire sweep_match;
+  input wire ok_history;
+  input wire ok_read1;
+  input wire ok_read2;
+  input wire ok_read3;
+  input wire ok_clean3;
+  input wire ok_flags3;
+  input wire ok_flags4;
+  input wire ok_write4;
 
   default clocking @(posedge clk);
   endclocking
@@ -195,6 +215,37 @@ module mkh_dir_fv_sva #(
   a_pipe :
   assert property (ok_pipe);
 
+  // PIPELINE INVARIANTS OF THE INDUCTION
+  a_ops_legal :
+  assert property (ops_legal);
+
+  a_sweep_match :
+  assert property (sweep_match);
+
+  a_history :
+  assert property (ok_history);
+
+  a_read1 :
+  assert property (ok_read1);
+
+  a_read2 :
+  assert property (ok_read2);
+
+  a_read3 :
+  assert property (ok_read3);
+
+  a_clean3 :
+  assert property (ok_clean3);
+
+  a_flags3 :
+  assert property (ok_flags3);
+
+  a_flags4 :
+  assert property (ok_flags4);
+
+  a_write4 :
+  assert property (ok_write4);
+
   // RESULTS AND EVICT COMPLETIONS
   a_result :
   assert property (result_fire |-> ##4 res_valid);
@@ -271,5 +322,15 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .ok_states       (ok_states),
     .ok_sweep        (ok_sweep),
     .ok_load         (ok_load),
-    .ok_pipe         (ok_pipe)
+    .ok_pipe         (ok_pipe),
+    .ops_legal       (ops_legal),
+    .sweep_match     (sweep_match),
+    .ok_history      (ok_history),
+    .ok_read1        (ok_read1),
+    .ok_read2        (ok_read2),
+    .ok_read3        (ok_read3),
+    .ok_clean3       (ok_clean3),
+    .ok_flags3       (ok_flags3),
+    .ok_flags4       (ok_flags4),
+    .ok_write4       (ok_write4)
 );
