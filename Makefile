@@ -192,7 +192,7 @@ formal-enc:
 	$(call step,formal-sharer-enc-cover,$(call FORMAL_SBY,sharer_enc_cover,sharer_enc,cover))
 
 formal-dir:
-	$(call step,formal-dir-bmc,$(call FORMAL_SBY,dir_bmc,dir,bmc))
+	$(call step,formal-dir-induct,$(call FORMAL_SBY,dir_induct,dir,induct))
 	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
 
 formal-slots:

@@ -2,6 +2,7 @@
 bmc
 cover
 induct
+pdr
 
 [options]
 bmc: mode bmc
@@ -9,16 +10,21 @@ bmc: depth 20
 cover: mode cover
 cover: depth 21
 induct: mode prove
-induct: depth 8
+induct: depth 2
+induct: timeout 900
+pdr: mode prove
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
-induct: smtbmc yices
+induct: smtbmc bitwuzla
+pdr: abc pdr
 
 [script]
-~induct: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
+bmc: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
+cover: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
 induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
+pdr: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
   rtl/mkh_ram_1r1w.v rtl/mkh_secded_enc.v rtl/mkh_secded_syn.v rtl/mkh_secded_cor.v \
   rtl/mkh_plru.v rtl/mkh_sharer_enc.v rtl/mkh_dir_match.v rtl/mkh_dir_resolve.v \
   rtl/mkh_dir_commit.v rtl/mkh_dir.v formal/mkh_dir_fv.sv
@@ -27,6 +33,13 @@ bmc: memory_map -formal
 bmc: techmap
 bmc: opt -fast
 bmc: setundef -anyseq
+induct: flatten
+induct: memory_map
+induct: opt -fast
+pdr: memory_map -formal
+pdr: techmap
+pdr: opt -fast
+pdr: setundef -anyseq
 
 [files]
 rtl/mkh_defs.vh rtl/mkh_defs.vh
