@@ -3,7 +3,8 @@ Formal proofs
 ==============
 
 We prove the slot-allocation invariants of the sharer encoder and of the
-directory pipeline at four caching agents, two pointers and four sets, and
+directory pipeline at four caching agents, two pointers and four sets, both
+for every reachable state, and
 the home buffer line table and the fill queue of the far-atomic engine. The
 directory and encoder jobs run at this size, and the engine's jobs at the
 sizes given in their sections:
@@ -58,16 +59,26 @@ Results
      - smtbmc yices, depth 12
      - all 6 cover points reached by step 6
      - 5 s
+   * - ``dir.sby induct``
+     - directory pipeline, 2 ways
+     - smtbmc bitwuzla, k-induction depth 2
+     - full proof, passes
+     - 3 min 0 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
      - abc bmc3
-     - bounded proof to depth 20, passes
-     - 13 min 16 s
+     - bounded proof to depth 20, passes, not part of ``make formal``
+     - 13 to 15 min
+   * - ``dir.sby pdr``
+     - directory pipeline, 2 ways
+     - abc pdr
+     - 7 of 34 properties proved after 11 min, not part of ``make formal``
+     - stopped
    * - ``dir.sby cover``
      - directory pipeline, 2 ways
      - smtbmc yices, depth 21
      - all 7 cover points reached, the first victim at step 19
-     - 5 min 0 s
+     - 5 min 30 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
@@ -106,18 +117,20 @@ Results
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
-issued at D0 writes its entry 4 cycles later. A bound of 20 cycles
+issued at D0 writes its entry 4 cycles later. The bounded directory job
 therefore checks the D4 result of every sequence of up to 6 ops issued back
-to back after the sweep, from both sources, with any mix of lines, sets,
-agents, busy ways, victim tracker states and set-queue answers.
+to back after the sweep. It is kept as a cross-check of the induction.
 
-Run times are wall times on the shared machine (8 cores). The encoder,
-directory and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
-formal-sva`` at a load average of 80 to 110. The line table and fill queue
+Run times are wall times on the shared machine (8 cores). The encoder
+and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
+formal-sva`` at a load average of 80 to 110. The directory's induction and
+cover rows come from ``make formal-dir`` at a load average of 35 to 50, its
+bounded row from the same target before the induction replaced it, and its
+pdr row from a single run at a load average of about 80. The line table and fill queue
 rows come from ``make formal-slots`` and ``make formal-fill``, rerun after
 the job unit became a pipeline, at a load average of 2 to 60. A sequential
 ``make formal`` needs the sum of the jobs, well past five minutes, most of
-it in the directory's bounded job.
+it in the directory's jobs.
 
 Sharer encoder
 ==============
@@ -261,39 +274,115 @@ changes nothing.
        ``a_tags_unique``, ``a_load``
      - Invariants of the init sweep, the op pipe and the model.
 
-The last two rows are checked in the testbench and in the induction job. The
-bounded job leaves them out, because they compare the whole RAM every cycle
-and slow it several times over, and the rows above already compare every
-write.
+The last two rows, and the pipeline invariants below, are checked in the
+testbench and in the induction job. The bounded job leaves them out,
+because they compare the whole RAM every cycle and slow it several times
+over, and the rows above already compare every write.
 
 Because the model is updated in op order and every D4 write is compared with
 it, two ops finishing on one set in consecutive cycles and an allocate racing
 a free on one line are both checked by the properties above. The cover
 points ``c_same_set`` (two different lines of one set written in consecutive
 cycles) and ``c_race`` (a ReadShared add and a remove on one line in
-consecutive cycles, in either order) show that the bound reaches both. The
+consecutive cycles, in either order) show that both are reachable. The
 others reach overflow, a counted entry freed by an Evict, and counted to
 owned.
 
 A replacement needs the set full and the replaced way outside the claim window
 of the three ops ahead. The cover point ``c_victim`` shows the first victim
-created at step 19, inside the bound of 20, so ``a_victim`` and
-``a_victim_entry`` are proved for the first victim of any set. A bounce held
-by the set-queue answers (``c_held_bounce``) is first reached at step 20, one
-step past the bound of the proof, so that case is checked by the testbench.
-The Evict-on-victim case and an op issued after a victim is live lie beyond
-the bound as well, and the testbench reaches both hundreds of times per seed.
+created at step 19, and a bounce held by the set-queue answers
+(``c_held_bounce``) is first reached at step 20. The induction covers these,
+the Evict-on-victim case and ops issued after a victim is live at any depth.
+The testbench reaches each of them hundreds of times per seed.
 
 The bounded job runs abc bmc3 on the bit-level model, which the job script
 prepares by mapping memories and setting undefined bits to free values. At
 depth 20 smtbmc with boolector had not finished step 18 after 15 minutes on
 the loaded machine, where bmc3 needed 13 to 19 minutes.
 
-We also tried k-induction at depth 8 (smtbmc with yices and with boolector)
-with the lemmas above (``dir.sby induct``, not part of ``make formal``). The
-base case passes, but the last induction step had not finished after 15
-minutes with either solver, so the pipeline proof stays bounded. We did not
-try it again with the set-queue answers free.
+Induction
+---------
+
+``dir.sby induct`` proves every property of the table above, lemmas
+included, by k-induction of depth 2 with all of them as assertions. Nothing
+is assumed beyond the harness's reset. The base case is a bounded run from
+reset to depth 2, and the step shows that no path of that length through
+states that meet every assertion ends in one that breaks one. The pipeline
+invariants below tie the design's stage registers to the model, so that the
+step needs no earlier history:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_sweep_match``
+     - Until ``init_done``, stage Dk holds exactly the init op of set
+       (cycles since reset - k), and nothing reads, writes a way or creates a
+       victim. ``init_done`` rises NUM_SETS + 4 cycles after reset.
+   * - ``a_ops_legal``
+     - Every op in the harness's op pipe, and a held admission op, has a
+       kind, opcode and agent that its source can issue.
+   * - ``a_read1``, ``a_read2``
+     - The RAM read data of the op in D1 and the row register of the op in
+       D2 equal the stored row, with a clean code, in every way that the
+       last one or two writes did not rewrite.
+   * - ``a_history``
+     - The entries of the last two way writes are still stored, unless the
+       newer one rewrote the same way, and no way is marked for repair.
+   * - ``a_read3``, ``a_clean3``
+     - The code row of the op in D3 equals the stored row. Its valid mask,
+       hit, hit way, hit state and sharers follow from that row and the op's
+       tag, and no way is marked for repair or report.
+   * - ``a_flags3``
+     - The same-set and same-line flags of the op in D3, its agent class
+       and its set-queue answers match the op pipe and the join history.
+   * - ``a_flags4``
+     - A D4 write or victim has a valid op, a bounced lookup reports a
+       victim match exactly when the model saw one, a victim goes to one
+       victim tracker that is not live, and the queue joins of the write
+       history match the harness.
+   * - ``a_write4``
+     - A D4 way write is an action of the model and lands on the way of
+       the op's own line.
+
+The first induction run (depth 2, earlier lemmas only) failed in 20 s. Its
+step started before ``init_done`` with a scrub op in D4 and a flush op
+behind it creating a victim, which ``a_victim`` rejects. No source issues
+either op, and before ``init_done`` only the sweep's init ops are in the
+pipeline. We removed each class of counterexample with an invariant and ran
+again:
+
+- a flush op creating a victim before ``init_done`` (``a_sweep_match``),
+- a way write in D4 with no valid op, which the D2 patch still applied
+  (``a_flags4``),
+- a ReadShared in the op pipe from agent 7, which no source issues
+  (``a_ops_legal``),
+- an Evict in D4 rewriting the unchanged entry of another line of its set.
+  The D3 line patch took the written way for the Evict's own line, and the
+  Upgrade behind it hit there instead of creating a victim (``a_write4``),
+- the sweep's cycle count outside its range, so that ``init_active`` and
+  ``init_done`` were both low with the count about to wrap
+  (``a_sweep_match``).
+
+The row invariants (``a_read1`` to ``a_read3``, ``a_history``,
+``a_clean3``) were written from the RTL before the first run. After the last
+class above no counterexample remained, but the step with yices had no
+result after 32 minutes. With the invariants assumed, yices proved the 16
+properties of the first table in 16 s, and the clean-code part of
+``a_read2`` turned out to be the slow part of the rest. bitwuzla proves the
+whole step in about 3 minutes on the loaded machine, and boolector had no
+result after 5 minutes. The job flattens the design and maps the RAM to
+registers first.
+
+abc pdr on the same harness (``dir.sby pdr``) proved ``a_result``,
+``a_evict_comp``, ``a_pipe``, ``a_ops_legal``, ``a_states``,
+``a_sweep_match`` and ``a_tags_unique`` in 11 minutes and was stopped. A run
+on the earlier lemmas proved 6 of 24 properties in 40 minutes.
+
+We checked once that the job can fail. With the D2 patch from the write two
+cycles back removed in a copy of ``mkh_dir_match.v``, the step fails on
+``a_clean3`` after 28 s.
 
 Home buffer line table
 ======================
@@ -479,8 +568,6 @@ What the proofs leave out
   still holds is not a failure here.
 - Parameter sets other than the one above, tags beyond the low bits, and
   counts past NUM_CA.
-- The directory pipeline beyond the stated depth, including a held bounce
-  and ops that meet a live victim, except through the random testbench.
 - The order inside a set queue. The directory proof only takes the answers
   that the trackers' queues can give, and no proof runs on ``mkh_trk``.
 - The far-atomic engine outside the line table and the fill queue: the job
@@ -495,9 +582,11 @@ Running
 
 ``make formal`` runs the four job files and the random testbench, in the
 groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill`` and
-``formal-sva``, which ``make -j`` runs side by side. Each job writes its work
+``formal-sva``, which ``make -j`` runs side by side. ``formal-dir`` runs the
+directory's induction and cover jobs. Each job writes its work
 folder below ``build/formal/`` and fails when it has no result after
-``FORMAL_TIMEOUT`` seconds (1,800 by default). A failing job leaves its
+``FORMAL_TIMEOUT`` seconds (1,800 by default). The directory's induction job
+also stops itself after 900 s, and an undecided step fails it. A failing job leaves its
 counterexample there as a VCD file, except the abc jobs, whose traces cannot
 be mapped back through the memory mapping of their scripts. Their
 counterexamples are found again with the smtbmc cover or a bounded run of
