@@ -68,7 +68,7 @@ Results
      - directory pipeline, 2 ways
      - abc bmc3
      - bounded proof to depth 20, passes, not part of ``make formal``
-     - 13 to 15 min
+     - 4 min 26 s
    * - ``dir.sby pdr``
      - directory pipeline, 2 ways
      - abc pdr
@@ -124,9 +124,9 @@ to back after the sweep. It is kept as a cross-check of the induction.
 Run times are wall times on the shared machine (8 cores). The encoder
 and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
 formal-sva`` at a load average of 80 to 110. The directory's induction and
-cover rows come from ``make formal-dir`` at a load average of 35 to 50, its
-bounded row from the same target before the induction replaced it, and its
-pdr row from a single run at a load average of about 80. The line table and fill queue
+cover rows come from ``make formal-dir`` at a load average of 35 to 50,
+its bounded row from the same target before the induction replaced it, at
+about 60, and its pdr row from a single run at about 80. The line table and fill queue
 rows come from ``make formal-slots`` and ``make formal-fill``, rerun after
 the job unit became a pipeline, at a load average of 2 to 60. A sequential
 ``make formal`` needs the sum of the jobs, well past five minutes, most of
