@@ -366,7 +366,8 @@ again:
   (``a_sweep_match``).
 
 The row invariants (``a_read1`` to ``a_read3``, ``a_history``,
-``a_clean3``) were written from the RTL before the first run. After the last
+``a_clean3``) and ``a_flags3`` were written from the RTL after the first
+run, not from counterexamples. After the last
 class above no counterexample remained, but the step with yices had no
 result after 32 minutes. With the invariants assumed, yices proved the 16
 properties of the first table in 16 s, and the clean-code part of
