@@ -1503,9 +1503,27 @@ until another replacement has been taken or every other candidate has been
 refused as well (tested by ``top_amo_replace_pass``). A replacement refused
 because no victim
 tracker is free waits for one in the same oldest-first order as the lookups
-(see Stalls). Fills that wait for a line get the lines that free in the order
-in which their fill data arrived (the last beat of the memory read, or the
-owner's SnpRespData).
+(see Stalls).
+
+Fills take home buffer lines in the order in which they become ready, both
+when a line is free and when they wait for one. A fill is ready once the home
+holds its data and every snoop answer of its lookup, and its ready cycle is
+the latest of these events at the home's ports:
+
+- the last snoop answer of its lookup (SnpResp, or the SnpRespData flit with
+  ``beat`` = 1), in the cycle in which it reaches the home;
+- the last R beat of its memory read, or of the fallback read when the owner
+  sent no data.
+
+An R beat counts in the first cycle, from its handshake on, that is later
+than the cycle of the previous R beat and in which no data flit reaches the
+home, not counting the WriteData of an atomic. Data flits take the data
+buffer first and R beats wait in order behind them, so with no data flit
+arriving an R beat counts in its handshake cycle. Fills that become ready in
+the same cycle take lines in increasing order of their ``htxn``. A fill whose
+read fails takes no line, and the order is that in which lines are given.
+The fills' results follow it whenever each fill's result leaves before the
+next line is given.
 
 Agent obligations
 =================
@@ -2053,13 +2071,14 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        most ``NUM_TRK`` - 3, one per other request tracker.
    * - ``A``
      - (``NUM_TRK`` - 2) (``Y`` + ``V`` + ``Ta`` + 4 ``P`` + ``NUM_TRK``)
-     - Wait of an atomic's fill for a home buffer line. At most ``NUM_TRK`` -
-       3 fills wait ahead of it, and a line frees for each within one term: a
-       resident line with no queued atomic exists within ``Ta`` + ``NUM_TRK``
-       (each queued atomic issues once its operand is in, one per cycle), the
-       replacement is sent within ``P``, takes a victim tracker within ``Y``,
-       the victim releases the line within ``V``, and the fill starts within
-       ``P``.
+     - Wait of an atomic's fill for a home buffer line. Only fills that
+       became ready before it, or in the same cycle with a lower ``htxn``,
+       take a line ahead of it. At most ``NUM_TRK`` - 3 of them wait, and a
+       line frees for each within one term: a resident line with no queued
+       atomic exists within ``Ta`` + ``NUM_TRK`` (each queued atomic issues
+       once its operand is in, one per cycle), the replacement is sent within
+       ``P``, takes a victim tracker within ``Y``, the victim releases the
+       line within ``V``, and the fill starts within ``P``.
    * - ``C``
      - ``min(NA, NUM_TRK-2)`` + 1
      - Transactions that can be ahead on one line: one request per agent,
@@ -2145,13 +2164,13 @@ set. With other tracker ops each of the three grows by up to ``P``.
 
 The wait ``A`` likewise covers any load. Under a stream of misses to ``Ns``
 full sets that keeps both victim trackers busy, fills that wait for a home
-buffer line also keep a rate. Fills are served in the order in which their
-data arrived (the last R beat), and each needs a replacement. The
+buffer line also keep a rate. Fills are served in the order in which they
+became ready (here the last R beat), and each needs a replacement. The
 replacement waits in the victim trackers' queue behind at most one lookup
 per set of the stream, and each tracker frees within ``Vs`` + 10, where
 ``Vs`` is the longest life of a victim in the stream (``Ve``, or ``Vh`` for
-a home-owned line). Fill *n* in data order therefore completes, with its
-result at the requester, within ``Rf`` of the later of its data arrival plus
+a home-owned line). Fill *n* in ready order therefore completes, with its
+result at the requester, within ``Rf`` of the later of its ready cycle plus
 4 and the completion of fill *n* - 1, where
 
 ``Rf`` = 2 ``P`` + 8 + ``ceil((Ns+1)/2)`` (``Vs`` + 10) + (``Vh`` - 3
