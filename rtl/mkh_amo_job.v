@@ -128,9 +128,9 @@ module mkh_amo_job #(
 
   // REQUEST PICK
   // A fill is passed over while every line is taken, so it never blocks the
-  // copy that frees one. While fills wait in the fill queue, only its head may
-  // take a line. A fill is not picked while another fill is ahead of its line
-  // take, because free_any does not yet count that take.
+  // copy that frees one. Only the oldest waiting fill may take a line. A fill
+  // is not picked while another fill is ahead of its line take, because
+  // free_any does not yet count that take.
   reg [NUM_TRK-1:0] req_reg;
   reg [NUM_TRK*AJOB_W-1:0] req_kind_reg;
   reg [NUM_TRK-1:0] is_fill;
@@ -589,79 +589,102 @@ module mkh_amo_job #(
   assign job_idle = !(|serving_reg);
   assign fill_waiting = |(req_reg & is_fill & ~serving);
 
-  // FILL QUEUE
-  // A fill that finds no free line, or finds fills already waiting, joins the queue,
-  // one per cycle. A line that frees then goes to the head's fill, so the line that a
-  // replacement frees serves the oldest waiting fill.
-  reg [NUM_TRK-1:0] fill_queued_reg;
-  reg [TRK_W-1:0] join_base_reg;
-  reg [NUM_TRK-1:0] fill_head;
-  wire fill_head_valid;
-  wire [TRK_W-1:0] fill_head_trk;
-  wire fill_queue_ready;
-  wire [$clog2(NUM_TRK+1)-1:0] fill_queue_count;
-  wire [NUM_TRK-1:0] fill_new = req_reg & is_fill & ~fill_queued_reg & ~serving;
-  wire join_found;
-  wire [TRK_W-1:0] join_idx;
+  // FILL ORDER
+  // Fills that arrive in one cycle form a group, and every fill that is not
+  // picked in its arrival cycle keeps the stamp of its group. Groups are served
+  // in stamp order and the fills of a group from the lowest tracker up. Stamps
+  // are compared only for equality, and at most NUM_TRK groups are open, so
+  // one bit above TRK_W keeps the oldest group apart from the next free stamp.
+  localparam STAMP_W = TRK_W + 1;
 
-  mkh_find_first #(
-      .N(NUM_TRK)
-  ) u_join (
-      .req  (fill_new),
-      .base (join_base_reg),
-      .found(join_found),
-      .idx  (join_idx)
-  );
+  reg [NUM_TRK-1:0] fill_seen_reg;  // waited in the previous cycle
+  reg [NUM_TRK*STAMP_W-1:0] stamp_reg;
+  reg [STAMP_W-1:0] head_stamp_reg;  // oldest open group
+  reg [STAMP_W-1:0] next_stamp_reg;  // stamp of the next group
+  reg [NUM_TRK-1:0] head_member;
+  reg [NUM_TRK-1:0] oldest;
+  reg [NUM_TRK-1:0] group_join;
 
-  // A fill picked in this cycle needs no place.
-  wire join_push = join_found && (!free_any || fill_head_valid) && !(start && (pick_idx == join_idx));
-  wire fill_pop = fill_head_valid && start && (pick_idx == fill_head_trk);
-
-  mkh_fifo #(
-      .WIDTH   (TRK_W),
-      .DEPTH   (NUM_TRK),
-      .HEAD_REG(1)
-  ) u_fill_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(join_push),
-      .s_ready(fill_queue_ready),
-      .s_data (join_idx),
-      .m_valid(fill_head_valid),
-      .m_ready(fill_pop),
-      .m_data (fill_head_trk),
-      .count  (fill_queue_count)
-  );
+  wire [NUM_TRK-1:0] fill_wait = req_reg & is_fill & ~serving;
+  wire [NUM_TRK-1:0] fill_arrive = fill_wait & ~fill_seen_reg;
+  wire [NUM_TRK-1:0] fill_queued = fill_wait & fill_seen_reg;
+  wire queue_open = head_stamp_reg != next_stamp_reg;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
-      fill_head[t] = fill_head_trk == t[TRK_W-1:0];
+      head_member[t] = fill_queued[t] && (stamp_reg[t*STAMP_W+:STAMP_W] == head_stamp_reg);
     end
   end
 
-  assign fill_allowed = {NUM_TRK{free_any && !fill_ahead}} & (fill_head_valid ? fill_head : {NUM_TRK{1'b1}});
+  wire head_found;
+  wire [TRK_W-1:0] head_idx;
+  wire arrive_found;
+  wire [TRK_W-1:0] arrive_idx;
+
+  mkh_find_first #(
+      .N(NUM_TRK)
+  ) u_head_first (
+      .req  (head_member),
+      .base ({TRK_W{1'b0}}),
+      .found(head_found),
+      .idx  (head_idx)
+  );
+
+  mkh_find_first #(
+      .N(NUM_TRK)
+  ) u_arrive_first (
+      .req  (fill_arrive),
+      .base ({TRK_W{1'b0}}),
+      .found(arrive_found),
+      .idx  (arrive_idx)
+  );
+
+  // oldest waiting fill
+  wire oldest_found = queue_open ? head_found : arrive_found;
+  wire [TRK_W-1:0] oldest_idx = queue_open ? head_idx : arrive_idx;
+  wire oldest_picked = start && oldest_found && (pick_idx == oldest_idx);
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      oldest[t] = oldest_found && (oldest_idx == t[TRK_W-1:0]);
+    end
+  end
+
+  assign fill_allowed = {NUM_TRK{free_any && !fill_ahead}} & oldest;
+
+  // groups
+  wire head_last = queue_open && oldest_picked && !(|(head_member & ~oldest));
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      group_join[t] = fill_arrive[t] && !(oldest_picked && !queue_open && oldest[t]);
+    end
+  end
+
+  wire group_new = |group_join;
 
   always @(posedge clk) begin
     if (rst) begin
-      fill_queued_reg <= {NUM_TRK{1'b0}};
-      join_base_reg   <= {TRK_W{1'b0}};
+      fill_seen_reg  <= {NUM_TRK{1'b0}};
+      head_stamp_reg <= {STAMP_W{1'b0}};
+      next_stamp_reg <= {STAMP_W{1'b0}};
     end else begin
-      for (t = 0; t < NUM_TRK; t = t + 1) begin
-        if (join_push && (join_idx == t[TRK_W-1:0])) begin
-          fill_queued_reg[t] <= 1'b1;
-        end else if (fill_pop && fill_head[t]) begin
-          fill_queued_reg[t] <= 1'b0;
-        end
+      fill_seen_reg <= fill_wait;
+      if (head_last) begin
+        head_stamp_reg <= head_stamp_reg + 1'b1;
       end
-      if (join_push) begin
-        join_base_reg <= join_idx + 1'b1;
+      if (group_new) begin
+        next_stamp_reg <= next_stamp_reg + 1'b1;
       end
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The queue has a place for every tracker, and the checker reads the count.
-  wire unused_fill_queue = fill_queue_ready ^ (^fill_queue_count);
-  // verilator lint_on UNUSEDSIGNAL
+  always @(posedge clk) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      if (group_join[t]) begin
+        stamp_reg[t*STAMP_W+:STAMP_W] <= next_stamp_reg;
+      end
+    end
+  end
 
 endmodule
