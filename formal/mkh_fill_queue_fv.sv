@@ -147,17 +147,24 @@ module mkh_fill_queue_fv #(
       .m_ewr_data   (m_ewr_data)
   );
 
-  // QUEUE SIGNALS
-  // The fill queue has no ports, so its joins and its head are read inside the unit.
-  wire join_push = dut.join_push;
-  wire [TRK_W-1:0] join_idx = dut.join_idx;
-  wire head_valid = dut.fill_head_valid;
-  wire [TRK_W-1:0] head_trk = dut.fill_head_trk;
-  wire [NUM_TRK-1:0] queued = dut.fill_queued_reg;
+  // ORDER STATE OF THE UNIT
+  // Fills have no ports of their own between arrival and pick, so the group
+  // stamps are read inside the unit.
+  localparam STAMP_W = TRK_W + 1;
+  wire [NUM_TRK-1:0] unit_queued = dut.fill_queued;
+  wire [NUM_TRK-1:0] unit_seen = dut.fill_seen_reg;
+  wire [NUM_TRK*STAMP_W-1:0] unit_stamp = dut.stamp_reg;
+  wire [STAMP_W-1:0] head_stamp = dut.head_stamp_reg;
+  wire [STAMP_W-1:0] next_stamp = dut.next_stamp_reg;
+  wire head_found = dut.head_found;
+  wire [NUM_TRK-1:0] unit_req = dut.req_reg;
+  wire [NUM_TRK-1:0] unit_fill = dut.is_fill;
+  wire [NUM_TRK-1:0] unit_serving = dut.serving_reg;
+  wire [STAMP_W-1:0] open_groups = next_stamp - head_stamp;
 
   // JOBS SEEN AT THE PORTS
-  // A fill is waiting from its request until its job starts. It then takes a
-  // line from the lookup stage, at least two cycles after the start.
+  // A fill waits from the first cycle of its request until its job starts. It
+  // then takes a line from the lookup stage, at least two cycles after the start.
   reg [NUM_TRK-1:0] is_fill;
   reg [NUM_TRK-1:0] started_reg;  // the job of this request has started
   always @* begin
@@ -173,6 +180,7 @@ module mkh_fill_queue_fv #(
   wire job_start = dut.start;
   wire [TRK_W-1:0] job_start_trk = dut.pick_idx;
   wire [TRK_W-1:0] look_trk = dut.trk_reg;
+  wire fill_start = job_start && is_fill[job_start_trk];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -190,7 +198,7 @@ module mkh_fill_queue_fv #(
       if (take_valid) begin
         ahead_open_reg <= 1'b0;
       end
-      if (job_start && is_fill[job_start_trk]) begin
+      if (fill_start) begin
         ahead_open_reg <= 1'b1;
         ahead_trk_reg <= job_start_trk;
         ahead_old_reg <= 1'b0;
@@ -202,114 +210,69 @@ module mkh_fill_queue_fv #(
 
   wire [NUM_TRK-1:0] waiting = job_req & is_fill & ~started_reg;
 
-  // ABSTRACT QUEUE
-  // Joins enter at the back. A fill that takes a line leaves from wherever it is,
-  // so a take by any fill but the front one shows up as a broken order.
-  reg [TRK_W-1:0] slot_trk_reg[0:NUM_TRK];  // the last place stays empty
-  reg [COUNT_W-1:0] count_reg;
-  reg [NUM_TRK-1:0] member;
-  reg [COUNT_W-1:0] position[0:NUM_TRK-1];
-  integer p;
-
-  always @* begin
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      member[t] = 1'b0;
-      position[t] = {COUNT_W{1'b0}};
-      for (p = 0; p < NUM_TRK; p = p + 1) begin
-        if (p < count_reg && slot_trk_reg[p] == t) begin
-          member[t] = 1'b1;
-          position[t] = p;
-        end
-      end
-    end
-  end
-
-  wire leave_any = job_start && member[job_start_trk];
-  wire [COUNT_W-1:0] leave_pos = position[job_start_trk];
+  // ARRIVAL ORDER
+  // ahead_reg[t] holds the fills that arrived before t, or in the same cycle at
+  // a lower index, while they still wait.
+  reg [NUM_TRK-1:0] waiting_last_reg;
+  reg [NUM_TRK-1:0] ahead_reg[0:NUM_TRK-1];
+  reg [NUM_TRK-1:0] recent_reg;  // arrived in the previous cycle
+  wire [NUM_TRK-1:0] arrive = waiting & ~waiting_last_reg;
+  integer u;
 
   always @(posedge clk) begin
     if (rst) begin
-      count_reg <= {COUNT_W{1'b0}};
+      waiting_last_reg <= {NUM_TRK{1'b0}};
+      recent_reg <= {NUM_TRK{1'b0}};
     end else begin
-      for (p = 0; p < NUM_TRK; p = p + 1) begin
-        if (leave_any && p >= leave_pos) begin
-          slot_trk_reg[p] <= slot_trk_reg[p+1];
+      waiting_last_reg <= waiting;
+      recent_reg <= arrive;
+    end
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      if (rst) begin
+        ahead_reg[t] <= {NUM_TRK{1'b0}};
+      end else if (arrive[t]) begin
+        for (u = 0; u < NUM_TRK; u = u + 1) begin
+          ahead_reg[t][u] <= waiting[u] && (!arrive[u] || u < t);
         end
-      end
-      if (join_push) begin
-        slot_trk_reg[count_reg-leave_any] <= join_idx;
-      end
-      count_reg <= count_reg + join_push - leave_any;
-    end
-  end
-
-  // LINES GIVEN SINCE EACH JOIN
-  // takes_reg[t] counts lines taken by fills since t joined, and ahead_reg[t]
-  // holds how many fills were ahead of t when it joined.
-  reg [COUNT_W-1:0] takes_reg[0:NUM_TRK-1];
-  reg [COUNT_W-1:0] ahead_reg[0:NUM_TRK-1];
-  wire fill_start = job_start && is_fill[job_start_trk];
-
-  always @(posedge clk) begin
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      if (join_push && join_idx == t) begin
-        takes_reg[t] <= {COUNT_W{1'b0}};
-        ahead_reg[t] <= count_reg - leave_any;
-      end else if (fill_start && member[t] && takes_reg[t] != NUM_TRK) begin
-        takes_reg[t] <= takes_reg[t] + 1'b1;
+      end else begin
+        ahead_reg[t] <= ahead_reg[t] & waiting;
       end
     end
   end
 
-  // cycles a waiting fill has gone without a place while the queue took joins,
-  // counted from the request, one cycle ahead of the unit's input register
-  reg [3:0] unplaced_reg[0:NUM_TRK-1];
-  wire queue_open = !free_any || head_valid;
-  always @(posedge clk) begin
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      if (rst || !waiting[t] || queued[t] || !queue_open) begin
-        unplaced_reg[t] <= 4'd0;
-      end else if (unplaced_reg[t] != 4'd15) begin
-        unplaced_reg[t] <= unplaced_reg[t] + 4'd1;
-      end
-    end
-  end
+  wire older_waits = |(ahead_reg[job_start_trk] & waiting);
 
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   wire checking = started && !rst;
 
   // CHECKED FACTS
-  reg ok_members;
-  reg ok_positions;
-  reg ok_joined;
+  // The unit sees each request one cycle after the port, so a fill that waits
+  // at the port and has not just arrived is a fill of the unit, queued or new.
+  reg ok_stamps_open;
+  reg ok_unit_view;
+  reg ok_stamp_order;
   always @* begin
-    ok_members = 1'b1;
-    ok_positions = 1'b1;
-    ok_joined = 1'b1;
+    ok_stamps_open = 1'b1;
+    ok_unit_view = 1'b1;
+    ok_stamp_order = 1'b1;
     for (t = 0; t < NUM_TRK; t = t + 1) begin
-      if (member[t] != queued[t]) ok_members = 1'b0;
-      if (member[t] && (takes_reg[t] > ahead_reg[t] || position[t] + takes_reg[t] != ahead_reg[t]))
-        ok_positions = 1'b0;
-      if (unplaced_reg[t] > NUM_TRK + 1) ok_joined = 1'b0;
+      if (unit_queued[t] && ((unit_stamp[t*STAMP_W+:STAMP_W] - head_stamp) >= open_groups))
+        ok_stamps_open = 1'b0;
+      if ((waiting[t] && !arrive[t]) != (unit_req[t] && unit_fill[t] && !unit_serving[t]))
+        ok_unit_view = 1'b0;
+      if (unit_queued[t] != (waiting[t] && !arrive[t] && !recent_reg[t]))
+        ok_unit_view = 1'b0;
+      for (u = 0; u < NUM_TRK; u = u + 1) begin
+        if (unit_queued[t] && unit_queued[u] && (u != t) &&
+            ahead_reg[t][u] != (((unit_stamp[u*STAMP_W+:STAMP_W] - head_stamp) <
+                                 (unit_stamp[t*STAMP_W+:STAMP_W] - head_stamp)) ||
+                                ((unit_stamp[u*STAMP_W+:STAMP_W] == unit_stamp[t*STAMP_W+:STAMP_W]) && u < t)))
+          ok_stamp_order = 1'b0;
+      end
     end
   end
 
-  // a queued fill still waits, and is never placed twice
-  reg ok_queued_waits;
-  always @* begin
-    ok_queued_waits = 1'b1;
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      if (queued[t] && !waiting[t]) ok_queued_waits = 1'b0;
-    end
-  end
-  wire ok_join_once = !join_push || (!queued[join_idx] && waiting[join_idx]);
-
-  // the head is the front of the abstract queue
-  wire ok_head = head_valid == (count_reg != 0) && (!head_valid || slot_trk_reg[0] == head_trk);
-
-  // only the front fill starts while fills are queued, and a fill starts only with a line free
-  wire ok_front_only = !fill_start || count_reg == 0 || job_start_trk == slot_trk_reg[0];
   wire ok_line_free = !fill_start || free_any;
 
   // one fill at a time between its start and its take, and the take is that
@@ -320,23 +283,12 @@ module mkh_fill_queue_fv #(
   wire ok_take_free = !take_valid || free_any;
   wire ok_done_taken = !ahead_open_reg || !job_done[ahead_trk_reg];
 
-  // fills whose requests rose in an earlier cycle than the joining one
-  reg [NUM_TRK-1:0] req_seen_reg;
-  reg [NUM_TRK-1:0] older_reg[0:NUM_TRK-1];  // row t: fills that waited before t
-  always @(posedge clk) begin
-    req_seen_reg <= rst ? {NUM_TRK{1'b0}} : waiting;
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      if (rst) older_reg[t] <= {NUM_TRK{1'b0}};
-      else if (waiting[t] && !req_seen_reg[t]) older_reg[t] <= req_seen_reg & waiting;
-      else older_reg[t] <= older_reg[t] & waiting;
-    end
-  end
-  wire seen_join_passes_older = join_push && |(older_reg[join_idx] & waiting & ~queued);
-
   // scenario flags
-  wire seen_two_queued = count_reg >= 2;
-  wire seen_front_taken = fill_start && count_reg >= 2;
-  wire seen_late_join = join_push && count_reg != 0 && fill_start;
+  wire [NUM_TRK-1:0] arrive_rest = arrive & ~(arrive & -arrive);
+  wire seen_close_wait = !free_any && (|arrive) && ((|arrive_rest) || (|(recent_reg & waiting)));
+  wire seen_two_groups = open_groups >= 2;
+  wire seen_older_first = fill_start && open_groups >= 2 && |(waiting & ~ahead_reg[job_start_trk]
+      & ~(1 << job_start_trk));
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -397,28 +349,28 @@ module mkh_fill_queue_fv #(
   // PROPERTIES
   always @* begin
     if (checking) begin
-      a_fill_members: assert (ok_members);
-      a_fill_head: assert (ok_head);
-      a_fill_join_once: assert (ok_join_once);
-      a_fill_queued_waits: assert (ok_queued_waits);
-      a_fill_front_only: assert (ok_front_only);
+      a_fill_order: assert (!fill_start || !older_waits);
+      a_fill_started_waited: assert (!fill_start || (waiting[job_start_trk] && !arrive[job_start_trk]));
       a_fill_line_free: assert (ok_line_free);
-      a_fill_position: assert (ok_positions);
-      a_fill_joined: assert (ok_joined);
       a_fill_one_ahead: assert (ok_one_ahead);
       a_fill_take_trk: assert (ok_take_trk);
       a_fill_take_free: assert (ok_take_free);
       a_fill_done_taken: assert (ok_done_taken);
+      a_fill_groups_bound: assert (open_groups <= NUM_TRK);
+      a_fill_groups_open: assert ((open_groups != 0) == (|unit_queued));
+      a_fill_head_group: assert (open_groups == 0 || head_found);
+      a_fill_stamps_open: assert (ok_stamps_open);
+      a_fill_unit_view: assert (ok_unit_view);
+      a_fill_stamp_order: assert (ok_stamp_order);
     end
   end
 
   // REACHABILITY
   always @* begin
     if (checking) begin
-      c_two_queued: cover (seen_two_queued);
-      c_front_taken: cover (seen_front_taken);
-      c_late_join: cover (seen_late_join);
-      c_join_passes_older: cover (seen_join_passes_older);
+      c_close_wait: cover (seen_close_wait);
+      c_two_groups: cover (seen_two_groups);
+      c_older_first: cover (seen_older_first);
     end
   end
 `endif

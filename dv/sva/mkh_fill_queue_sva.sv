@@ -9,56 +9,71 @@ module mkh_fill_queue_sva #(
 ) (
     clk,
     rst,
-    job_req,
     is_fill,
     start,
     pick_idx,
     free_any,
-    fill_queued_reg,
-    fill_head_valid,
-    fill_head_trk,
-    fill_head,
-    fill_queue_ready,
-    join_push,
-    join_idx
+    fill_queued,
+    stamp_reg,
+    head_stamp_reg,
+    next_stamp_reg,
+    head_found,
+    oldest_found,
+    oldest_idx
 );
   `include "mkh_defs.vh"
 
+  localparam STAMP_W = TRK_W + 1;
+
   input wire clk;
   input wire rst;
-  input wire [NUM_TRK-1:0] job_req;
   input wire [NUM_TRK-1:0] is_fill;
   input wire start;
   input wire [TRK_W-1:0] pick_idx;
   input wire free_any;
-  input wire [NUM_TRK-1:0] fill_queued_reg;
-  input wire fill_head_valid;
-  input wire [TRK_W-1:0] fill_head_trk;
-  input wire [NUM_TRK-1:0] fill_head;
-  input wire fill_queue_ready;
-  input wire join_push;
-  input wire [TRK_W-1:0] join_idx;
+  input wire [NUM_TRK-1:0] fill_queued;
+  input wire [NUM_TRK*STAMP_W-1:0] stamp_reg;
+  input wire [STAMP_W-1:0] head_stamp_reg;
+  input wire [STAMP_W-1:0] next_stamp_reg;
+  input wire head_found;
+  input wire oldest_found;
+  input wire [TRK_W-1:0] oldest_idx;
 
-  // A tracker has one place at most, and the queue has room for every tracker.
-  a_fill_join_once :
-  assert property (@(posedge clk) disable iff (rst) join_push |-> !fill_queued_reg[join_idx]);
-  a_fill_join_room :
-  assert property (@(posedge clk) disable iff (rst) join_push |-> fill_queue_ready);
+  // GROUP STAMPS
+  // Every queued fill holds a stamp of an open group, and no open group is
+  // empty, so the head group always names the oldest fill.
+  wire [STAMP_W-1:0] open_groups = next_stamp_reg - head_stamp_reg;
+  reg stamps_open;
+  integer t;
 
-  // The head still waits for its line, so the queue never stalls on a fill that left.
-  a_fill_head_waits :
-  assert property (@(posedge clk) disable iff (rst)
-      fill_head_valid |-> |(fill_head & job_req & is_fill) && fill_queued_reg[fill_head_trk]);
+  always @(*) begin
+    stamps_open = 1'b1;
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      if (fill_queued[t] && ((stamp_reg[t*STAMP_W+:STAMP_W] - head_stamp_reg) >= open_groups)) begin
+        stamps_open = 1'b0;
+      end
+    end
+  end
 
-  // While fills wait in the queue, a line goes to the head's fill only.
+  a_fill_groups_bound :
+  assert property (@(posedge clk) disable iff (rst) open_groups <= NUM_TRK);
+  a_fill_groups_open :
+  assert property (@(posedge clk) disable iff (rst) (open_groups != 0) == (|fill_queued));
+  a_fill_stamps_open :
+  assert property (@(posedge clk) disable iff (rst) stamps_open);
+  a_fill_head_group :
+  assert property (@(posedge clk) disable iff (rst) (open_groups != 0) |-> head_found);
+
+  // PICK
+  // A fill is picked only as the oldest one and only with a line free.
   a_fill_in_order :
   assert property (@(posedge clk) disable iff (rst)
-      start && is_fill[pick_idx] && fill_head_valid |-> pick_idx == fill_head_trk);
+      start && is_fill[pick_idx] |-> oldest_found && (pick_idx == oldest_idx));
   a_fill_needs_line :
   assert property (@(posedge clk) disable iff (rst) start && is_fill[pick_idx] |-> free_any);
 
   c_fill_head_served :
-  cover property (@(posedge clk) disable iff (rst) start && fill_head_valid && (pick_idx == fill_head_trk));
+  cover property (@(posedge clk) disable iff (rst) start && is_fill[pick_idx] && (open_groups >= 2));
 
 endmodule
 
@@ -71,18 +86,17 @@ bind mkh_amo_job mkh_fill_queue_sva #(
     .NUM_WAYS(NUM_WAYS),
     .MAX_RD  (MAX_RD)
 ) u_mkh_fill_queue_sva (
-    .clk             (clk),
-    .rst             (rst),
-    .job_req         (job_req),
-    .is_fill         (is_fill),
-    .start           (start),
-    .pick_idx        (pick_idx),
-    .free_any        (free_any),
-    .fill_queued_reg (fill_queued_reg),
-    .fill_head_valid (fill_head_valid),
-    .fill_head_trk   (fill_head_trk),
-    .fill_head       (fill_head),
-    .fill_queue_ready(fill_queue_ready),
-    .join_push       (join_push),
-    .join_idx        (join_idx)
+    .clk           (clk),
+    .rst           (rst),
+    .is_fill       (is_fill),
+    .start         (start),
+    .pick_idx      (pick_idx),
+    .free_any      (free_any),
+    .fill_queued   (fill_queued),
+    .stamp_reg     (stamp_reg),
+    .head_stamp_reg(head_stamp_reg),
+    .next_stamp_reg(next_stamp_reg),
+    .head_found    (head_found),
+    .oldest_found  (oldest_found),
+    .oldest_idx    (oldest_idx)
 );
