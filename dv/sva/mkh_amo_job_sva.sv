@@ -24,6 +24,7 @@ module mkh_amo_job_sva #(
     done_valid_reg,
     done_trk_reg,
     entry_valid_reg,
+    entry_issued_reg,
     entry_trk_reg,
     entry_kind_reg,
     entry_line_reg,
@@ -36,6 +37,7 @@ module mkh_amo_job_sva #(
     release_valid,
     bind_look,
     drain_fill,
+    drain_idx,
     credit_reg,
     skid_ready,
     home_queue_ready,
@@ -75,6 +77,7 @@ module mkh_amo_job_sva #(
   input wire done_valid_reg;
   input wire [TRK_W-1:0] done_trk_reg;
   input wire [JOB_ENTRIES-1:0] entry_valid_reg;
+  input wire [JOB_ENTRIES-1:0] entry_issued_reg;
   input wire [TRK_W-1:0] entry_trk_reg[0:JOB_ENTRIES-1];
   input wire [AJOB_W-1:0] entry_kind_reg[0:JOB_ENTRIES-1];
   input wire [LINE_W-1:0] entry_line_reg[0:JOB_ENTRIES-1];
@@ -87,6 +90,7 @@ module mkh_amo_job_sva #(
   input wire release_valid;
   input wire bind_look;
   input wire drain_fill;
+  input wire [$clog2(JOB_ENTRIES)-1:0] drain_idx;
   input wire [2:0] credit_reg;
   input wire skid_ready;
   input wire home_queue_ready;
@@ -268,6 +272,34 @@ module mkh_amo_job_sva #(
   cover property (@(posedge clk) disable iff (rst) job_waits(
       entry_valid_reg, kind_flat, slot_flat, slot_busy
   ) && (fill_valid || wr_take || ewr_take));
+  // A fill of another line ends while a copy or merge sits in the table with
+  // its beats not yet requested. The flag stays set for the test to read.
+  function automatic bit copy_waits_beside(
+      input bit [JOB_ENTRIES-1:0] valid_v, input bit [JOB_ENTRIES-1:0] issued_v,
+      input bit [JOB_ENTRIES*AJOB_W-1:0] kind_v, input bit [JOB_ENTRIES*LINE_W-1:0] line_v,
+      input bit [LINE_W-1:0] fill_line_v);
+    copy_waits_beside = 1'b0;
+    for (int e = 0; e < JOB_ENTRIES; e++)
+    if (valid_v[e] && !issued_v[e] && (kind_v[e*AJOB_W+:AJOB_W] != AJOB_FILL) &&
+        (kind_v[e*AJOB_W+:AJOB_W] != AJOB_BIND) && (line_v[e*LINE_W+:LINE_W] != fill_line_v))
+      copy_waits_beside = 1'b1;
+  endfunction
+
+  wire copy_passed = drain_fill && copy_waits_beside(
+      entry_valid_reg, entry_issued_reg, kind_flat, line_flat, entry_line_reg[drain_idx]
+  );
+  bit copy_pass_seen;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_pass_seen <= 1'b0;
+    end else if (copy_passed) begin
+      copy_pass_seen <= 1'b1;
+    end
+  end
+
+  c_copy_passed :
+  cover property (@(posedge clk) disable iff (rst) copy_passed);
   c_take_while_moving :
   cover property (@(posedge clk) disable iff (rst) take_valid && (wr_take || erd_take));
   c_table_full :
@@ -301,6 +333,7 @@ bind mkh_amo_job mkh_amo_job_sva #(
     .done_valid_reg  (done_valid_reg),
     .done_trk_reg    (done_trk_reg),
     .entry_valid_reg (entry_valid_reg),
+    .entry_issued_reg(entry_issued_reg),
     .entry_trk_reg   (entry_trk_reg),
     .entry_kind_reg  (entry_kind_reg),
     .entry_line_reg  (entry_line_reg),
@@ -313,6 +346,7 @@ bind mkh_amo_job mkh_amo_job_sva #(
     .release_valid   (release_valid),
     .bind_look       (bind_look),
     .drain_fill      (drain_fill),
+    .drain_idx       (drain_idx),
     .credit_reg      (credit_reg),
     .skid_ready      (skid_ready),
     .home_queue_ready(home_queue_ready),
