@@ -1518,12 +1518,14 @@ the latest of these events at the home's ports:
 An R beat counts in the first cycle, from its handshake on, that is later
 than the cycle of the previous R beat and in which no data flit reaches the
 home, not counting the WriteData of an atomic. Data flits take the data
-buffer first and R beats wait in order behind them, so with no data flit
-arriving an R beat counts in its handshake cycle. Fills that become ready in
-the same cycle take lines in increasing order of their ``htxn``. A fill whose
-read fails takes no line, and the order is that in which lines are given.
-The fills' results follow it whenever each fill's result leaves before the
-next line is given.
+buffer first and R beats wait in order behind them, so an R beat counts in
+its handshake cycle unless data flits have held up the R beats. Fills that
+become ready in the same cycle take lines in increasing order of their
+``htxn``. A fill whose read fails takes no line.
+
+The ports do not show which line a fill takes. When lines free one at a time
+and each only after the result of the fill that took the previous one, the
+results leave in the order above.
 
 Agent obligations
 =================
