@@ -547,9 +547,9 @@ beats:
      - Work
    * - Pick
      - Round robin over the trackers that request a job and are not in the
-       unit. The requests and their kinds are registered at the unit's
-       input, which keeps the trackers' state off the pick and the fill
-       queue's join.
+       unit, with only the oldest waiting fill taking part. The requests and
+       their kinds are registered at the unit's input, which keeps the
+       trackers' state off the pick and the fill order.
    * - Line
      - Reads the tracker's line.
    * - Lookup
@@ -626,12 +626,29 @@ will not come. The replacement holds at most one victim tracker that way, and
 the other one keeps serving the queue, so the trackers that the engine waits
 for (the atomics queued on resident lines) still finish.
 
-Fills that find no free line, or find fills already waiting, join a fill
-queue in ``mkh_amo_job``, one per cycle. While the queue holds a fill, only
-its head may take a line, so the line that a replacement or a recall frees
-serves the oldest waiting fill. A fill that has been started holds its
-reserved line and no longer counts as waiting, so taking the last free line
-sends no replacement.
+Fills take lines in the order in which their requests reach
+``mkh_amo_job``. Every tracker's path from the data buffer write, the memory
+read completion and the snoop summary to its fill request has the same
+length, so this is the order in which the fills became ready at the ports.
+Fills whose requests reach the unit in the same cycle go from the lowest
+tracker index up.
+
+- A fill request seen for the first time is an arrival. Only one fill may be
+  picked at a time, the oldest one.
+- When no fill waits from an earlier cycle, the oldest is the arrival with
+  the lowest index, and it can be picked in its arrival cycle. A fill that
+  finds a free line therefore gets no extra cycle.
+- Every other arrival of the cycle gets the same group stamp, taken from a
+  counter that steps once per cycle with such arrivals. The head stamp names
+  the oldest open group, and the oldest fill is the lowest-index member of
+  that group. The head steps when the group's last member is picked.
+- Groups are never empty and at most ``NUM_TRK`` are open, so stamps of
+  ``TRK_W`` + 1 bits are compared for equality only. The stamps and the
+  arrival flags take about ``NUM_TRK`` (``TRK_W`` + 2) registers, against
+  ``NUM_TRK`` squared for an age matrix.
+
+A fill that has been started holds its reserved line and no longer counts as
+waiting, so taking the last free line sends no replacement.
 
 When the victim of a home-owned entry is created, the engine marks its line
 leaving. Atomics bound to that line and not yet issued drop back to a lookup,
