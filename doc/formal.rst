@@ -4,7 +4,7 @@ Formal proofs
 
 We prove the slot-allocation invariants of the sharer encoder and of the
 directory pipeline at four caching agents, two pointers and four sets, and
-the home buffer line table and the fill queue of the far-atomic engine. The
+the home buffer line table and the fill order of the far-atomic engine. The
 directory and encoder jobs run at this size, and the engine's jobs at the
 sizes given in their sections:
 
@@ -84,20 +84,20 @@ Results
      - all 7 cover points reached by step 4
      - 14 s
    * - ``fill_queue.sby bmc``
-     - fill queue, 4 trackers
+     - fill order, 4 trackers
      - abc bmc3
      - bounded proof to depth 16, passes
-     - 1 min 45 s
+     - 10 min 38 s
    * - ``fill_queue.sby prove``
-     - fill queue, 4 trackers
+     - fill order, 4 trackers
      - abc pdr
-     - no result after 19 min, not part of ``make formal``
+     - no result after 15 min, not part of ``make formal``
      - stopped
    * - ``fill_queue.sby cover``
-     - fill queue
+     - fill order
      - smtbmc yices, depth 16
-     - all 4 cover points reached by step 3
-     - 1 s
+     - all 3 cover points reached by step 4
+     - 4 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
@@ -113,9 +113,11 @@ agents, busy ways, victim tracker states and set-queue answers.
 
 Run times are wall times on the shared machine (8 cores). The encoder,
 directory and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
-formal-sva`` at a load average of 80 to 110. The line table and fill queue
-rows come from ``make formal-slots`` and ``make formal-fill``, rerun after
-the job unit became a pipeline, at a load average of 2 to 60. A sequential
+formal-sva`` at a load average of 80 to 110. The line table rows come from
+``make formal-slots``, rerun after the job unit became a pipeline, at a load
+average of 2 to 60. The fill order rows come from the ``sby`` commands of
+``make formal-fill`` on the arrival-group unit, at a load average of 60 to
+80, where the bounded job used 2 min 33 s of processor time. A sequential
 ``make formal`` needs the sum of the jobs, well past five minutes, most of
 it in the directory's bounded job.
 
@@ -373,14 +375,16 @@ promises, so a top-level test fails if the engine breaks one of them.
 Fill queue
 ==========
 
-The fill queue lives in ``mkh_amo_job``, and the harness drives that unit at
-4 trackers with free inputs. The queue has no ports, so the harness reads the
-joins (``join_push``, ``join_idx``), the head and the queued bits inside the
-unit, the job starts from ``start`` and ``pick_idx``, and the tracker in the
-lookup stage (``trk_reg``), because a take carries no tracker number.
-Everything else is taken at the ports. The abstract queue takes joins at the
-back, and a fill whose job starts leaves it from wherever it is, so a start
-by any fill but the front one shows up as a broken order.
+The fill order lives in ``mkh_amo_job``, and the harness drives that unit at
+4 trackers with free inputs. Fills are seen at the ports: a fill waits from
+the first cycle in which its tracker requests it until its job starts
+(``start``, ``pick_idx``), and the harness keeps for every fill the set of
+fills that are ahead of it, those that arrived in an earlier cycle or in the
+same cycle at a lower index. The unit sees a request one cycle after the
+port, so this is the order of the unit's own arrivals. The tracker in the
+lookup stage (``trk_reg``) is read inside the unit because a take carries no
+tracker number, and so are the group stamps, which the harness checks
+against its own order.
 
 Three promises are assumed. A tracker holds its job request, kind and line
 until its ``job_done`` (the trackers' job handshake), and ``free_any`` falls
@@ -388,58 +392,37 @@ only after a take, because fills are the only users of free lines
 (``mkh_amo_slots``). The data buffer and the home buffer return only reads
 that were asked for, and the home buffer returns the beats of its reads in
 order. The ready signals, the job probe and the busy mask are free.
-``mkh_fill_queue_order_sva`` states the properties again as concurrent
-assertions and asserts the three promises. ``a_fill_line_free`` is
-``a_fill_needs_line`` of ``mkh_fill_queue_sva``. The proofs run on the
-bit-level model, prepared like the directory's bounded job.
+``mkh_fill_queue_order_sva`` states the order, take and promise properties
+again as concurrent assertions, and ``mkh_fill_queue_sva`` the group stamp
+properties. The proofs run on the bit-level model, prepared like the
+directory's bounded job.
 
-The full proof (abc pdr) passed on the serial job unit. On the pipelined
-unit it had no result after 19 minutes at a load average of 2 to 60, so
-``make formal-fill`` runs the bounded job (abc bmc3, depth 16) instead. It
-checks every sequence of 16 cycles from reset, which includes queues of two
-fills served in turn (the cover points reach them by step 3), but a longer
-sequence, such as four queued fills each waiting for a line, is not checked.
-The pdr job stays in ``fill_queue.sby`` as the ``prove`` task.
-
-The pipeline kept the queue as it was, popped when the head's job starts,
-so the queue properties did not change. The serial unit's take property
-required the take exactly two cycles after the start of the one job in
-flight and read the fill's tracker from ``bind_trk``. In the pipeline a take
-can wait in the lookup stage while other jobs run, and ``bind_trk`` names
-the job that ends in that cycle, so the take properties below replace it.
-
-The buffer promise is new with the pipelined job unit. A return that no read
-asked for would finish a job table entry that is not valid, and the
-resulting ``job_done`` would end a fill before its take, which
-``a_fill_done_taken`` reports. The proof of the serial unit passed with
-free returns.
+``make formal-fill`` runs the bounded job (abc bmc3, depth 16) and the cover
+job. The bounded job checks every sequence of 16 cycles from reset, which
+includes two groups of fills served in turn and a fill that starts while a
+younger one waits (the cover points reach them by step 4). A longer sequence,
+such as four fills that each wait for a line, is not checked. On a copy of
+the RTL in the build folder whose arrival pick starts at the round-robin
+base instead of tracker 0, the bounded job fails within depth 10. The full
+proof
+(abc pdr, the ``prove`` task of ``fill_queue.sby``) had no result after
+15 minutes on this unit and is not part of ``make formal``.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Statement
-   * - ``a_fill_members``, ``a_fill_queued_waits``
-     - The design's queued bits equal the abstract queue, and every queued
-       tracker still waits for its fill, so nothing is lost or held twice.
-   * - ``a_fill_join_once``
-     - A join names a waiting fill that is not queued.
-   * - ``a_fill_head``
-     - The head is the front of the abstract queue.
-   * - ``a_fill_front_only``
-     - While fills are queued, only the front one starts, so only the head
-       takes a freed line.
+   * - ``a_fill_order``
+     - A fill starts only when no waiting fill arrived before it, or in the
+       same cycle at a lower index.
+   * - ``a_fill_started_waited``
+     - A fill starts only after the cycle of its arrival at the port.
    * - ``a_fill_line_free``
      - A fill starts only while a line is free.
-   * - ``a_fill_position``
-     - A fill that had *k* fills ahead of it when it joined starts with the
-       (*k* + 1)th line given to the queue after its join.
-   * - ``a_fill_joined``
-     - A waiting fill joins the queue within NUM_TRK + 1 cycles in which the
-       queue is open (no line free, or fills queued). One of these cycles is
-       the job unit's input register of the trackers' requests.
    * - ``a_fill_one_ahead``
-     - A fill starts only when no started fill is still before its take.
+     - A fill starts only when no started fill is still before its take, so
+       lines are taken in start order.
    * - ``a_fill_take_trk``
      - A take belongs to the fill that started last, at least two cycles
        before, and comes from its lookup stage.
@@ -448,20 +431,24 @@ free returns.
        first promise.
    * - ``a_fill_done_taken``
      - A started fill is not done before its take.
+   * - ``a_fill_groups_bound``, ``a_fill_groups_open``
+     - At most ``NUM_TRK`` groups are open, and groups are open exactly when
+       the unit holds a fill from an earlier cycle.
+   * - ``a_fill_head_group``, ``a_fill_stamps_open``
+     - The head group has a member, and every waiting fill holds the stamp of
+       an open group.
+   * - ``a_fill_unit_view``
+     - The unit's waiting fills are the fills that wait at the ports and did
+       not arrive in this cycle, and its queued fills are those that arrived
+       two or more cycles ago.
+   * - ``a_fill_stamp_order``
+     - For two queued fills, one is ahead of the other in the harness's order
+       exactly when its group is older, or the group is the same and its
+       index is lower.
 
-Lines reach the queue only as fast as replacements and recalls free them, so
-the bound is stated in lines given, not in cycles. The time for one line is
-the specification's ``A`` term and is not proved here.
-
-The queue keeps join order, and joins are taken one per cycle in round-robin
-order. The cover point ``c_join_passes_older`` shows a fill joining ahead of
-one whose request rose a cycle earlier and which has not joined yet, at step
-3: trackers 0, 1 and 3 request fills in one cycle with no line free, tracker
-2 one cycle later, and the queue order is 0, 1, 2, 3. The interface promises
-lines in the order in which the fill data arrived, which would put 3 ahead of
-2. The order inside one arrival cycle is free, and the lag is at most one
-round of joins, but it is a departure from the interface and is listed in
-the known issues.
+Lines reach the fills only as fast as replacements and recalls free them, so
+the order is stated in starts, not in cycles. The time for one line is the
+specification's ``A`` term and is not proved here.
 
 What the proofs leave out
 =========================
@@ -483,12 +470,23 @@ What the proofs leave out
   and ops that meet a live victim, except through the random testbench.
 - The order inside a set queue. The directory proof only takes the answers
   that the trackers' queues can give, and no proof runs on ``mkh_trk``.
-- The far-atomic engine outside the line table and the fill queue: the job
+- The far-atomic engine outside the line table and the fill order: the job
   unit's data moves, the issue stage, the ALU and the recall and flush
   sequences. The promises that the two proofs assume are asserted in
   simulation, not proved.
 - The line table at other sizes than 32 slots, lines that differ beyond
-  their low 6 bits, and the fill queue at other sizes than 4 trackers.
+  their low 6 bits, and the fill order at other sizes than 4 trackers.
+- The path from the ports to a fill request. The fill order proof starts at
+  the job unit's inputs. That a fill request reaches the unit the same number
+  of cycles after its ready cycle for memory data and for snoop answers was
+  read from the RTL of the trackers, the snoop engine, the memory port and
+  the data buffer, and is not proved. A monitor bound to ``mkh_home`` in a
+  copy of the testbench computed each fill's ready cycle from the ports as
+  "Manukau-HN interface" defines it, and in ``top_amo_random`` and
+  ``top_amo_dirty_owner`` (default set) and ``top_amo_replace_order``
+  (minimum set) all 860 fills reached the unit exactly four cycles later.
+  In these runs 233 R beats waited behind data flits. The monitor is not
+  part of the testbench.
 
 Running
 =======
@@ -504,12 +502,15 @@ counterexamples are found again with the smtbmc cover or a bounded run of
 the same harness.
 
 The checkers ``mkh_amo_slots_sva`` and ``mkh_fill_queue_order_sva`` run in
-every top-level test. We ran ``top_amo_random`` (default set, seeds 1 and 6,
+every top-level test. The arrival-order form of ``mkh_fill_queue_order_sva``
+ran in the 84 ``top_amo_`` lines of ``dv/regress.list`` at the three sets,
+and all pass. On the earlier job unit we ran ``top_amo_random`` (default set, seeds 1 and 6,
 and minimum set), ``top_amo_replace``, ``top_amo_recall`` and
 ``top_busy_set_bound`` at the default set with them, and all six pass. The
-fill queue holds a fill in ``top_amo_replace`` but never in
+earlier fill queue held a fill in ``top_amo_replace`` but never in
 ``top_amo_random`` at the default set, which we checked by making one
-property fail whenever a fill is queued.
+property fail whenever a fill was queued. This was not repeated for the
+arrival groups.
 
 Equivalent mutants
 ==================

@@ -142,6 +142,22 @@ Random traffic sends no atomic to a line with memory read errors. A failed
 fill does not perform its atomic, but the model may already have performed
 it early for a later result on the line. Fill errors are tested directed.
 
+Inside the job unit, bound checkers follow the fill order and the job table.
+
+- ``mkh_fill_queue_order_sva`` keeps the cycle in which each fill request
+  reached the unit's input. ``a_fill_order`` fails when a fill starts while
+  a fill that arrived earlier, or in the same cycle at a lower tracker
+  index, still waits.
+- ``mkh_fill_queue_sva`` checks the unit's group stamps: every waiting fill
+  holds the stamp of an open group, no open group is empty, and only the
+  oldest fill is picked.
+- ``mkh_amo_job_sva`` sets ``copy_pass_seen`` when a fill job ends
+  (``drain_fill``) while a copy or merge of another line waits in a valid
+  table entry whose beats are not yet requested. The flag is cleared only at
+  reset, so a test can read
+  ``dut.u_amo.u_job.u_mkh_amo_job_sva.copy_pass_seen`` at its end. The
+  cover point ``c_copy_passed`` counts the same event.
+
 Directory outcomes
 ------------------
 
@@ -415,11 +431,12 @@ We checked that these bounds can be broken with faults applied to copies of
      - ``top_busy_set_bound``, minimum
      - Passes, with the same timing: replays here do not wait for the
        announcement
-   * - The fill queue's order removed (``fill_allowed`` without the head
+   * - The fill order removed (``fill_allowed`` without the ``oldest``
        term in ``mkh_amo_job.v``)
      - ``top_amo_replace_order``, default and minimum
-     - Fails: atomics complete out of fill order, the fill queue checker's
-       assertions fire, and at the default set one atomic misses the rate
+     - Fails: atomics complete out of fill order, ``a_fill_order`` and the
+       group stamp assertions fire, and at the default set two atomics miss
+       the rate (5,350 cycles against 4,315 and 3,385 against 2,647)
    * - A replacement refused for want of a victim tracker takes no place in
        the trackers' queue (``eop_push`` tied to 0 in ``mkh_trk.v``)
      - ``top_amo_replace_order``, default and minimum
@@ -1376,6 +1393,14 @@ figure as information only (``PERF_INFO``). We read the performance targets
 as figures of the default configuration. With 16 trackers, 14 reads in
 flight and 256 directory entries the minimum set does not reach them, and the
 README lists that as a known issue.
+
+With the job unit's fill order by arrival groups, the 84 ``top_amo_`` lines
+of ``dv/regress.list`` (default, minimum and maximum sets, and the one line
+of the layout set) ran in the simulator through ``dv/regress.sh``, three at a
+time, and all pass. No unit bench instantiates the job unit. The fill order
+checkers and the job unit checker pass Verilator's lint with ``--timing``
+and ``--assert`` but have not run in a Verilator build, and whether the
+top-level tests reach their cover points was not measured.
 
 Verilator builds the same testbench (see Coverage). The RAS tests pass Verilator's lint with ``--timing`` and
 ``--assert``. In a Verilator build at the default set, ten of the 14 RAS tests
