@@ -1402,6 +1402,12 @@ checkers and the job unit checker pass Verilator's lint with ``--timing``
 and ``--assert`` but have not run in a Verilator build, and whether the
 top-level tests reach their cover points was not measured.
 
+The arrival groups add no cycle to a fill that finds a free line. At the
+default set with seed 1, ``top_amo_miss_stream`` gave 0.050 fills per cycle
+and a mean latency of 1,278 cycles on both units, with a worst latency of
+1,318 cycles against 1,298 on the unit before. ``top_amo_throughput`` (0.969)
+and ``top_amo_replace_order`` gave the same figures on both.
+
 Verilator builds the same testbench (see Coverage). The RAS tests pass Verilator's lint with ``--timing`` and
 ``--assert``. In a Verilator build at the default set, ten of the 14 RAS tests
 ran and pass. ``top_regs``, ``top_flush``, ``top_reset_mid_flush`` and
