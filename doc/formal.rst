@@ -406,7 +406,9 @@ the RTL in the build folder whose arrival pick starts at the round-robin
 base instead of tracker 0, the bounded job fails within depth 10. The full
 proof
 (abc pdr, the ``prove`` task of ``fill_queue.sby``) had no result after
-15 minutes on this unit and is not part of ``make formal``.
+15 minutes on this unit at a load average of about 70. A second run of 11
+minutes at a load average of about 45 proved one of the 13 assertions and
+had no result on the others. The job is not part of ``make formal``.
 
 .. list-table::
    :header-rows: 1
