@@ -442,6 +442,11 @@ int ref_check_memory(long long line, const svBitVecVal *data) {
 
 /* HOLDERS */
 int ref_holder(long long line, int agent, int state) {
+  if (agent < 0 || agent >= num_ca) {
+    printf("REF   line %llx: holder state set for agent %d, which is not a caching agent (0 to %d)\n", line, agent,
+           num_ca - 1);
+    return 2;
+  }
   line_record *rec = find_line(line, 1);
   int old = rec->state[agent];
   if (old == REF_LST_S) rec->readers--;
@@ -479,6 +484,11 @@ void ref_evicting(long long line, int agent) {
 }
 
 int ref_holder_state(long long line, int agent) {
+  if (agent < 0 || agent >= num_ca) {
+    printf("REF   line %llx: holder state read for agent %d, which is not a caching agent (0 to %d)\n", line, agent,
+           num_ca - 1);
+    return -1;
+  }
   line_record *rec = find_line(line, 0);
   return rec ? rec->state[agent] : REF_LST_I;
 }

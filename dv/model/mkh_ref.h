@@ -79,8 +79,10 @@ int ref_check_memory(long long line, const svBitVecVal *data);
 int ref_pending_writes(long long line);
 
 /* HOLDERS */
+/* 1 when single writer or multiple readers breaks, 2 for an agent that is no caching agent */
 int ref_holder(long long line, int agent, int state);
 void ref_evicting(long long line, int agent);
+/* -1 for an agent that is no caching agent */
 int ref_holder_state(long long line, int agent);
 int ref_holder_count(long long line);
 int ref_counted(long long line);

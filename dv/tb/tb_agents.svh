@@ -107,8 +107,11 @@ function automatic void set_state(int agent, longint line, int state);
   c = get_line(agent, line);
   c.state = state;
   put_line(agent, line, c);
-  if (ref_holder(line, agent, state) != 0)
-    fail($sformatf("single writer or multiple readers broken on line %h by agent %0d", line, agent));
+  case (ref_holder(line, agent, state))
+    0: ;
+    2: fail($sformatf("model given a holder state for agent %0d on line %h, outside the caching agents", agent, line));
+    default: fail($sformatf("single writer or multiple readers broken on line %h by agent %0d", line, agent));
+  endcase
 endfunction
 
 // RESET
