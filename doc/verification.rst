@@ -39,7 +39,8 @@ assignments. Tests run in one initial block and act on falling edges.
        specification, hold a snoop answer behind an outstanding Evict, answer
        from the write-back buffer, resend after CreditGrant, and send
        CompAck. An atomic is sent only from I, after the agent's own Evict or
-       WriteBack of the line has completed.
+       WriteBack of the line has completed. A test can hold the snoop answers
+       for one line in the agent's queue until it releases them.
    * - I/O agents
      - ``NUM_IO`` models issuing ReadOnce, WritePartial with random or full
        byte enables, and atomics, and WriteData after DBIDResp with a chosen
@@ -51,7 +52,8 @@ assignments. Tests run in one initial block and act on falling edges.
        random ready, R gaps, interleaved R beats of different IDs, short or
        long B delays, EXOKAY, and SLVERR or DECERR on chosen lines. A test
        can fix which beats of a failing read fail and give beat 1 the other
-       error code.
+       error code. It can also hold new reads and then send their beats in a
+       scripted order, one beat or one idle cycle per entry.
    * - APB driver
      - Setup and access phases with the wait-state check. Register offsets,
        reset values and fields come from ``sw/mkh_home_regs.h`` through

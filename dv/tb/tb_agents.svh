@@ -25,6 +25,7 @@ int beat_gap_max;  // longest gap any request puts between its WriteData beats
 longint pool[$];  // lines random traffic uses
 
 longint watched_line = -1;  // +watch=LINE prints the life of one line
+longint answer_held_line = -1;  // snoop answers for this line wait for hold_answer(..., 0)
 
 function automatic void note(longint line, string text);
   if (line == watched_line) $display("  watch cycle %0d line %h: %s", now - reset_end, line, text);
@@ -301,6 +302,20 @@ function automatic void answer_snoop(int agent, msg_t snoop, int state, int fwd,
   if (answer_delay > 0) begin
     send_delay_max[OUT_RSP] = saved;
     send_delay_max[OUT_DAT] = saved;
+  end
+  if (snoop.line == answer_held_line) hold_answer(agent, snoop.htxn, 1'b1);
+endfunction
+
+// The agent's snoop answer to the tracker stays queued until released. Its other
+// responses and data queue behind it.
+function automatic void hold_answer(int agent, int htxn, bit hold);
+  int index;
+  for (int channel = OUT_RSP; channel <= OUT_DAT; channel++) begin
+    index = agent * 3 + channel;
+    for (int i = 0; i < out_queue[index].size(); i++)
+      if (out_queue[index][i].htxn == htxn &&
+          out_queue[index][i].op == (channel == OUT_DAT ? DATI_SNP_RESP : RSPI_SNP_RESP))
+        out_queue[index][i].due = hold ? 64'h7fff_ffff_ffff_ffff : now;
   end
 endfunction
 

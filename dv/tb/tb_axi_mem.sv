@@ -81,6 +81,8 @@ module tb_axi_mem #(
   int exokay_rate;  // per mille of successes answered EXOKAY
   int error_beats_force;  // 1 to 3 fixes which beats of a failing read fail, 0 draws them
   int mixed_error_rate;  // per mille of failing reads whose beat 1 has the other error code
+  int hold_reads;  // new reads wait until r_script names them
+  longint r_script[$];  // R beats ahead of every other read, one entry a beat: a line, or -1 for an idle cycle
 
   // STATE
   bit [511:0] mem[longint];
@@ -128,6 +130,7 @@ module tb_axi_mem #(
     exokay_rate = 50;
     error_beats_force = 0;
     mixed_error_rate = 0;
+    hold_reads = 0;
   endfunction
 
   function automatic void complain(string text);
@@ -157,6 +160,10 @@ module tb_axi_mem #(
 
   function automatic int pick_read();
     int candidates[$];
+    if (r_script.size() > 0) begin
+      foreach (reads[i]) if (reads[i].line == r_script[0]) return i;
+      return -1;
+    end
     foreach (reads[i]) begin
       if (reads[i].ready_cycle > cycle) continue;
       if (!interleave && reads[i].beat == 1) return i;
@@ -205,6 +212,7 @@ module tb_axi_mem #(
     w_data_queue.delete();
     w_strb_queue.delete();
     b_queue.delete();
+    r_script.delete();
     write_open.delete();
     read_open.delete();
     for (int i = 0; i < NUM_IDS; i++) id_busy[i] = 0;
@@ -288,6 +296,7 @@ module tb_axi_mem #(
         rd.id = int'(arid);
         rd.line = line;
         rd.ready_cycle = cycle + (random_latency ? $urandom_range(read_latency_max, read_latency_min) : read_latency);
+        if (hold_reads) rd.ready_cycle = 64'h7fff_ffff_ffff_ffff;
         rd.beat = 0;
         rd.error_beats = 0;
         rd.error_resp = 0;
@@ -344,6 +353,8 @@ module tb_axi_mem #(
       end
       if (r_current < 0 && !(r_gap_rate > 0 && $urandom_range(999, 0) < r_gap_rate)) begin
         r_current = pick_read();
+        // a scripted beat waits for its read, an idle entry passes at once
+        if (r_script.size() > 0 && (r_current >= 0 || r_script[0] < 0)) void'(r_script.pop_front());
         if (r_current >= 0) begin
           rd = reads[r_current];
           rid <= rd.id[ID_W-1:0];
