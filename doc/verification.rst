@@ -810,6 +810,52 @@ Far atomics above, and every line ends with the memory comparison.
        ready within three cycles while a result leaves in every cycle from
        two cycles before to three after. The issue checker asserts that a
        waiting error reply is never replaced.
+   * - ``top_amo_fill_order``
+     - The home buffer is full, and four atomics on new lines have their
+       fill data arrive one or two cycles apart, ordered by their trackers
+       (highest first, lowest first or shuffled), with the fills placed
+       below, among or above the other trackers in use. In half the rounds
+       a ReadUnique first frees one line, which the first arrival takes, so
+       the others wait to join the fill queue until it is taken. Eight more
+       rounds take one fill's data from a dirty owner's SnpRespData among
+       the memory reads. Where the trackers allow it (not at the minimum
+       set), every other resident line has an atomic bound to it with its
+       operand held, and the test frees lines one at a time by releasing
+       them. The results must leave in the order of the fill data (the last
+       R beat or the last SnpRespData beat at the ports), and at least one
+       round must have a later arrival on a lower tracker within two cycles.
+       No round builds arrivals in the same cycle, and a pair that still
+       arrives in one cycle is counted and left unchecked. Listed as a known
+       issue. On the RTL that joins waiting fills in round-robin order the
+       test failed at the three sets. With one line free and arrivals one
+       cycle apart on falling trackers the later arrivals got lines first,
+       and in owner rounds with arrivals one cycle apart the owner's data
+       and a memory read were served in the opposite order.
+   * - ``top_amo_copy_pass``
+     - Review row JU-1. A resident line has a queue of atomics (8, and 6 at
+       the minimum set) whose operands are released together, so they issue
+       one per cycle. In 8 rounds a ReadShared, ReadUnique, ReadOnce or
+       WritePartial waits behind the queue. In 48 rounds the line's set is
+       filled after the queue's lookup, so the replacement bits name the
+       line, and a ReadShared miss in the set victimizes it 0 to 15 cycles
+       after the operands' release. Four atomics on new lines have their
+       fill reads held and sent from 8 cycles before to 3 cycles after the
+       recall or the miss. Each fill's result must follow its read. The
+       recall must end after the queue and send no snoop, a ReadShared,
+       ReadUnique or ReadOnce with E, M or I from the home and a
+       WritePartial with Comp, after which a ReadOnce reads the merged line
+       back. At least one miss must write the line to memory. Outside
+       netlist runs the job unit's checker flag ``copy_pass_seen`` (a fill
+       of another line completed while a copy or merge waited in its entry)
+       must be set at the end. The test names the flag through the macro
+       ``AMO_COPY_PASS_SEEN`` and does not compile against a checker
+       without it. Listed as a known issue. A probe of the job checker's
+       inputs, built outside the repository, saw no copy or merge wait in
+       its entry on the RTL at the three sets. A victim's copy and release
+       reached the job table 2 cycles after its line's last busy cycle at
+       the earliest, and a recall's copy 9 cycles after. Fills of other
+       lines did complete while a copy was in the table (in 92 cycles at the
+       default set and 98 at the minimum set), but never while it waited.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of

@@ -211,6 +211,7 @@ module tb_home #(
   `include "tb_tests_amo.svh"
   `include "tb_tests_amo2.svh"
   `include "tb_tests_amo3.svh"
+  `include "tb_tests_amo4.svh"
   `include "tb_tests_ras.svh"
   `include "tb_tests_ras2.svh"
   `include "tb_tests_corner.svh"

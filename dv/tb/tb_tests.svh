@@ -1464,6 +1464,7 @@ task automatic run_test();
       run_test_amo(test_name, found);
       if (!found) run_test_amo2(test_name, found);
       if (!found) run_test_amo3(test_name, found);
+      if (!found) run_test_amo4(test_name, found);
       if (!found) run_test_ras(test_name, found);
       if (!found) run_test_ras2(test_name, found);
       if (!found) run_test_corner(test_name, found);
