@@ -7,6 +7,9 @@ MUTANTS = {
     "m21": ("mkh_trk_entry", "fix_ev_sent_reg <= 1'b1;", "fix_ev_sent_reg <= 1'b0;"),
     "m29": ("mkh_trk_entry", "fix_which_reg <= 1'b0;", "fix_which_reg <= 1'b1;"),
     "m71": ("mkh_trk_oarb", "assign idx_hi   = {IDX_W{1'b0}};", "assign idx_hi   = {IDX_W{1'b1}};"),
+    "m81": ("mkh_plru", "victim_way = {WAY_W{1'b0}};", "victim_way = {WAY_W{1'b1}};"),
+    "m83": ("mkh_ram_1r1w", "wr_data_row = {ROW_W{1'b0}};", "wr_data_row = {ROW_W{1'b1}};"),
+    "m85": ("mkh_rr_arb", "mask_reg <= {N{1'b1}};", "mask_reg <= {N{1'b0}};"),
 }
 
 

@@ -27,3 +27,18 @@ done
 for task in direct staged wide; do
   sby -f -d "$out/oarb_one_class_$task" formal/mutants/oarb_one_class.sby "$task"
 done
+
+# M81
+for task in ways2 ways4 ways8 ways16; do
+  sby -f -d "$out/plru_start_$task" formal/mutants/plru_start.sby "$task"
+done
+
+# M83
+for task in dbuf_min dir_min dir_default dir_max dir_pnr job_default job_max; do
+  sby -f -d "$out/ram_pad_$task" formal/mutants/ram_pad.sby "$task"
+done
+
+# M85
+for task in n2 n3 n4 n16; do
+  sby -f -d "$out/arb_reset_$task" formal/mutants/arb_reset.sby "$task"
+done
