@@ -22,6 +22,7 @@ dv/sva/mkh_fill_queue_sva.sv
 dv/sva/mkh_fill_queue_order_sva.sv
 dv/sva/mkh_mem_port_sva.sv
 dv/sva/mkh_mesh_port_sva.sv
+dv/sva/mkh_rsp_turn_sva.sv
 dv/sva/mkh_ram_1r1w_sva.sv
 dv/sva/mkh_ras_sva.sv
 dv/sva/mkh_sat_count_sva.sv
