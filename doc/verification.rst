@@ -1623,9 +1623,9 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 71 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 95 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 41 more
+which one of its operators applies, half from control lines, and 65 more
 were added for the units that joined later, each set committed before any
 run:
 
@@ -1640,7 +1640,13 @@ run:
 - four for the pipelined job unit of the far-atomic engine (M58 to M61, seed
   word ``amo-job-pipeline``, two control and two data lines),
 - two each for admission, the data buffer, the mesh port, the sharer encoder
-  and the tracker output stage (M62 to M71, seed words ``unit-share-<unit>``).
+  and the tracker output stage (M62 to M71, seed words ``unit-share-<unit>``),
+- four for the top of the far-atomic engine and two each for the find-first,
+  its tree, the pseudo-LRU, the RAM wrapper, the round-robin arbiter, its
+  prefix OR, the SECDED encoder and the SECDED corrector (M72 to M91, seed
+  words ``unit-rest-<unit>``), the last units that had no rows,
+- two each for the memory port and the RAS unit (M92 to M95, seed words
+  ``gone-line-<unit>``), whose rows M05 and M32 had lost their lines.
 
 Before the ALU draws the script skipped every declaration line. It now also
 takes a net declared with its assignment (``wire x = ...``) and mutates only
@@ -1652,9 +1658,17 @@ M50 to M54 went with it. They are listed in ``dv/mutants/gone.tsv``. The
 rewritten ALU has ten candidate lines and no control line, so the second
 draw, again asked for six rows, gave three, all on declaration lines.
 
+The draws of M72 to M95 ran one unit at a time. The find-first has no
+control line and the SECDED corrector has no data line, so each of them was
+asked for four rows and gave two. The SECDED syndrome unit and the top of
+the home node have no line on which an operator applies, so they have no
+rows. The prefix OR, which the arbiter and the tracker output stages share,
+joined ``dv/mutants/units.txt`` for this draw.
+
 Rows follow their lines when other changes move them. A row whose line is
-gone stays in the table and is named with its reason in
-``dv/mutants/gone.tsv``, which the script reports as gone, not as a kill.
+gone, or whose mutant does not build, stays in the table and is named with
+its reason in ``dv/mutants/gone.tsv``, which the script reports as gone, not
+as a kill.
 Each row names the test or tests that run it, and ``make mutants`` applies
 every row to a copy of the RTL and runs them, ``JOBS`` rows at a time (all
 cores by default), each in its own copy and with its tests one after the
@@ -1758,6 +1772,399 @@ Four of them survived their first tests. We handled them as follows:
   errors, so a test written from it must not check the value, and the ports
   differ, so no equivalence proof exists. It stays open. Defining the field
   as zero in those responses would let a test kill it.
+
+M72 to M95 ran through ``dv/mutants/run.sh`` on a table holding only these
+rows, three rows at a time, with the same tests, proofs and lists as
+``make mutants``. The results were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Row
+     - Unit
+     - Result
+   * - M72, M73, M75
+     - ``mkh_amo.v``
+     - killed by ``top_amo_replace`` (minimum set)
+   * - M74
+     - ``mkh_amo.v``
+     - killed by ``top_amo_ops`` (minimum set)
+   * - M76, M77
+     - ``mkh_find_first.v``
+     - killed by ``top_random`` (minimum set)
+   * - M78
+     - ``mkh_find_first_tree.v``
+     - does not build, listed in ``dv/mutants/gone.tsv``
+   * - M79
+     - ``mkh_find_first_tree.v``
+     - killed by ``top_random`` (minimum set)
+   * - M80
+     - ``mkh_plru.v``
+     - does not build, listed in ``dv/mutants/gone.tsv``
+   * - M81
+     - ``mkh_plru.v``
+     - proved equivalent (``plru_start.sby``)
+   * - M82
+     - ``mkh_ram_1r1w.v``
+     - killed by ``top_random`` (minimum set)
+   * - M83
+     - ``mkh_ram_1r1w.v``
+     - proved equivalent (``ram_pad.sby``)
+   * - M84
+     - ``mkh_rr_arb.v``
+     - killed by ``top_random`` (minimum set) with the response turn checker
+   * - M85
+     - ``mkh_rr_arb.v``
+     - proved equivalent (``arb_reset.sby``)
+   * - M86, M87
+     - ``mkh_rr_arb_below.v``
+     - killed by ``top_random`` (minimum set)
+   * - M88 to M91
+     - ``mkh_secded_enc.v``, ``mkh_secded_cor.v``
+     - killed by ``dir_ecc`` (minimum set)
+   * - M92, M93
+     - ``mkh_mem_port.v``
+     - killed by ``top_random`` (minimum set)
+   * - M94, M95
+     - ``mkh_ras.v``
+     - killed by ``top_regs`` (minimum set)
+
+Five of them survived their first tests, and two did not build:
+
+- M74 leaves CAS out of the engine's test for an atomic allocation, so a CAS
+  never writes its request fields and reads those of an earlier request.
+  ``top_amo_replace`` sends no CAS. ``top_amo_ops`` and ``top_amo_random``
+  at the minimum set both kill it with wrong CAS results and the cycle
+  watchdog, and the row now names ``top_amo_ops``. The engine top's line in
+  ``dv/mutants/tests.map`` names both tests for later draws.
+- M84 moves the arbiter's pointer in every cycle with a request, not only
+  when the grant is taken. The data buffer, the memory port and the snoop
+  turn drive ``advance`` with the OR of the requests, where this changes
+  nothing. The mesh port's response output drives it with the credit, so
+  during a credit stall the pointer walks on, and one source can be served
+  twice while another waits. The interface requires that output to
+  alternate round robin among admission, Evict completions and trackers, and
+  nothing checked it. ``dv/sva/mkh_rsp_turn_sva.sv`` now asserts that no
+  source is served twice while another waits (``a_rsp_round_robin``). On
+  M84 it fails in ``top_random`` and ``top_random_backpressure`` at the
+  minimum set.
+- M81 resets the victim walk's way to all ones before the walk. The walk
+  writes every bit of the way, so the value is never seen. A miter of the
+  unit proves all outputs equal at 2, 4, 8 and 16 ways.
+- M83 writes ones to the pad bits of the last register file column, above
+  ``WIDTH``. Their mask bits are clear, so the register files keep them, and
+  the read path drops them. The miter keeps the register files as black
+  boxes and proves that both copies drive every register file pin alike,
+  apart from write data under a clear mask bit. It runs at every padded
+  geometry of the three sets and the layout set: the data buffer at the
+  minimum set (32 by 256), the directory (64 by 187, 4096 by 1039, 4096 by
+  1759 and 512 by 1103) and the snoop job RAM (64 by 88 and 128 by 134). The
+  proof rests on the write mask of the register files as the models in
+  ``dv/macros`` implement it.
+- M85 resets the arbiter's pointer to no requester instead of all of them.
+  Either pointer picks the lowest request and moves to the same place when
+  the grant is taken, so the two arbiters cannot be told apart. A miter
+  proves grant and index equal from the cycle after the first reset for 2,
+  3, 4 and 16 requesters.
+- M78 and M80 invert generate conditions, and the copies do not elaborate
+  (a level-0 reference in the find-first tree and a zero-width part-select
+  in the pseudo-LRU update). They are listed in ``dv/mutants/gone.tsv``.
+
+As a check of each check, every new miter failed on a copy with a real
+change (the first way bit of the walk cleared, one write data bit
+inverted, M84's fault in the arbiter). Those copies are not kept.
+
+The table now stands as below. The results of M01 to M71 are those of the
+runs described above. They were not run again with the response turn
+checker, which can only add kills. ``mkh_secded_syn.v`` and ``mkh_home.v``
+have no candidate line and no rows.
+
+.. list-table:: Rows by unit
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Unit
+     - Rows
+     - Killed
+     - Proved
+     - Waived
+     - Open
+     - Gone
+   * - ``mkh_admit.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_amo.v``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_amo_alu.v``
+     - 8
+     - 3
+     - 0
+     - 0
+     - 0
+     - 5
+   * - ``mkh_amo_exec.v``
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_amo_flow.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_amo_issue.v``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_amo_job.v``
+     - 4
+     - 3
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``mkh_amo_slots.v``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_dbuf.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_dir.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_dir_commit.v``
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``mkh_dir_match.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_dir_resolve.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_fifo.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_find_first.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_find_first_tree.v``
+     - 2
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+   * - ``mkh_mem_port.v``
+     - 8
+     - 7
+     - 0
+     - 0
+     - 0
+     - 1
+   * - ``mkh_mesh_port.v``
+     - 2
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``mkh_plru.v``
+     - 2
+     - 0
+     - 1
+     - 0
+     - 0
+     - 1
+   * - ``mkh_ram_1r1w.v``
+     - 2
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``mkh_ras.v``
+     - 5
+     - 4
+     - 0
+     - 0
+     - 0
+     - 1
+   * - ``mkh_ras_seq.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_rr_arb.v``
+     - 2
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``mkh_rr_arb_below.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_sat_count.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_secded_cor.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_secded_enc.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_sharer_enc.v``
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_snoop_eng.v``
+     - 5
+     - 4
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``mkh_trk.v``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``mkh_trk_entry.v``
+     - 9
+     - 7
+     - 2
+     - 0
+     - 0
+     - 0
+   * - ``mkh_trk_oarb.v``
+     - 2
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``mkh_victim_eng.v``
+     - 3
+     - 2
+     - 1
+     - 0
+     - 0
+     - 0
+   * - All units
+     - 95
+     - 75
+     - 7
+     - 2
+     - 2
+     - 9
+
+.. list-table:: Rows by class
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - Class
+     - Rows
+     - Killed
+     - Proved
+     - Waived
+     - Open
+     - Gone
+   * - Control
+     - 46
+     - 39
+     - 0
+     - 1
+     - 0
+     - 6
+   * - Data
+     - 49
+     - 36
+     - 7
+     - 1
+     - 2
+     - 3
+
+The rows M72 to M95 ran twice through ``dv/mutants/run.sh`` on a table of
+these rows only. The first run, three rows at a time and before M74 and M84
+had their present tests, took 82 s of wall time, with 0.3 to 30.5 s of
+simulation per row (208 s together). The second run, one row at a time on a
+machine at a load average of about 80, settled every row as in the tables
+above in 908 s. Its simulations took 660 s of wall time and 243 s of CPU
+time, and the proofs of M81, M83 and M85 took 15, 68 and 11 s, each row's
+tasks one after the other. ``make mutants`` has not been run over the whole
+table since these rows were added.
 
 Notes on single rows:
 
