@@ -1848,7 +1848,10 @@ Five of them survived their first tests, and two did not build:
   nothing checked it. ``dv/sva/mkh_rsp_turn_sva.sv`` now asserts that no
   source is served twice while another waits (``a_rsp_round_robin``). On
   M84 it fails in ``top_random`` and ``top_random_backpressure`` at the
-  minimum set.
+  minimum set. On the RTL, every top-level line of ``dv/regress.list`` at the
+  minimum and default sets passed with it (through ``dv/regress.sh``), and
+  so did 69 of the 94 lines at the maximum set. The other 25 maximum-set
+  lines, mostly RAS, flush, scrub and bound tests, have not run with it.
 - M81 resets the victim walk's way to all ones before the walk. The walk
   writes every bit of the way, so the value is never seen. A miter of the
   unit proves all outputs equal at 2, 4, 8 and 16 ways.
