@@ -6,13 +6,71 @@
 `define AMO_COPY_PASS_SEEN dut.u_amo.u_job.u_mkh_amo_job_sva.copy_pass_seen
 `endif
 
-// OWNER DATA AT THE PORT
-longint snoop_data_in[int];  // last SnpRespData beat on the port, by tracker
+// FILL ORDER MONITOR
+// Port events of a fill order round, kept while order_watch is set. Every stamp is
+// the cycle in which the flit or handshake is on the port.
+bit order_watch;
+bit tracker_atomic[int];  // last DBIDResp of the tracker was for an atomic
+longint order_beat_cycle[$];  // R handshakes in order
+longint order_beat_line[$];
+bit order_beat_last[$];
+longint order_ar_line[int];
+string order_flit_text[longint];  // data flits other than atomic WriteData, by cycle
+longint order_answer[int];  // last snoop answer by htxn
+longint order_write_line[$];  // AW handshakes
+longint order_write_cycle[$];
 
 always @(negedge clk)
-  if (!rst && s_dat_valid === 1'b1 && s_dat_flit[DATI_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP &&
-      s_dat_flit[DATI_BEAT_LSB] === 1'b1)
-    snoop_data_in[int'(s_dat_flit[DATI_HTXN_LSB+:TRK_W])] = now;
+  if (!rst) order_port_sample();
+
+function automatic void order_port_sample();
+  msg_t m;
+  int htxn;
+  bit atomic_data;
+  if (m_rsp_valid === 1'b1) begin
+    m = unpack_rspo(m_rsp_flit);
+    if (m.op == RSPO_DBID || m.op == RSPO_COMP_DBID)
+      tracker_atomic[m.htxn] = m.op == RSPO_DBID && reqs.exists(req_key(m.tgt, m.txn)) &&
+                               is_atomic(reqs[req_key(m.tgt, m.txn)].op);
+  end
+  if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1)
+    order_ar_line[int'(m_axi_arid)] = longint'(m_axi_araddr[ADDR_W-1:OFFSET_W]);
+  if (!order_watch) return;
+
+  if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1) begin
+    order_beat_cycle.push_back(now);
+    order_beat_line.push_back(order_ar_line.exists(int'(m_axi_rid)) ? order_ar_line[int'(m_axi_rid)] : -1);
+    order_beat_last.push_back(m_axi_rlast === 1'b1);
+  end
+  if (s_dat_valid === 1'b1) begin
+    htxn = int'(s_dat_flit[DATI_HTXN_LSB+:TRK_W]);
+    atomic_data = s_dat_flit[DATI_OP_LSB+:DATI_OP_W] == DATI_WRITE && tracker_atomic.exists(htxn) &&
+                  tracker_atomic[htxn];
+    if (s_dat_flit[DATI_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP && s_dat_flit[DATI_BEAT_LSB] === 1'b1)
+      order_answer[htxn] = now;
+    if (!atomic_data)
+      order_flit_text[now] = $sformatf("%s beat %0d htxn %0d",
+                                       s_dat_flit[DATI_OP_LSB+:DATI_OP_W] == DATI_WRITE ? "WriteData" : "SnpRespData",
+                                       s_dat_flit[DATI_BEAT_LSB], htxn);
+  end
+  if (s_rsp_valid === 1'b1 && s_rsp_flit[RSPI_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP)
+    order_answer[int'(s_rsp_flit[RSPI_HTXN_LSB+:TRK_W])] = now;
+  if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1) begin
+    order_write_line.push_back(longint'(m_axi_awaddr[ADDR_W-1:OFFSET_W]));
+    order_write_cycle.push_back(now);
+  end
+endfunction
+
+function automatic void order_watch_start();
+  order_beat_cycle.delete();
+  order_beat_line.delete();
+  order_beat_last.delete();
+  order_flit_text.delete();
+  order_answer.delete();
+  order_write_line.delete();
+  order_write_cycle.delete();
+  order_watch = 1'b1;
+endfunction
 
 // HELPERS
 localparam int HELD_OPERAND = 1000000000;  // operand delay of an atomic that the test releases itself
@@ -90,16 +148,26 @@ endfunction
 // atomic bound to it whose operand is held, so no line is replaced until the test
 // releases one. At 16 trackers a few lines are bound only to move the fills'
 // trackers, and replacements start as soon as the first fill waits. In half the
-// rounds one line is freed first, so the first arrival takes it and the others wait
-// to join the fill queue until it is taken. The results must leave in the order of
-// the fill data.
+// rounds one line is freed first, so the first fill to be ready takes it. Holdup
+// rounds put the WriteData of a WritePartial beside the R beats.
+//
+// A fill is ready at the latest of the last snoop answer of its lookup and the
+// cycle in which the last R beat of its read counts. An R beat counts in the first
+// cycle from its handshake on that is later than the previous beat's and has no
+// data flit at the home other than an atomic's WriteData. The results must leave
+// in ready order, same-cycle fills by htxn, while lines free one at a time and each
+// after the previous fill's result. A line counts as freed from the AW of its
+// victim write, because the victim releases the line only after it has written it.
 localparam int ORDER_FILLS = 4;
-localparam int ORDER_FREE_GAP = 200;  // cycles between two released lines
+localparam int ORDER_FREE_GAP = 200;  // cycles without progress before the next line is released
+localparam int ORDER_HOLDUP_ROUNDS = 8;
 localparam bit ORDER_HELD = NUM_TRK - 2 >= HOME_BUFFER_LINES + ORDER_FILLS + 4;
 
 int order_rounds;
-int order_pressed;  // rounds with a later arrival on a lower tracker at most two cycles behind
-int order_same_cycle;  // neighbouring arrivals in one cycle, left unchecked
+int order_pressed;  // rounds with a later ready fill on a lower tracker at most two cycles behind
+int order_same_cycle;  // neighbouring fills ready in one cycle, checked by htxn
+int order_beats_held;  // R beats counted later than their handshake
+int order_holdup_beats;  // the same, in holdup rounds
 
 task automatic test_amo_fill_order();
   longint lines[$];
@@ -117,39 +185,51 @@ task automatic test_amo_fill_order();
   for (int free_line = 1; free_line >= 0; free_line--)
     for (int placement = 0; placement < 3; placement++)
       for (int arrangement = 0; arrangement < 3; arrangement++)
-        for (int gap = 1; gap <= 2; gap++) fill_order_round(free_line, placement, arrangement, gap, -1);
+        for (int gap = 1; gap <= 2; gap++) fill_order_round(free_line, placement, arrangement, gap, -1, -1);
   for (int round = 0; round < 8; round++)
-    fill_order_round(round % 2, round % 3, round % 4 < 2 ? 0 : 2, 1 + round / 4, 1 + round % 2);
+    fill_order_round(round % 2, round % 3, round % 4 < 2 ? 0 : 2, 1 + round / 4, 1 + round % 2, -1);
+  for (int round = 0; round < ORDER_HOLDUP_ROUNDS; round++)
+    fill_order_round(round % 2, round % 3, round % 3, 1, -1, 1 + round);
 
-  $display("  %0d rounds, %0d with a later arrival on a lower tracker, %0d same-cycle pairs unchecked", order_rounds,
-           order_pressed, order_same_cycle);
+  $display("  %0d rounds, %0d with a later ready fill on a lower tracker, %0d same-cycle pairs checked by htxn",
+           order_rounds, order_pressed, order_same_cycle);
+  $display("  %0d R beats counted later than their handshake, %0d of them in the %0d holdup rounds", order_beats_held,
+           order_holdup_beats, ORDER_HOLDUP_ROUNDS);
   if (order_pressed == 0)
-    fail("no round had a later fill arrival on a lower tracker within two cycles, so the case was missed");
+    fail("no round had a later ready fill on a lower tracker within two cycles, so the case was missed");
+  if (order_holdup_beats == 0)
+    fail("no R beat of a holdup round was held up by a data flit, so the holdup case was missed");
 endtask
 
-// free_line: one home buffer line is freed by a recall first, so the first arrival
-//   takes it and the others wait to join the queue until it is taken
+// free_line: one home buffer line is freed by a recall first, so the first fill to
+//   be ready takes it and the others wait for lines
 // placement: where the fills' trackers lie among the bound ones
 // arrangement: 0 highest tracker first, 1 lowest first, 2 shuffled
 // owner_at: place of the owner's data among the arrivals, or -1
-task automatic fill_order_round(bit free_line, int placement, int arrangement, int gap, int owner_at);
+// partial_at: cycle of the script in which a WritePartial's data is released, or -1
+task automatic fill_order_round(bit free_line, int placement, int arrangement, int gap, int owner_at,
+                                int partial_at);
   string names[3] = '{"highest tracker first", "lowest tracker first", "shuffled"};
   string label;
   longint fills[$];
+  longint home_lines[$];
   int fill_keys[$];
   int held_keys[$];
   int all_keys[$];
-  int bound, bound_first, owner, owner_fill, memory_fills, released, k, pressed;
+  int partial_keys[$];
+  int bound, bound_first, owner, owner_fill, memory_fills, released, k, pressed, failures;
   int order[$];
   int trackers[$];
   longint slot[$];
   longint target[$];
-  longint arrival[$];
+  longint ready[$];
   longint result[$];
   longint start, reads_before;
-  label = $sformatf("%s, placement %0d, %s, gap %0d%s", free_line ? "one line free" : "no line free", placement,
-                    names[arrangement], gap, owner_at >= 0 ? $sformatf(", owner data at %0d", owner_at) : "");
+  label = $sformatf("%s, placement %0d, %s, gap %0d%s%s", free_line ? "one line free" : "no line free", placement,
+                    names[arrangement], gap, owner_at >= 0 ? $sformatf(", owner data at %0d", owner_at) : "",
+                    partial_at >= 0 ? $sformatf(", WritePartial data at %0d", partial_at) : "");
   order_rounds++;
+  failures = errors;
   resident_prune();
 
   // A ReadUnique takes a line out of the home buffer without a memory write.
@@ -172,11 +252,14 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
     answer_held_line = fills[owner_fill];
   end
   memory_fills = owner_at >= 0 ? ORDER_FILLS - 1 : ORDER_FILLS;
+  home_lines = resident_lines;
+  foreach (fills[i]) home_lines.push_back(fills[i]);
 
   // bound lines and fills, with the fills' reads held back
   reads_before = memory.ar_count;
   memory.hold_reads = 1;
   start = now;
+  order_watch_start();
   for (int i = 0; i < bound; i++) begin
     if (i == bound_first)
       foreach (fills[f]) fill_keys.push_back(stream_atomic(agent_except(fills[f], owner), fills[f]));
@@ -195,6 +278,14 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
                    memory.ar_count - reads_before, memory_fills));
   if (owner >= 0 && !answer_waiting(owner)) fail($sformatf("%s: the owner's SnpRespData never queued", label));
   memory.hold_reads = 0;
+
+  // A WritePartial to a line without an entry writes memory only, and its data
+  // waits for the script.
+  if (partial_at >= 0) begin
+    partial_keys.push_back(issue(io_agent(), REQ_WRITE_PARTIAL, fresh_line(), -1, random_mask(), random_line()));
+    reqs[partial_keys[0]].data_delay = HELD_OPERAND;
+    wait_dbid(partial_keys, label);
+  end
 
   // arrival order from the trackers
   foreach (fill_keys[i]) if (i != owner_fill) order.push_back(i);
@@ -221,13 +312,15 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
   for (int d = 0; d <= slot.size(); d++) begin
     foreach (order[p])
       if (order[p] == owner_fill && target[p] - 1 == d) hold_answer(owner, reqs[fill_keys[owner_fill]].rhtxn, 1'b0);
+    if (d == partial_at) release_operand(partial_keys[0]);
     wait_cycles(1);
   end
   wait_cycles(20);
   answer_held_line = -1;
 
-  // Free lines one at a time. With one line free the first fill's own line can be
-  // replaced for the next fill once its atomic is done, so the fills need no release.
+  // Free lines one at a time. The line of a finished fill has no atomic queued, so
+  // it is replaced for the next fill by itself. A held line is released only for
+  // the first free or when no result or write has shown for ORDER_FREE_GAP cycles.
   if (ORDER_HELD) begin
     wait_cycles(ORDER_FREE_GAP);
     foreach (fill_keys[i])
@@ -236,65 +329,159 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
                        label, reqs[fill_keys[i]].rhtxn));
     held_keys.shuffle();
     released = 0;
-    while (released < held_keys.size() && !test_over) begin
-      bit open;
-      open = 1'b0;
-      foreach (fill_keys[i]) if (reqs[fill_keys[i]].phase != RQ_DONE) open = 1'b1;
-      if (!open) break;
-      release_operand(held_keys[released++]);
-      wait_cycles(ORDER_FREE_GAP);
-    end
+    if (!free_line) release_operand(held_keys[released++]);
+    fill_order_free(fill_keys, held_keys, released);
   end
   foreach (fill_keys[i]) wait_done(fill_keys[i], 20000);
+  foreach (partial_keys[i]) wait_done(partial_keys[i], 20000);
+  order_watch = 1'b0;
   foreach (held_keys[i]) release_operand(held_keys[i]);
   foreach (held_keys[i]) wait_done(held_keys[i], 20000);
   wait_settled();
   foreach (fills[i]) resident_lines.push_back(fills[i]);
   resident_prune();
 
-  // arrivals against results, in the order seen at the ports
-  order.delete();
+  // ready cycles against results
   foreach (fill_keys[i]) begin
-    order.push_back(i);
     trackers.push_back(reqs[fill_keys[i]].rhtxn);
-    arrival.push_back(-1);
     result.push_back(amo_result_stamp.exists(fill_keys[i]) ? amo_result_stamp[fill_keys[i]] : -1);
-    if (i == owner_fill) begin
-      if (snoop_data_in.exists(trackers[i]) && snoop_data_in[trackers[i]] > start) arrival[i] = snoop_data_in[trackers[i]];
-    end else if (fill_read_done.exists(fills[i]) && fill_read_done[fills[i]] > start) arrival[i] = fill_read_done[fills[i]];
-    if (arrival[i] < 0) fail($sformatf("%s: no fill data was seen for the atomic on tracker %0d", label, trackers[i]));
     if (result[i] < 0) fail($sformatf("%s: no result was seen for the atomic on tracker %0d", label, trackers[i]));
     else if (reqs[fill_keys[i]].rstatus != STS_OK)
       fail($sformatf("%s: the atomic on tracker %0d ended with status %0d", label, trackers[i],
                      reqs[fill_keys[i]].rstatus));
   end
-  order.sort(x) with (arrival[x]);
-  $display("  %s: %s", label, arrivals_text(order, trackers, arrival, result));
+  fill_ready(label, fills, trackers, partial_at >= 0, ready);
+  order.delete();
+  foreach (fill_keys[i]) order.push_back(i);
+  order.sort(x) with (ready[x] * 1024 + trackers[x]);
+  $display("  %s: %s", label, ready_text(order, trackers, ready, result));
   pressed = 0;
   for (int p = 1; p < order.size(); p++) begin
     int a, b;
     a = order[p-1];
     b = order[p];
-    if (arrival[a] < 0 || arrival[b] < 0 || result[a] < 0 || result[b] < 0) continue;
-    if (arrival[a] == arrival[b]) begin
-      order_same_cycle++;
-      continue;
-    end
-    if (trackers[b] < trackers[a] && arrival[b] - arrival[a] <= 2) pressed = 1;
+    if (ready[a] < 0 || ready[b] < 0 || result[a] < 0 || result[b] < 0) continue;
+    if (ready[a] == ready[b]) order_same_cycle++;
+    else if (trackers[b] < trackers[a] && ready[b] - ready[a] <= 2) pressed = 1;
     if (result[b] <= result[a])
-      fail($sformatf("%s: tracker %0d had its fill data in cycle %0d and its result in cycle %0d, %s %0d (%s %0d)",
-                     label, trackers[b], arrival[b] - reset_end, result[b] - reset_end,
-                     "ahead of tracker", trackers[a], "data in cycle", arrival[a] - reset_end));
+      fail($sformatf("%s: tracker %0d was ready in cycle %0d and had its result in cycle %0d, %s %0d (%s %0d)",
+                     label, trackers[b], ready[b] - reset_end, result[b] - reset_end, "ahead of tracker",
+                     trackers[a], "ready in cycle", ready[a] - reset_end));
   end
   order_pressed += pressed;
+  fill_free_check(label, free_line, home_lines, result);
+  if (errors != failures) $display("  %s: port events %s", label, order_events_text(fills));
 endtask
 
-function automatic string arrivals_text(int order[$], int trackers[$], longint arrival[$], longint result[$]);
+// Release held lines while fills wait and nothing moves.
+task automatic fill_order_free(int fill_keys[$], int held_keys[$], int released);
+  int progress, last_progress;
+  longint quiet_since;
+  bit open;
+  last_progress = -1;
+  quiet_since = now;
+  do begin
+    open = 1'b0;
+    progress = order_write_cycle.size();
+    foreach (fill_keys[i]) begin
+      if (reqs[fill_keys[i]].phase != RQ_DONE) open = 1'b1;
+      if (amo_result_stamp.exists(fill_keys[i])) progress++;
+    end
+    if (progress != last_progress) begin
+      last_progress = progress;
+      quiet_since = now;
+    end else if (open && now - quiet_since >= ORDER_FREE_GAP && released < held_keys.size()) begin
+      release_operand(held_keys[released++]);
+      quiet_since = now;
+    end
+    if (open) wait_cycles(1);
+  end while (open && !test_over && now - quiet_since < 20000);
+endtask
+
+// Ready cycle of each fill from the port events of the round.
+function automatic void fill_ready(string label, longint fills[$], int trackers[$], bit holdup, ref longint ready[$]);
+  longint counted[$];
+  longint previous;
+  longint cycle;
+  longint shake;
+  previous = -1;
+  foreach (order_beat_cycle[i]) begin
+    cycle = order_beat_cycle[i] > previous ? order_beat_cycle[i] : previous + 1;
+    while (order_flit_text.exists(cycle)) cycle++;
+    counted.push_back(cycle);
+    previous = cycle;
+    if (cycle > order_beat_cycle[i]) begin
+      order_beats_held++;
+      if (holdup) order_holdup_beats++;
+    end
+  end
+  ready.delete();
+  foreach (fills[f]) begin
+    ready.push_back(-1);
+    shake = -1;
+    foreach (order_beat_cycle[i])
+      if (order_beat_line[i] == fills[f] && order_beat_last[i]) begin
+        ready[f] = counted[i];
+        shake = order_beat_cycle[i];
+      end
+    if (order_answer.exists(trackers[f]) && order_answer[trackers[f]] > ready[f]) ready[f] = order_answer[trackers[f]];
+    if (ready[f] < 0) fail($sformatf("%s: no fill data was seen for the atomic on tracker %0d", label, trackers[f]));
+  end
+endfunction
+
+// Lines must free one at a time, and each after the result of the fill that took
+// the previous one.
+function automatic void fill_free_check(string label, bit free_line, longint home_lines[$], longint result[$]);
+  longint frees[$];
+  longint results[$];
+  int line_index;
+  foreach (order_write_line[i])
+    if (order_write_line[i] inside {home_lines}) frees.push_back(order_write_cycle[i]);
+  foreach (result[i]) if (result[i] >= 0) results.push_back(result[i]);
+  results.sort();
+  for (int k = 1; k < results.size(); k++) begin
+    line_index = k - free_line;
+    if (line_index < 0) continue;
+    if (line_index >= frees.size()) begin
+      fail($sformatf("%s: only %0d victim writes for %0d fills, so a fill took a line that was not seen to free",
+                     label, frees.size(), results.size() - free_line));
+      break;
+    end
+    if (frees[line_index] <= results[k-1]) begin
+      fail($sformatf("%s: a line freed (victim AW in cycle %0d) before the result in cycle %0d of the fill %s",
+                     label, frees[line_index] - reset_end, results[k-1] - reset_end,
+                     "that took the previous line, so the result order is not defined"));
+      break;
+    end
+  end
+endfunction
+
+function automatic string ready_text(int order[$], int trackers[$], longint ready[$], longint result[$]);
   string text;
   text = "";
   foreach (order[p])
-    text = {text, $sformatf("%stracker %0d data in cycle %0d result %0d", p ? ", " : "", trackers[order[p]],
-                            arrival[order[p]] - reset_end, result[order[p]] - reset_end)};
+    text = {text, $sformatf("%stracker %0d ready in cycle %0d result %0d", p ? ", " : "", trackers[order[p]],
+                            ready[order[p]] - reset_end, result[order[p]] - reset_end)};
+  return text;
+endfunction
+
+function automatic string order_events_text(longint fills[$]);
+  string text;
+  int index;
+  text = "R beats";
+  foreach (order_beat_cycle[i]) begin
+    index = -1;
+    foreach (fills[f]) if (fills[f] == order_beat_line[i]) index = f;
+    text = {text, $sformatf(" %0d%s(fill %0d)", order_beat_cycle[i] - reset_end, order_beat_last[i] ? "L" : "", index)};
+  end
+  text = {text, ", data flits"};
+  foreach (order_flit_text[c]) text = {text, $sformatf(" %0d(%s)", c - reset_end, order_flit_text[c])};
+  text = {text, ", snoop answers"};
+  foreach (order_answer[h]) text = {text, $sformatf(" htxn %0d in %0d", h, order_answer[h] - reset_end)};
+  text = {text, ", AW"};
+  foreach (order_write_cycle[i])
+    text = {text, $sformatf(" %0d(%s)", order_write_cycle[i] - reset_end, order_write_line[i] inside {fills} ? "fill line" :
+                            "other")};
   return text;
 endfunction
 
