@@ -151,13 +151,9 @@ endfunction
 // rounds one line is freed first, so the first fill to be ready takes it. Holdup
 // rounds put the WriteData of a WritePartial beside the R beats.
 //
-// A fill is ready at the latest of the last snoop answer of its lookup and the
-// cycle in which the last R beat of its read counts. An R beat counts in the first
-// cycle from its handshake on that is later than the previous beat's and has no
-// data flit at the home other than an atomic's WriteData. The results must leave
-// in ready order, same-cycle fills by htxn, while lines free one at a time and each
-// after the previous fill's result. A line counts as freed from the AW of its
-// victim write, because the victim releases the line only after it has written it.
+// Ready cycles follow the home's rule, with R beats held up by data flits other
+// than atomic WriteData. A line counts as freed from the AW of its victim write,
+// because the victim writes the line before it releases it.
 localparam int ORDER_FILLS = 4;
 localparam int ORDER_FREE_GAP = 200;  // cycles without progress before the next line is released
 localparam int ORDER_HOLDUP_ROUNDS = 8;
@@ -403,7 +399,6 @@ function automatic void fill_ready(string label, longint fills[$], int trackers[
   longint counted[$];
   longint previous;
   longint cycle;
-  longint shake;
   previous = -1;
   foreach (order_beat_cycle[i]) begin
     cycle = order_beat_cycle[i] > previous ? order_beat_cycle[i] : previous + 1;
@@ -418,12 +413,8 @@ function automatic void fill_ready(string label, longint fills[$], int trackers[
   ready.delete();
   foreach (fills[f]) begin
     ready.push_back(-1);
-    shake = -1;
     foreach (order_beat_cycle[i])
-      if (order_beat_line[i] == fills[f] && order_beat_last[i]) begin
-        ready[f] = counted[i];
-        shake = order_beat_cycle[i];
-      end
+      if (order_beat_line[i] == fills[f] && order_beat_last[i]) ready[f] = counted[i];
     if (order_answer.exists(trackers[f]) && order_answer[trackers[f]] > ready[f]) ready[f] = order_answer[trackers[f]];
     if (ready[f] < 0) fail($sformatf("%s: no fill data was seen for the atomic on tracker %0d", label, trackers[f]));
   end
