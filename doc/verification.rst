@@ -899,22 +899,38 @@ Far atomics above, and every line ends with the memory comparison.
        fill data arrive one or two cycles apart, ordered by their trackers
        (highest first, lowest first or shuffled), with the fills placed
        below, among or above the other trackers in use. In half the rounds
-       a ReadUnique first frees one line, which the first arrival takes, so
-       the others wait to join the fill queue until it is taken. Eight more
-       rounds take one fill's data from a dirty owner's SnpRespData among
-       the memory reads. Where the trackers allow it (not at the minimum
-       set), every other resident line has an atomic bound to it with its
-       operand held, and the test frees lines one at a time by releasing
-       them. The results must leave in the order of the fill data (the last
-       R beat or the last SnpRespData beat at the ports), and at least one
-       round must have a later arrival on a lower tracker within two cycles.
-       No round builds arrivals in the same cycle, and a pair that still
-       arrives in one cycle is counted and left unchecked. Listed as a known
-       issue. On the RTL that joins waiting fills in round-robin order the
-       test failed at the three sets. With one line free and arrivals one
-       cycle apart on falling trackers the later arrivals got lines first,
-       and in owner rounds with arrivals one cycle apart the owner's data
-       and a memory read were served in the opposite order.
+       a ReadUnique first frees one line, which the first ready fill takes.
+       Eight rounds take one fill's data from a dirty owner's SnpRespData
+       one or two places among the memory reads, and eight holdup rounds
+       release a WritePartial's data in cycles 1 to 8 of the R beat script,
+       so that its WriteData reaches the home beside the R beats. Where the
+       trackers allow it (not at the minimum set), every other resident line
+       has an atomic bound to it with its operand held. The test releases
+       one of them for the first line, and another only when no fill result
+       and no memory write has shown for 200 cycles, because the line of a
+       finished fill is replaced for the next fill by itself.
+
+       Each fill's ready cycle is computed from the port events as the
+       interface defines it. R beats count in order, each in the first cycle
+       from its handshake on that is later than the previous beat's and has
+       no data flit other than an atomic's WriteData at the home (atomic
+       WriteData is told apart by the DBIDResp that the tracker last sent).
+       The ready cycle is the later of the last snoop answer of the fill's
+       tracker and the counted last R beat of its line's read. The results
+       must leave in ready order, same-cycle fills by ``htxn``. Every round
+       also checks the order's precondition and fails if it is not met.
+       Taking the AW of each victim write of a home buffer line as the
+       earliest point at which that line can free, the line that the *k*-th
+       fill takes must free after the result of the (*k* - 1)-th. At least
+       one round must have a later ready fill on a lower tracker within two
+       cycles, and at least one R beat of a holdup round must be counted
+       later than its handshake. The test prints the number of same-cycle
+       pairs checked and of R beats counted late.
+
+       Same-cycle pairs are checked but no round builds them. A data flit
+       in a cycle keeps an R beat from counting there, so two fills can be
+       ready in one cycle only through a SnpResp without data, and no round
+       has one. Listed as a known issue.
    * - ``top_amo_copy_pass``
      - Review row JU-1. A resident line has a queue of atomics (8, and 6 at
        the minimum set) whose operands are released together, so they issue
