@@ -149,7 +149,9 @@ endfunction
 // releases one. At 16 trackers a few lines are bound only to move the fills'
 // trackers, and replacements start as soon as the first fill waits. In half the
 // rounds one line is freed first, so the first fill to be ready takes it. Holdup
-// rounds put the WriteData of a WritePartial beside the R beats.
+// rounds put the WriteData of a WritePartial beside the R beats, and shared rounds
+// land the SnpResp of one fill's sharers near another fill's last R beat, so that
+// both can be ready in one cycle.
 //
 // Ready cycles follow the home's rule, with R beats held up by data flits other
 // than atomic WriteData. A line counts as freed from the AW of its victim write,
@@ -157,6 +159,10 @@ endfunction
 localparam int ORDER_FILLS = 4;
 localparam int ORDER_FREE_GAP = 200;  // cycles without progress before the next line is released
 localparam int ORDER_HOLDUP_ROUNDS = 8;
+localparam int ORDER_SHARED_ROUNDS = 8;
+localparam int ORDER_UNSHARED = -1000000;
+// SnpResp that the shared fill waits for, one a cycle at the home
+localparam int ORDER_ANSWERS = NUM_PTRS >= 2 ? 2 : NUM_CA;
 localparam bit ORDER_HELD = NUM_TRK - 2 >= HOME_BUFFER_LINES + ORDER_FILLS + 4;
 
 int order_rounds;
@@ -181,11 +187,13 @@ task automatic test_amo_fill_order();
   for (int free_line = 1; free_line >= 0; free_line--)
     for (int placement = 0; placement < 3; placement++)
       for (int arrangement = 0; arrangement < 3; arrangement++)
-        for (int gap = 1; gap <= 2; gap++) fill_order_round(free_line, placement, arrangement, gap, -1, -1);
+        for (int gap = 1; gap <= 2; gap++) fill_order_round(free_line, placement, arrangement, gap, -1, -1, ORDER_UNSHARED);
   for (int round = 0; round < 8; round++)
-    fill_order_round(round % 2, round % 3, round % 4 < 2 ? 0 : 2, 1 + round / 4, 1 + round % 2, -1);
+    fill_order_round(round % 2, round % 3, round % 4 < 2 ? 0 : 2, 1 + round / 4, 1 + round % 2, -1, ORDER_UNSHARED);
   for (int round = 0; round < ORDER_HOLDUP_ROUNDS; round++)
-    fill_order_round(round % 2, round % 3, round % 3, 1, -1, 1 + round);
+    fill_order_round(round % 2, round % 3, round % 3, 1, -1, 1 + round, ORDER_UNSHARED);
+  for (int round = 0; round < ORDER_SHARED_ROUNDS; round++)
+    fill_order_round(round / 4, round % 3, round % 2, 1, -1, -1, 5 - ORDER_ANSWERS + round);
 
   $display("  %0d rounds, %0d with a later ready fill on a lower tracker, %0d same-cycle pairs checked by htxn",
            order_rounds, order_pressed, order_same_cycle);
@@ -195,6 +203,7 @@ task automatic test_amo_fill_order();
     fail("no round had a later ready fill on a lower tracker within two cycles, so the case was missed");
   if (order_holdup_beats == 0)
     fail("no R beat of a holdup round was held up by a data flit, so the holdup case was missed");
+  if (order_same_cycle == 0) fail("no two fills were ready in one cycle, so the htxn order went unchecked");
 endtask
 
 // free_line: one home buffer line is freed by a recall first, so the first fill to
@@ -203,8 +212,10 @@ endtask
 // arrangement: 0 highest tracker first, 1 lowest first, 2 shuffled
 // owner_at: place of the owner's data among the arrivals, or -1
 // partial_at: cycle of the script in which a WritePartial's data is released, or -1
+// shared_at: cycle of the script in which the sharers of the first fill answer,
+//   negative before the script, or ORDER_UNSHARED
 task automatic fill_order_round(bit free_line, int placement, int arrangement, int gap, int owner_at,
-                                int partial_at);
+                                int partial_at, int shared_at);
   string names[3] = '{"highest tracker first", "lowest tracker first", "shuffled"};
   string label;
   longint fills[$];
@@ -213,7 +224,8 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
   int held_keys[$];
   int all_keys[$];
   int partial_keys[$];
-  int bound, bound_first, owner, owner_fill, memory_fills, released, k, pressed, failures;
+  int bound, bound_first, owner, owner_fill, sharer, shared_fill, memory_fills, released, k, pressed, failures;
+  int first, last;
   int order[$];
   int trackers[$];
   longint slot[$];
@@ -223,7 +235,8 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
   longint start, reads_before;
   label = $sformatf("%s, placement %0d, %s, gap %0d%s%s", free_line ? "one line free" : "no line free", placement,
                     names[arrangement], gap, owner_at >= 0 ? $sformatf(", owner data at %0d", owner_at) : "",
-                    partial_at >= 0 ? $sformatf(", WritePartial data at %0d", partial_at) : "");
+                    partial_at >= 0 ? $sformatf(", WritePartial data at %0d", partial_at) : "",
+                    shared_at != ORDER_UNSHARED ? $sformatf(", sharers answer at %0d", shared_at) : "");
   order_rounds++;
   failures = errors;
   resident_prune();
@@ -248,6 +261,16 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
     answer_held_line = fills[owner_fill];
   end
   memory_fills = owner_at >= 0 ? ORDER_FILLS - 1 : ORDER_FILLS;
+
+  // two sharers of one line, whose SnpResp waits for the script
+  shared_fill = -1;
+  if (shared_at != ORDER_UNSHARED) begin
+    shared_fill = $urandom_range(ORDER_FILLS - 1, 0);
+    sharer = other_agent(-1);
+    run(sharer, REQ_READ_SHARED, fills[shared_fill], k);
+    run(other_agent(sharer), REQ_READ_SHARED, fills[shared_fill], k);
+    answer_held_line = fills[shared_fill];
+  end
   home_lines = resident_lines;
   foreach (fills[i]) home_lines.push_back(fills[i]);
 
@@ -291,6 +314,11 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
     default: order.shuffle();
   endcase
   if (owner_fill >= 0) order.insert(owner_at, owner_fill);
+  if (shared_fill >= 0) begin
+    foreach (order[p]) if (order[p] == shared_fill) k = p;
+    order.delete(k);
+    order.push_front(shared_fill);
+  end
 
   // R beats: every beat 0 first, then each last beat at its arrival slot
   for (int p = 0; p < ORDER_FILLS; p++) target.push_back(memory_fills + p * gap);
@@ -304,11 +332,15 @@ task automatic fill_order_round(bit free_line, int placement, int arrangement, i
 
   // The owner's beat 1 reaches the port two cycles after its release, a scripted
   // beat one cycle after the script is set.
-  memory.r_script = slot;
-  for (int d = 0; d <= slot.size(); d++) begin
+  first = shared_at != ORDER_UNSHARED && shared_at < 0 ? shared_at : 0;
+  last = shared_at > slot.size() ? shared_at : slot.size();
+  for (int d = first; d <= last; d++) begin
+    if (d == 0) memory.r_script = slot;
     foreach (order[p])
       if (order[p] == owner_fill && target[p] - 1 == d) hold_answer(owner, reqs[fill_keys[owner_fill]].rhtxn, 1'b0);
     if (d == partial_at) release_operand(partial_keys[0]);
+    if (d == shared_at)
+      for (int agent = 0; agent < NUM_AGENTS_TB; agent++) hold_answer(agent, reqs[fill_keys[shared_fill]].rhtxn, 1'b0);
     wait_cycles(1);
   end
   wait_cycles(20);
