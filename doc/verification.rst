@@ -903,7 +903,13 @@ Far atomics above, and every line ends with the memory comparison.
        Eight rounds take one fill's data from a dirty owner's SnpRespData
        one or two places among the memory reads, and eight holdup rounds
        release a WritePartial's data in cycles 1 to 8 of the R beat script,
-       so that its WriteData reaches the home beside the R beats. Where the
+       so that its WriteData reaches the home beside the R beats. In eight
+       shared rounds one fill's line is first read shared by two caching
+       agents, and their SnpResp is held and released at eight successive
+       cycles around the last R beats of the other fills. The sweep starts
+       at cycle 3 of the R beat script with two answers, and earlier by one
+       cycle for each further answer (every caching agent answers at the
+       minimum set, where the entry is counted). Where the
        trackers allow it (not at the minimum set), every other resident line
        has an atomic bound to it with its operand held. The test releases
        one of them for the first line, and another only when no fill result
@@ -923,14 +929,11 @@ Far atomics above, and every line ends with the memory comparison.
        earliest point at which that line can free, the line that the *k*-th
        fill takes must free after the result of the (*k* - 1)-th. At least
        one round must have a later ready fill on a lower tracker within two
-       cycles, and at least one R beat of a holdup round must be counted
-       later than its handshake. The test prints the number of same-cycle
-       pairs checked and of R beats counted late.
-
-       Same-cycle pairs are checked but no round builds them. A data flit
-       in a cycle keeps an R beat from counting there, so two fills can be
-       ready in one cycle only through a SnpResp without data, and no round
-       has one. Listed as a known issue.
+       cycles, at least one R beat of a holdup round must be counted later
+       than its handshake, and at least one pair of fills must be ready in
+       one cycle. The test prints these counts. A data flit in a cycle keeps
+       an R beat from counting there, so only a SnpResp without data can
+       make two fills ready in one cycle. Listed as a known issue.
    * - ``top_amo_copy_pass``
      - Review row JU-1. A resident line has a queue of atomics (8, and 6 at
        the minimum set) whose operands are released together, so they issue
