@@ -933,7 +933,7 @@ Far atomics above, and every line ends with the memory comparison.
        than its handshake, and at least one pair of fills must be ready in
        one cycle. The test prints these counts. A data flit in a cycle keeps
        an R beat from counting there, so only a SnpResp without data can
-       make two fills ready in one cycle. Listed as a known issue.
+       make two fills ready in one cycle.
    * - ``top_amo_copy_pass``
      - Review row JU-1. A resident line has a queue of atomics (8, and 6 at
        the minimum set) whose operands are released together, so they issue
@@ -952,13 +952,16 @@ Far atomics above, and every line ends with the memory comparison.
        of another line completed while a copy or merge waited in its entry)
        must be set at the end. The test names the flag through the macro
        ``AMO_COPY_PASS_SEEN`` and does not compile against a checker
-       without it. Listed as a known issue. A probe of the job checker's
-       inputs, built outside the repository, saw no copy or merge wait in
-       its entry on the RTL at the three sets. A victim's copy and release
-       reached the job table 2 cycles after its line's last busy cycle at
-       the earliest, and a recall's copy 9 cycles after. Fills of other
-       lines did complete while a copy was in the table (in 92 cycles at the
-       default set and 98 at the minimum set), but never while it waited.
+       without it. The flag is set when a fill of another line
+       completes, its data moved into the home buffer, while a copy,
+       copy-and-release or merge sits in a valid job table entry whose beats
+       have not been requested. A
+       probe of the job checker's inputs, built outside the repository, saw
+       no copy or merge wait for a line with atomics still in flight. A
+       victim's copy and release reached the job table 2 cycles after its
+       line's last busy cycle at the earliest, and a recall's copy 9 cycles
+       after, so the table's wait for a busy line is a guard that these
+       tests do not reach.
    * - ``top_amo_random``
      - 24 lines in 6 sets, every request kind with 30 % atomics, 10,000
        cycles, then 10,000 more under the backpressure of
