@@ -21,6 +21,7 @@ dv/sva/mkh_dir_sva.sv
 dv/sva/mkh_fifo_sva.sv
 dv/sva/mkh_fill_queue_sva.sv
 dv/sva/mkh_fill_queue_order_sva.sv
+dv/sva/mkh_fill_ready_sva.sv
 dv/sva/mkh_mem_port_sva.sv
 dv/sva/mkh_mesh_port_sva.sv
 dv/sva/mkh_ram_1r1w_sva.sv
