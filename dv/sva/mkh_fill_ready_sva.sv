@@ -49,7 +49,7 @@ module mkh_fill_ready_sva #(
   beat_t beats[$];  // R beats from their handshake until they count
   longint snoop_last[NUM_TRK];
   longint read_last[NUM_TRK];
-  longint cycle;
+  longint cycle;  // as the testbench counts from the end of reset
   longint fills;
   longint held_beats;
   int errors;
@@ -70,7 +70,7 @@ module mkh_fill_ready_sva #(
         snoop_last[t] = -1000;
         read_last[t] = -1000;
       end
-      cycle = -1;
+      cycle = -2;
     end else begin
       cycle++;
 
