@@ -629,9 +629,10 @@ for (the atomics queued on resident lines) still finish.
 Fills take lines in the order in which their requests reach
 ``mkh_amo_job``. Every tracker's path from the data buffer write, the memory
 read completion and the snoop summary to its fill request has the same
-length, so this is the order in which the fills became ready at the ports.
-Fills whose requests reach the unit in the same cycle go from the lowest
-tracker index up.
+length. A fill request therefore reaches the unit's input register four
+cycles after the fill's ready cycle at the ports, and this is the order in
+which the fills became ready. Fills whose requests reach the unit in the same
+cycle go from the lowest tracker index up.
 
 - A fill request seen for the first time is an arrival. Only one fill may be
   picked at a time, the oldest one.
@@ -646,6 +647,14 @@ tracker index up.
   ``TRK_W`` + 1 bits are compared for equality only. The stamps and the
   arrival flags take about ``NUM_TRK`` (``TRK_W`` + 2) registers, against
   ``NUM_TRK`` squared for an age matrix.
+
+The ready cycle of a memory fill is the cycle in which its last R beat
+counts, which can be later than its handshake. A handshake in the cycle of
+beat 0 of an owner's SnpRespData, with beat 1 in the next cycle, counts in the
+cycle after beat 1. The owner's fill is then ready first, although the R
+handshake came one cycle before the owner's beat 1. The testbench checker
+``mkh_fill_ready_sva`` follows the R beats under this rule and fails any fill
+request that reaches the job unit at another distance from its ready cycle.
 
 A fill that has been started holds its reserved line and no longer counts as
 waiting, so taking the last free line sends no replacement.
