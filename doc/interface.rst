@@ -361,7 +361,8 @@ Signals that the slice does not drive (``AxLOCK``, ``AxCACHE``, ``AxPROT``,
    * - ``m_axi_wdata``
      - out
      - 256
-     - Beat 0 carries bytes 0 to 31 of the line
+     - Beat 0 carries bytes 0 to 31 of the line. A byte whose strobe is
+       low is zero.
    * - ``m_axi_wstrb``
      - out
      - 32
@@ -698,7 +699,8 @@ Flit layouts
 
 Bit offsets are given as formulas, with ``A`` = ``AGENT_W`` and ``T`` =
 ``TRK_W``, and as bit ranges at the default sizes (``A`` = 7, ``T`` = 6).
-Fields are packed from bit 0 upward in the order listed.
+Fields are packed from bit 0 upward in the order listed. In every flit that
+the home sends, a field that has no meaning in that message is zero.
 
 Request flit, agent to home
 ---------------------------
@@ -878,19 +880,22 @@ Response flit, home to agent
      - 11 + A
      - T
      - [23:18]
-     - Tracker. Meaningful in DBIDResp, CompDBIDResp and in the Comp of
-       an Upgrade. No meaning in responses sent by admission (RetryAck,
-       CreditGrant, request errors) or in the Comp of an Evict.
+     - Tracker. Meaningful in DBIDResp, CompDBIDResp and in the Comp that
+       grants an Upgrade. No meaning in responses sent by admission
+       (RetryAck, CreditGrant, request errors) or in any other Comp (Evict,
+       WriteBack, WritePartial).
    * - state
      - 11 + A + T
      - 2
      - [25:24]
-     - Granted state: E in the Comp of an Upgrade, I otherwise
+     - Granted state: E in the Comp that grants an Upgrade, I otherwise
+       (including a request error for an Upgrade)
    * - status
      - 13 + A + T
      - 2
      - [27:26]
-     - Status
+     - Status of a Comp, DBIDResp or CompDBIDResp. No meaning in RetryAck
+       and CreditGrant.
    * - qos
      - 15 + A + T
      - 1
@@ -997,7 +1002,8 @@ data to a requester sends the same flit over the mesh.
      - 9 + A + T
      - 2
      - [23:22]
-     - Granted state
+     - Granted state, I for an atomic. No meaning with ``STS_DATA_ERR``
+       for line data.
    * - status
      - 11 + A + T
      - 2
@@ -1007,12 +1013,13 @@ data to a requester sends the same flit over the mesh.
      - 13 + A + T
      - 32
      - [57:26]
-     - All ones for line data, the result bytes for an atomic
+     - All ones for line data, also with ``STS_DATA_ERR``. The result bytes
+       for an atomic.
    * - data
      - 45 + A + T
      - 256
      - [313:58]
-     - Data
+     - Data. No meaning with ``STS_DATA_ERR`` or outside ``be``.
 
 Messages
 ========
