@@ -35,6 +35,9 @@ task automatic apb_access(input bit write, input bit [APB_ADDR_W-1:0] addr, inpu
   if (waits != 1) apb_other_waits++;
   rdata = s_apb_prdata;
   slverr = s_apb_pslverr;
+  if (write && rdata !== '0) fail($sformatf("APB write of %h: PRDATA is %h, expected 0", addr, rdata));
+  if (!write && slverr === 1'b1 && rdata !== '0)
+    fail($sformatf("APB read of %h with PSLVERR: PRDATA is %h, expected 0", addr, rdata));
   if (waits > 1) fail($sformatf("APB access to %h took %0d wait states, at most 1 allowed", addr, waits));
   @(negedge clk);
   apb_idle();

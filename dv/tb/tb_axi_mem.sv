@@ -150,6 +150,22 @@ module tb_axi_mem #(
     if (addr[9:6] != slice_id) complain($sformatf("%s address %h is not in slice %0d", channel, addr, slice_id));
   endfunction
 
+  // bytes under a low strobe carry zero
+  function automatic void check_unused_bytes(int beat, logic [255:0] data, logic [31:0] strobes);
+    int count;
+    int first;
+    count = 0;
+    first = -1;
+    for (int b = 0; b < 32; b++)
+      if (!strobes[b] && data[8*b+:8] != 8'd0) begin
+        count++;
+        if (first < 0) first = b;
+      end
+    if (count > 0)
+      complain($sformatf("W beat %0d: %0d bytes with a low strobe are not zero, byte %0d is %h (WSTRB %h)", beat,
+                         count, first, data[8*first+:8], strobes));
+  endfunction
+
   function automatic int next_ready(int wait_cycles);
     if (wait_cycles >= ready_wait_max) return 1;
     return $urandom_range(999, 0) < ready_rate;
@@ -323,6 +339,7 @@ module tb_axi_mem #(
       if (wvalid && wready) begin
         if (wlast != (w_data_queue.size() % 2 == 1))
           complain($sformatf("WLAST %0d on beat %0d of a burst", wlast, w_data_queue.size() % 2));
+        check_unused_bytes(w_data_queue.size() % 2, wdata, wstrb);
         w_data_queue.push_back(wdata);
         w_strb_queue.push_back(wstrb);
       end

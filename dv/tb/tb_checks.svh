@@ -52,6 +52,7 @@ longint last_retry_stamp;
 int qos_low_weight = QOS_LOW_WEIGHT_RESET;  // LOW_WEIGHT as last written
 
 function automatic void monitor_snoop(msg_t m);
+  snoop_fields(m);
   first_snp_stamp = first_snp_stamp == 0 ? m.stamp : first_snp_stamp;
   line_snoops[m.line] = line_snoops.exists(m.line) ? line_snoops[m.line] + 1 : 1;
   snoop_type_count[m.line] = (snoop_type_count.exists(m.line) ? snoop_type_count[m.line] : 0) | (1 << m.op);
@@ -70,6 +71,7 @@ localparam int GRANT_SKEW = 4;  // admission messages a RetryAck may precede a g
 function automatic void monitor_response(msg_t m);
   string problem;
   if (trace_on) rsp_trace.push_back(m);
+  response_fields(m);
   amo_port_response(m);
   if (m.op == RSPO_RETRY || m.op == RSPO_GRANT) begin
     if (show_admission)
@@ -153,6 +155,119 @@ function automatic string grant_problem(msg_t m);
 endfunction
 
 function automatic void monitor_data(msg_t m);
+  data_fields(m);
+endfunction
+
+// FIELD VALUES
+// The request is looked up on the port, before the agent takes the message. A message with
+// no request waiting is left to the agent's own check.
+function automatic string snoop_name(int op);
+  case (op)
+    SNP_INV: return "SnpInv";
+    SNP_INV_DATA: return "SnpInvData";
+    SNP_FWD_SHARED: return "SnpFwdShared";
+    SNP_FWD_UNIQUE: return "SnpFwdUnique";
+    SNP_FWD_ONCE: return "SnpFwdOnce";
+    default: return $sformatf("snoop type %0d", op);
+  endcase
+endfunction
+
+function automatic string request_name(int op);
+  case (op)
+    REQ_READ_SHARED: return "ReadShared";
+    REQ_READ_UNIQUE: return "ReadUnique";
+    REQ_UPGRADE: return "Upgrade";
+    REQ_WRITE_BACK: return "WriteBack";
+    REQ_EVICT: return "Evict";
+    REQ_READ_ONCE: return "ReadOnce";
+    REQ_WRITE_PARTIAL: return "WritePartial";
+    REQ_ATOMIC_ALU: return "AtomicAlu";
+    REQ_ATOMIC_CAS: return "AtomicCas";
+    default: return $sformatf("request opcode %0d", op);
+  endcase
+endfunction
+
+function automatic string response_name(int op);
+  case (op)
+    RSPO_COMP: return "Comp";
+    RSPO_DBID: return "DBIDResp";
+    RSPO_COMP_DBID: return "CompDBIDResp";
+    RSPO_RETRY: return "RetryAck";
+    RSPO_GRANT: return "CreditGrant";
+    default: return $sformatf("response opcode %0d", op);
+  endcase
+endfunction
+
+function automatic void field_value(string message, string field, longint seen, longint expected);
+  if (seen != expected) fail($sformatf("%s: %s is %0h, expected %0h", message, field, seen, expected));
+endfunction
+
+function automatic int waiting_request(msg_t m);
+  int key;
+  key = req_key(m.tgt, m.txn);
+  if (!reqs.exists(key) || reqs[key].phase != RQ_SENT) return -1;
+  return key;
+endfunction
+
+function automatic void snoop_fields(msg_t m);
+  string message;
+  if (m.op != SNP_INV && m.op != SNP_INV_DATA) return;
+  message = $sformatf("snoop channel, %s to agent %0d line %h", snoop_name(m.op), m.tgt, m.line);
+  field_value(message, "fwd_id", m.fwd_id, 0);
+  field_value(message, "fwd_txn", m.fwd_txn, 0);
+endfunction
+
+function automatic void response_fields(msg_t m);
+  string message;
+  int key;
+  key = waiting_request(m);
+  message = $sformatf("response channel, %s to agent %0d txn %0d", response_name(m.op), m.tgt, m.txn);
+  case (m.op)
+    RSPO_COMP: begin
+      if (m.status == STS_REQ_ERR) message = {message, " (request error)"};
+      else if (key >= 0) message = {message, " of ", request_name(reqs[key].op)};
+      if (m.status == STS_REQ_ERR || (key >= 0 && reqs[key].op != REQ_UPGRADE)) begin
+        field_value(message, "htxn", m.htxn, 0);
+        field_value(message, "state", m.state, LST_I);
+      end
+    end
+    RSPO_DBID, RSPO_COMP_DBID: begin
+      field_value(message, "state", m.state, LST_I);
+      field_value(message, "status", m.status, STS_OK);
+    end
+    RSPO_RETRY: begin
+      field_value(message, "htxn", m.htxn, 0);
+      field_value(message, "state", m.state, 0);
+      field_value(message, "status", m.status, 0);
+    end
+    RSPO_GRANT: begin
+      field_value(message, "txn", m.txn, 0);
+      field_value(message, "htxn", m.htxn, 0);
+      field_value(message, "state", m.state, 0);
+      field_value(message, "status", m.status, 0);
+    end
+    default: ;
+  endcase
+endfunction
+
+function automatic void data_fields(msg_t m);
+  string message;
+  int key;
+  int offset;
+  bit [31:0] lane_be;
+  key = waiting_request(m);
+  if (key < 0 || m.status != STS_DATA_ERR) return;
+  message = $sformatf("data channel, CompData beat %0d with STS_DATA_ERR to agent %0d txn %0d of %s", m.beat, m.tgt,
+                      m.txn, request_name(reqs[key].op));
+  if (is_atomic(reqs[key].op)) begin
+    offset = int'(reqs[key].addr % 32);
+    lane_be = '0;
+    for (int b = 0; b < amo_bytes(reqs[key].amo_size); b++) lane_be[offset+b] = 1'b1;
+    field_value(message, "be", m.be, lane_be);
+  end else begin
+    field_value(message, "state", m.state, LST_I);
+  end
+  if (m.data != '0) fail($sformatf("%s: data is %h, expected 0", message, m.data));
 endfunction
 
 function automatic void clear_monitors();
