@@ -231,6 +231,27 @@ Port checks
   error test of the list passed at the three sets (38 lines).
 - APB: at most one wait state on every access. ``top_apb_protocol`` requires
   exactly one, and ``PSLVERR`` never high before ``PREADY``.
+- Field values. A field with no meaning in a message that the home sends
+  must be zero, and the monitors check this on every flit of every test:
+  ``fwd_id`` and ``fwd_txn`` of SnpInv and SnpInvData, ``htxn`` and
+  ``state`` of every Comp but one that grants an Upgrade, ``state`` and
+  ``status`` of DBIDResp, CompDBIDResp, RetryAck and CreditGrant, ``txn`` of
+  CreditGrant, and ``state`` and ``data`` of CompData with
+  ``STS_DATA_ERR`` (``be`` on the *n* operand bytes for an atomic). The
+  request of a response or CompData is found on the port by its target and
+  ``txn``. The memory model checks that W bytes under a low strobe are
+  zero, and the APB driver that a write or an access with ``PSLVERR``
+  returns zero read data. Fields that other checks already cover (``qos``,
+  the granted state, the AXI length, size and burst) keep their checks.
+- The RTL does not meet the field-value checks yet. Run with
+  ``dv/regress.sh`` on the top-level lines of ``dv/regress.list``, they
+  fail 39 of the 97 lines at the default set, 21 of 37 lines chosen at the
+  minimum set and 11 of 20 chosen at the maximum set, and no other check
+  fails in those runs. Three faults cause every failure: the Comp of a
+  WritePartial or of a stale WriteBack carries a tracker index in ``htxn``,
+  line CompData with ``STS_DATA_ERR`` carries state E (ReadShared,
+  ReadUnique and Upgrade) and non-zero data (ReadOnce too), and W beats of
+  partial writes carry non-zero bytes under a low strobe.
 
 Grant order
 -----------
@@ -1719,7 +1740,8 @@ The results were:
      - killed by ``top_random`` (minimum set)
    * - M67
      - ``mkh_mesh_port.v``
-     - open, listed in ``dv/mutants/open.tsv``
+     - killed by ``top_retry_qos`` (minimum set), after the field-value
+       checks came in
    * - M68, M69
      - ``mkh_sharer_enc.v``
      - killed by ``dir_random`` (minimum set)
@@ -1754,10 +1776,15 @@ Four of them survived their first tests. We handled them as follows:
   no hit before its first fill. The row stays open until the read-return
   assumption is proved.
 - M67 sets the ``htxn`` field of admission responses to all ones. The
-  interface gives that field no meaning in RetryAck, CreditGrant and request
-  errors, so a test written from it must not check the value, and the ports
-  differ, so no equivalence proof exists. It stays open. Defining the field
-  as zero in those responses would let a test kill it.
+  interface gave that field no meaning in RetryAck, CreditGrant and request
+  errors, so no test written from it could check the value, and the ports
+  differ, so no equivalence proof exists. It was open until the interface
+  made every field without meaning in a message from the home zero and the
+  monitors checked it (see Port checks). Run alone through
+  ``dv/mutants/run.sh``, it is now killed by ``top_retry_qos`` at the
+  minimum set, whose RetryAcks and CreditGrants carry ``htxn`` 15, and its
+  row names that test. ``top_random``, which it survived, now fails on the
+  unchanged RTL (see Port checks), so it could not show a kill.
 
 Notes on single rows:
 
