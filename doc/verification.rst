@@ -272,6 +272,73 @@ The first grant of each class after reset may go to any agent with a pending
 retry. The mirror uses the ``LOW_WEIGHT`` that a test last wrote over APB, and
 its count of high grants carries over a write, as the hardware's does.
 
+Set queue checker
+-----------------
+
+The checker ``mkh_set_queue_sva`` is bound to ``mkh_trk`` and, unlike the
+rest of the testbench, reads the trackers' own state. It keeps a model of
+the set queues built from the lookup results alone. A lookup bounced for any
+cause but a victim match joins its tracker, unless the tracker waits
+already, and an accepted lookup takes it out. For each waiter the model
+keeps the cycle and set of its join, the number of waiters of that set that
+joined before it (ahead) and after it (behind), and the lookups accepted
+from its queue since its join. The counts change only on joins and
+acceptances, so the checker costs one pass over the trackers per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+   * - ``a_set_wait_model``
+     - The trackers' wait bits equal the model.
+   * - ``a_set_wait_busy``
+     - A waiting tracker is busy.
+   * - ``a_set_same_set``
+     - A waiter's line lies in the set of the queue it joined.
+   * - ``a_set_head_oldest``
+     - A tracker heads its queue exactly when it waits with no waiter ahead.
+   * - ``a_set_link_ahead``
+     - A waiter with waiters ahead links to the one that joined just before
+       it in its set.
+   * - ``a_set_tail_youngest``
+     - A waiter's successor bit is set exactly when a waiter of its set
+       joined after it.
+   * - ``a_set_served``
+     - Ahead plus the acceptances since the join equals ahead at the join,
+       which is at most NUM_TRK - 3.
+   * - ``a_set_accept_head``
+     - Only the head of a queue has its lookup accepted.
+   * - ``a_set_claim_head``
+     - A lookup accepted with a way on a set with waiters comes from the head
+       of that set's queue.
+   * - ``a_set_no_overtake``
+     - A claim on the set of a waiter comes from an older waiter of the same
+       queue.
+   * - ``a_set_one_head``, ``a_set_one_tail``, ``a_set_one_join``,
+       ``a_set_join_bounce``, ``a_set_join_behind_waiter``
+     - The busy-way query sees one head, a join sees one tail, one tracker
+       joins per cycle, only a bounced lookup joins, and a linked join
+       follows a waiter.
+
+Every property of the set queue proof (see "Manukau-HN formal proofs", Set
+queues) is one of these assertions, in the same order from
+``a_set_wait_model`` to ``a_set_claim_head``, with ``a_set_one_join``. The
+checker uses no ``$past``, because the generate loop would see the first
+tracker's history under Verilator. The checker passed ``top_busy_set_bound``,
+``top_set_head_release_window``, ``top_set_queue_readonce_victim`` and
+``top_victim_reservation`` at the three sets, seed 1, and the lines of
+``top_random``, ``top_random_contention``, ``top_random_overflow``,
+``top_reset_mid_traffic``, ``top_amo_random``, ``top_amo_victim_queued`` and
+``top_evict_behind_replacing_miss`` at the default and minimum sets. In
+``top_busy_set_bound`` at the default set, 317 lookups joined a queue that
+already held two waiters or more (``c_set_three_waiters``), which we counted
+by turning that cover point into a failing assertion on a copy. On copies of ``rtl/``
+with ``bw_held`` tied to 0, ``top_busy_set_bound`` fails at the minimum set
+on ``a_set_claim_head`` and ``a_set_no_overtake``. With ``set_head`` blind to
+a predecessor that has just left, the same test fails only on
+``a_set_head_oldest``, although its own checks pass.
+
 Register block monitors
 -----------------------
 
@@ -1731,7 +1798,8 @@ The results were:
      - killed by ``top_amo_miss_flows`` (minimum set)
    * - M60
      - ``mkh_amo_job.v``
-     - open, listed in ``dv/mutants/open.tsv``
+     - proved equivalent (``amo_job_base.sby`` and ``amo_read_return.sby``,
+       see "Manukau-HN formal proofs", Equivalent mutants)
    * - M61
      - ``mkh_amo_job.v``
      - killed by ``top_amo_copy_behind_queue`` (minimum set)
@@ -1765,16 +1833,18 @@ Four of them survived their first tests. We handled them as follows:
   one-class instance ties its high requests to zero, so the index is never
   read, and a miter proves the stage equal to the original at its ports.
 - M60 resets the beat pick's round-robin base to the last entry. It survived
-  all 35 of those tests. The first table entry after a reset should always be
-  a fill, which is ready at once, so the first pick sees one request and the
-  base cannot matter. The property job
-  ``formal/mutants/amo_job_base.sby`` shows this, but only under an
-  assumption that no read data returns before the first beat request, which
-  is not yet proved for the home buffer and the data buffer. Without that
-  assumption pdr returns a counterexample with unrequested read data. Its
-  ``slots`` task proves the other assumption, that the line table reports
-  no hit before its first fill. The row stays open until the read-return
-  assumption is proved.
+  all 35 of those tests. The first table entry after a reset is always a
+  fill, which is ready at once, so the first pick sees one request and the
+  base cannot matter. ``formal/mutants/amo_job_base.sby`` proves this with
+  two assumptions, and each is proved of the unit that drives it. Its
+  ``slots`` task shows that the line table reports no hit before its first
+  fill, and ``formal/mutants/amo_read_return.sby`` shows that the home
+  buffer (``mkh_amo_exec``) and the data buffer (``mkh_dbuf``) return no
+  read data before their first accepted read. Without the second
+  assumption pdr returns a counterexample with unrequested read data. The
+  row is listed in ``dv/mutants/proved.tsv``, so ``make mutants`` runs these
+  four jobs when the mutant survives its test and counts the row as proved
+  only if all of them pass.
 - M67 sets the ``htxn`` field of admission responses to all ones. The
   interface gave that field no meaning in RetryAck, CreditGrant and request
   errors, so no test written from it could check the value, and the ports
@@ -1862,7 +1932,7 @@ testbench instantiates the netlist without parameters, and leaves out the
 bound checkers, whose modules the netlist does not contain. Every register
 of the netlist starts unknown.
 
-- ``make gates-pnr`` runs ``top_flows``.
+- ``make gates-pnr`` runs ``top_flows`` and ``top_amo_apb_gates``.
 - ``make gates-pnr-reset`` runs ``top_reset_only``. Its port assertions
   require every control output (valids, credits, AXI valids and readies,
   ``PREADY``, ``PSLVERR`` and ``irq``) to be known and inactive from the
@@ -1880,10 +1950,124 @@ drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
 output is unknown"). No unreset register was planted.
 
 ``top_amo_apb_gates`` reads no internal signal, so that the far-atomic
-engine and the RAS unit run on the netlist too. No make target runs it yet.
-With the command of ``make gates-pnr`` and ``+test=top_amo_apb_gates`` it
-passed on the netlist of ``make synth-pnr`` (not the routed one), 1,532
-cycles after reset.
+engine and the RAS unit run on the netlist too.
+
+Sign-off
+========
+
+A release is signed off on one commit, with every check below run on that
+commit from a clean build folder. A result is read from the output of the
+make target in its row. A check that did not run, or whose output does not
+give its figure, counts as failed, and a target is never changed to fit a
+result. ``make ci`` runs the checks up to the mutants. The models, synthesis,
+layout, equivalence and gate-level runs are outside CI and must be started
+by hand on the release commit. No known issue of a release may be a data
+corruption or a hang.
+
+The two latency targets are checked at the three sets. The acceptance and
+R busy targets are checked at the default and maximum sets and printed as
+information at the minimum set (see Runs), and the atomic throughput test
+runs at the default set only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 34 22
+
+   * - Check
+     - Make target
+     - Target
+     - Result
+   * - Lint, Verilator ``-Wall`` and slang at the three sets
+     - ``make lint``
+     - Both tools pass, every waiver with its reason
+     - not yet run on the release commit
+   * - Unit and top-level tests at the three sets
+     - ``make test``
+     - Every line of ``dv/regress.list`` passes, apart from lines marked
+       ``known``, which must be listed known issues
+     - not yet run on the release commit
+   * - Read-miss flit to ARVALID
+     - ``make test`` (``top_latency``)
+     - At most 8 cycles
+     - not yet run on the release commit
+   * - Dirty read to its forward snoop
+     - ``make test`` (``top_latency``)
+     - At most 6 cycles
+     - not yet run on the release commit
+   * - Directory acceptance, hit-only clean Evicts and Upgrades
+     - ``make test`` (``top_dir_accept``)
+     - At least 0.9 requests per cycle over 20,000 cycles
+     - not yet run on the release commit
+   * - AXI R busy, random read misses against a 40-cycle memory
+     - ``make test`` (``top_axi_r_busy``)
+     - At least 90 % of cycles
+     - not yet run on the release commit
+   * - Atomic throughput, 64 agents sending AMOADD to one resident line
+     - ``make test`` (``top_amo_throughput``, default set)
+     - At least one atomic every 2 cycles
+     - not yet run on the release commit
+   * - Elaboration at the three sets
+     - ``make elab``
+     - No unintended latch, combinational loop, undriven or multiply
+       driven net
+     - not yet run on the release commit
+   * - Line and branch coverage of ``rtl/``
+     - ``make coverage``
+     - At least 90 % of lines and 90 % of branches, every exclusion with
+       its reason
+     - not yet run on the release commit
+   * - Cover points
+     - ``make coverage``
+     - Every bin hit that is not excluded
+     - not yet run on the release commit
+   * - Formal proofs and their SVA bench in the simulator
+     - ``make formal``
+     - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``,
+       and each bounded proof has its depth stated in "Formal proofs"
+     - not yet run on the release commit
+   * - Mutants of ``dv/mutants/table.tsv``
+     - ``make mutants``
+     - Every row killed or proved equivalent, at most two waived with
+       their reasons, none open
+     - not yet run on the release commit
+   * - Murphi models
+     - ``make model``
+     - Every model passes within five minutes
+     - not yet run on the release commit
+   * - Full-size synthesis, 2.5 ns clock, slow corner
+     - ``make synth``
+     - No negative setup slack, every timing exception with its reason
+     - not yet run on the release commit
+   * - Layout at the pnr set, routing
+     - ``make pnr``
+     - Every net routed, no router violation
+     - not yet run on the release commit
+   * - Layout at the pnr set, slow corner (``WC``)
+     - ``make pnr``
+     - No negative setup or hold slack at the same clock, with minimum and
+       maximum delays on every port
+     - not yet run on the release commit
+   * - Layout at the pnr set, fast corner (``BC``)
+     - ``make pnr``
+     - No negative setup or hold slack at the same clock
+     - not yet run on the release commit
+   * - Equivalence of the routed netlist with the RTL
+     - ``make equiv-pnr``
+     - Proved equal (exit code 0)
+     - not yet run on the release commit
+   * - Gate-level test of the synthesized netlist at the pnr set
+     - ``make gates-pnr``
+     - ``top_flows`` and ``top_amo_apb_gates`` pass
+     - not yet run on the release commit
+   * - Gate-level reset from unknown state
+     - ``make gates-pnr-reset``
+     - Every control output known when the slice leaves reset, from
+       unknown register values
+     - not yet run on the release commit
+   * - CI time
+     - ``.ci/run``
+     - At most half an hour for all steps
+     - not yet run on the release commit
 
 Not covered yet
 ===============
