@@ -849,6 +849,7 @@ module mkh_trk #(
   // RESPONSES
   reg [NUM_TRK*TRSP_W-1:0] trsp_payload;
   wire trsp_hi;
+  wire [TRK_W-1:0] trsp_trk;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
@@ -877,10 +878,15 @@ module mkh_trk #(
       .m_valid(m_trsp_valid),
       .m_ready(m_trsp_ready),
       .m_hi   (trsp_hi),
-      .m_idx  (m_trsp_htxn),
+      .m_idx  (trsp_trk),
       .m_data ({m_trsp_opcode, m_trsp_tgt, m_trsp_txn, m_trsp_state})
   );
 
+  // Only the Comp that grants an Upgrade names its tracker, and it is the one
+  // Comp a tracker sends in a state other than I. The test reads the output
+  // register, so the arbiter payload is left as it was.
+  assign m_trsp_htxn = ((m_trsp_opcode == RSPO_COMP) && (m_trsp_state == LST_I)) ? {TRK_W{1'b0}}
+      : trsp_trk;
   assign m_trsp_status = STS_OK;
 
   // COMPDATA REQUESTS

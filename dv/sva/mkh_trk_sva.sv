@@ -126,7 +126,8 @@ module mkh_trk_sva #(
     resv_trk_reg,
     mreq_held,
     cd_held,
-    trsp_held
+    trsp_held,
+    trsp_trk
 );
   `include "mkh_defs.vh"
 
@@ -250,6 +251,7 @@ module mkh_trk_sva #(
   input wire [NUM_TRK-1:0] mreq_held;
   input wire [NUM_TRK-1:0] cd_held;
   input wire [NUM_TRK-1:0] trsp_held;
+  input wire [TRK_W-1:0] trsp_trk;  // tracker of the response, also when htxn is zero
 
   localparam [TRK_W-1:0] LAST_REQ = NUM_REQ_TRK[TRK_W-1:0] - 1'b1;
 
@@ -521,7 +523,11 @@ module mkh_trk_sva #(
   assert property (@(posedge clk) disable iff (rst) m_top_valid |-> busy[m_top_trk]);
 
   a_trsp_from_busy :
-  assert property (@(posedge clk) disable iff (rst) m_trsp_valid |-> busy[m_trsp_htxn]);
+  assert property (@(posedge clk) disable iff (rst) m_trsp_valid |-> busy[trsp_trk]);
+
+  a_trsp_dbid_htxn :
+  assert property (@(posedge clk) disable iff (rst)
+      m_trsp_valid && m_trsp_opcode != RSPO_COMP |-> m_trsp_htxn == trsp_trk);
 
   a_cdreq_from_busy :
   assert property (@(posedge clk) disable iff (rst) m_cdreq_valid |-> busy[m_cdreq_trk]);
@@ -688,5 +694,6 @@ bind mkh_trk mkh_trk_sva #(
     .resv_trk_reg(resv_trk_reg),
     .mreq_held(mreq_held),
     .cd_held(cd_held),
-    .trsp_held(trsp_held)
+    .trsp_held(trsp_held),
+    .trsp_trk(trsp_trk)
 );
