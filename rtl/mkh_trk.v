@@ -892,6 +892,7 @@ module mkh_trk #(
   // COMPDATA REQUESTS
   reg [NUM_TRK*CD_W-1:0] cd_payload;
   wire cd_hi;
+  wire [LST_W-1:0] cd_grant_state;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
@@ -921,8 +922,11 @@ module mkh_trk #(
       .m_ready(m_cdreq_ready),
       .m_hi   (cd_hi),
       .m_idx  (m_cdreq_trk),
-      .m_data ({m_cdreq_tgt, m_cdreq_txn, m_cdreq_state, m_cdreq_status})
+      .m_data ({m_cdreq_tgt, m_cdreq_txn, cd_grant_state, m_cdreq_status})
   );
+
+  // read error grants I
+  assign m_cdreq_state = (m_cdreq_status == STS_DATA_ERR) ? LST_I : cd_grant_state;
 
   // MEMORY REQUESTS
   reg [NUM_TRK*MREQ_W-1:0] mreq_payload;
