@@ -226,7 +226,9 @@ module mkh_dbuf #(
   reg read_valid_reg;
   reg [1:0] read_client_reg;
   reg [CD_META_W-1:0] read_meta_reg;
+  reg read_error_reg;  // CompData beat of a failed memory read
   reg [BE_W-1:0] read_strb_reg;
+  wire [DATA_W-1:0] cd_data;
 
   // OUTPUT QUEUES
   wire cd_out_valid;
@@ -443,12 +445,19 @@ module mkh_dbuf #(
 
   always @(posedge clk) begin
     if (read_grant[CLIENT_CD]) begin
-      read_meta_reg <= {cd_head, cd_beat_reg};
+      read_meta_reg  <= {cd_head, cd_beat_reg};
+      read_error_reg <= cd_head[STS_W-1:0] == STS_DATA_ERR;
     end
     if (read_grant[CLIENT_WD]) begin
       read_strb_reg <= wd_strb;
     end
   end
+
+  // READ DATA CLEAR
+  // CompData after a memory read error carries zero. The flag is a register
+  // loaded with the read, so its fanout settles during the RAM access and the
+  // RAM output sees a single AND before the output queue.
+  assign cd_data = read_data & {DATA_W{!read_error_reg}};
 
   // COMPDATA OUT
   mkh_fifo #(
@@ -459,7 +468,7 @@ module mkh_dbuf #(
       .rst(rst),
       .s_valid(cd_inflight),
       .s_ready(cd_out_ready),
-      .s_data({read_meta_reg, read_data}),
+      .s_data({read_meta_reg, cd_data}),
       .m_valid(cd_out_valid),
       .m_ready(m_cdat_ready),
       .m_data(cd_out),
