@@ -229,6 +229,7 @@ module mkh_dbuf #(
   reg read_error_reg;  // CompData beat of a failed memory read
   reg [BE_W-1:0] read_strb_reg;
   wire [DATA_W-1:0] cd_data;
+  wire [DATA_W-1:0] wd_data;
 
   // OUTPUT QUEUES
   wire cd_out_valid;
@@ -454,10 +455,17 @@ module mkh_dbuf #(
   end
 
   // READ DATA CLEAR
-  // CompData after a memory read error carries zero. The flag is a register
-  // loaded with the read, so its fanout settles during the RAM access and the
-  // RAM output sees a single AND before the output queue.
+  // CompData after a memory read error carries zero, and so does every write
+  // byte under a low strobe. Both masks come from registers loaded with the
+  // read, so their fanout settles during the RAM access and the RAM output
+  // sees a single AND before the output queues.
   assign cd_data = read_data & {DATA_W{!read_error_reg}};
+
+  generate
+    for (byte_idx = 0; byte_idx < BE_W; byte_idx = byte_idx + 1) begin : g_wd_clear
+      assign wd_data[byte_idx*8+:8] = read_data[byte_idx*8+:8] & {8{read_strb_reg[byte_idx]}};
+    end
+  endgenerate
 
   // COMPDATA OUT
   mkh_fifo #(
@@ -506,7 +514,7 @@ module mkh_dbuf #(
       .rst(rst),
       .s_valid(wd_inflight),
       .s_ready(wd_out_ready),
-      .s_data({read_strb_reg, read_data}),
+      .s_data({read_strb_reg, wd_data}),
       .m_valid(wd_out_valid),
       .m_ready(m_wdat_ready),
       .m_data(wd_out),
