@@ -356,6 +356,14 @@ request by then leaves an empty cycle. Each of these streams therefore takes
 one cycle more than the way release bus and the victim trackers' snoop jobs,
 which keep a single register.
 
+Two fields are cleared behind the output registers, from their registered
+contents, so the arbiters and payloads are unchanged:
+
+- A Comp in state I (WriteBack, WritePartial) leaves with ``htxn`` zero. The
+  Comp that grants an Upgrade is the only Comp in state E, and it keeps its
+  tracker for the CompAck.
+- A CompData request with ``STS_DATA_ERR`` carries state I.
+
 Admission
 =========
 
@@ -443,6 +451,13 @@ A requester-byte mask per line is cleared at allocation. WriteData sets the
 mask for its enabled bytes. SnpRespData and memory read data write only the
 bytes outside the mask, so a partial write merges the same way whichever data
 arrives first.
+
+Two reads are cleared on their way from the RAM to the output queues. A
+CompData beat with ``STS_DATA_ERR`` is zero, and a W beat is zero in every byte
+whose strobe is low. The error flag and the strobes are loaded into registers
+with the read request, so only an AND follows the RAM output. We clear the data
+here and not as it is written, because a failed read may have written a good
+beat 0 before the error on beat 1.
 
 An atomic's operand beat is not written here. The buffer marks atomic
 trackers at allocation and drops their WriteData, which the engine keeps in

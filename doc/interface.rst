@@ -1355,7 +1355,7 @@ sends its dirty data with the evicting flag::
 
 Memory read error. Any R beat with SLVERR or DECERR makes the read fail::
 
-    H -> R   CompData beat 0, 1 (status STS_DATA_ERR, state not defined)
+    H -> R   CompData beat 0, 1 (status STS_DATA_ERR, state I, data zero)
     R -> H   CompAck (not for ReadOnce)
     H        for ReadShared, ReadUnique and Upgrade: one directory pass that
              removes R from the entry
