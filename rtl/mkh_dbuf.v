@@ -226,7 +226,10 @@ module mkh_dbuf #(
   reg read_valid_reg;
   reg [1:0] read_client_reg;
   reg [CD_META_W-1:0] read_meta_reg;
+  reg read_error_reg;  // CompData beat of a failed memory read
   reg [BE_W-1:0] read_strb_reg;
+  wire [DATA_W-1:0] cd_data;
+  wire [DATA_W-1:0] wd_data;
 
   // OUTPUT QUEUES
   wire cd_out_valid;
@@ -443,12 +446,26 @@ module mkh_dbuf #(
 
   always @(posedge clk) begin
     if (read_grant[CLIENT_CD]) begin
-      read_meta_reg <= {cd_head, cd_beat_reg};
+      read_meta_reg  <= {cd_head, cd_beat_reg};
+      read_error_reg <= cd_head[STS_W-1:0] == STS_DATA_ERR;
     end
     if (read_grant[CLIENT_WD]) begin
       read_strb_reg <= wd_strb;
     end
   end
+
+  // READ DATA CLEAR
+  // CompData after a memory read error carries zero, and so does every write
+  // byte under a low strobe. Both masks come from registers loaded with the
+  // read, so their fanout settles during the RAM access and the RAM output
+  // sees a single AND before the output queues.
+  assign cd_data = read_data & {DATA_W{!read_error_reg}};
+
+  generate
+    for (byte_idx = 0; byte_idx < BE_W; byte_idx = byte_idx + 1) begin : g_wd_clear
+      assign wd_data[byte_idx*8+:8] = read_data[byte_idx*8+:8] & {8{read_strb_reg[byte_idx]}};
+    end
+  endgenerate
 
   // COMPDATA OUT
   mkh_fifo #(
@@ -459,7 +476,7 @@ module mkh_dbuf #(
       .rst(rst),
       .s_valid(cd_inflight),
       .s_ready(cd_out_ready),
-      .s_data({read_meta_reg, read_data}),
+      .s_data({read_meta_reg, cd_data}),
       .m_valid(cd_out_valid),
       .m_ready(m_cdat_ready),
       .m_data(cd_out),
@@ -497,7 +514,7 @@ module mkh_dbuf #(
       .rst(rst),
       .s_valid(wd_inflight),
       .s_ready(wd_out_ready),
-      .s_data({read_strb_reg, read_data}),
+      .s_data({read_strb_reg, wd_data}),
       .m_valid(wd_out_valid),
       .m_ready(m_wdat_ready),
       .m_data(wd_out),

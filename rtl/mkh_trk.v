@@ -849,6 +849,7 @@ module mkh_trk #(
   // RESPONSES
   reg [NUM_TRK*TRSP_W-1:0] trsp_payload;
   wire trsp_hi;
+  wire [TRK_W-1:0] trsp_trk;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
@@ -877,15 +878,21 @@ module mkh_trk #(
       .m_valid(m_trsp_valid),
       .m_ready(m_trsp_ready),
       .m_hi   (trsp_hi),
-      .m_idx  (m_trsp_htxn),
+      .m_idx  (trsp_trk),
       .m_data ({m_trsp_opcode, m_trsp_tgt, m_trsp_txn, m_trsp_state})
   );
 
+  // Only the Comp that grants an Upgrade names its tracker, and it is the one
+  // Comp a tracker sends in a state other than I. The test reads the output
+  // register, so the arbiter payload is left as it was.
+  assign m_trsp_htxn = ((m_trsp_opcode == RSPO_COMP) && (m_trsp_state == LST_I)) ? {TRK_W{1'b0}}
+      : trsp_trk;
   assign m_trsp_status = STS_OK;
 
   // COMPDATA REQUESTS
   reg [NUM_TRK*CD_W-1:0] cd_payload;
   wire cd_hi;
+  wire [LST_W-1:0] cd_grant_state;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
@@ -915,8 +922,11 @@ module mkh_trk #(
       .m_ready(m_cdreq_ready),
       .m_hi   (cd_hi),
       .m_idx  (m_cdreq_trk),
-      .m_data ({m_cdreq_tgt, m_cdreq_txn, m_cdreq_state, m_cdreq_status})
+      .m_data ({m_cdreq_tgt, m_cdreq_txn, cd_grant_state, m_cdreq_status})
   );
+
+  // read error grants I
+  assign m_cdreq_state = (m_cdreq_status == STS_DATA_ERR) ? LST_I : cd_grant_state;
 
   // MEMORY REQUESTS
   reg [NUM_TRK*MREQ_W-1:0] mreq_payload;
