@@ -838,11 +838,11 @@ coverage build's warning options). We did not run ``make coverage``.
 Equivalent mutants
 ==================
 
-Five mutants of the mutation run survive every test. We try to prove them
+Eight mutants of the mutation run survive every test. We try to prove them
 equivalent to the design instead of killing them with a new test. The
-proofs are SymbiYosys jobs rather than eqy or mcy runs, because four of them
+proofs are SymbiYosys jobs rather than eqy or mcy runs, because five of them
 need an assumption about the unit's environment, which eqy's partitioned
-checks cannot take. All five close.
+checks cannot take. All eight close.
 
 .. list-table::
    :header-rows: 1
@@ -865,6 +865,15 @@ checks cannot take. All five close.
    * - M60
      - ``mkh_amo_job.v``, reset branch of the beat requests
      - ``next_base_reg <= {JOB_ENTRY_W{1'b0}}`` becomes all ones
+   * - M81
+     - ``mkh_plru.v``, default of the victim walk
+     - ``victim_way = {WAY_W{1'b0}}`` becomes all ones
+   * - M83
+     - ``mkh_ram_1r1w.v``, pad bits of a written row
+     - ``wr_data_row = {ROW_W{1'b0}}`` becomes all ones
+   * - M85
+     - ``mkh_rr_arb.v``, reset value of the round-robin mask
+     - ``mask_reg <= {N{1'b1}}`` becomes all zeros
 
 ``formal/mutants/make_mutants.py`` writes each mutant as a renamed copy of its
 file below ``build/mutproof/src``, and stops if the original line is not found
@@ -900,6 +909,21 @@ its section explains.
 
 Why the mutants are unseen
 ==========================
+
+M81, M83 and M85 need no assumption beyond the unit's own ports:
+
+- M81 changes the value that the pseudo-LRU walk starts from. The walk sets
+  every bit of the result before it is read, so ``plru_start.sby`` proves
+  the two modules equal at their ports at 2, 4, 8 and 16 ways.
+- M83 sets the pad bits of a row that is narrower than its register file.
+  ``ram_pad.sby`` proves every pin of the register files equal except
+  write-data bits whose write-mask bit is clear, at each padded geometry of
+  the three sets and the layout set. The proof treats the register files as
+  black boxes, so it rests on a register file ignoring data under a clear
+  mask bit, as the models in ``dv/macros`` do.
+- M85 resets the round-robin mask to zero instead of all ones.
+  ``arb_reset.sby`` proves grant and index equal from the cycle after reset
+  at 2, 3, 4 and 16 requesters.
 
 M18 changes ``vc_job`` alone, which the victim engine stores when a victim
 is created. The two differ only for a victim in pointer mode with no valid

@@ -319,6 +319,13 @@ function automatic void hold_answer(int agent, int htxn, bit hold);
   end
 endfunction
 
+// Every snoop answer that the agent holds is sent.
+function automatic void release_answers(int agent);
+  for (int channel = OUT_RSP; channel <= OUT_DAT; channel++)
+    foreach (out_queue[agent * 3 + channel][i])
+      if (out_queue[agent * 3 + channel][i].due == 64'h7fff_ffff_ffff_ffff) out_queue[agent * 3 + channel][i].due = now;
+endfunction
+
 function automatic void forward_data(int owner, msg_t snoop, int state, bit [511:0] data);
   msg_t m;
   if (snoop.fwd_id >= NUM_AGENTS_TB || snoop.fwd_id == owner) begin

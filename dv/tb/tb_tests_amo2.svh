@@ -64,7 +64,8 @@ endfunction
 // follow the recall, so the second and later ones are queued behind an atomic
 // while the line is still resident. Once the recall's CompData is back, atomics to
 // two new lines fill the home buffer again, while the atomics behind the recall
-// still wait for the requester's slow SnpInvData answer. Two fills are needed
+// still wait for the requester's SnpInvData answer, which is held until both
+// new lines are filled. Two fills are needed
 // because the interface leaves open whether a spare line is kept free, so one of
 // them takes the line that the recall released. Modes 0 to 3 have an atomic
 // ahead of the recall, with bit 0 holding its operand back and bit 1 those of the
@@ -107,8 +108,9 @@ task automatic recall_chain_round(int op, int mode, int behind);
   amo_run(amo_free_agent(line), 0, amo_addr(line, AMO_SIZE_64), AMO_ADD, AMO_SIZE_64, random_operand(), '0, key);
   wait_quiet();
 
-  // the chain
+  // the chain, with the requester's answer held until the new lines are in
   answer_delay = 400;
+  answer_held_line = line;
   snoop_type_count[line] = 0;
   snoops_before = snoops_of(line);
   agent = idle_agent_outside(line, used, 1);
@@ -150,6 +152,8 @@ task automatic recall_chain_round(int op, int mode, int behind);
                                 -1, random_operand());
   end
   foreach (key_other[i]) wait_done(key_other[i]);
+  answer_held_line = -1;
+  release_answers(requester);
   foreach (keys[k]) wait_done(keys[k]);
   if (ahead) wait_done(key_first);
   answer_delay = 0;
