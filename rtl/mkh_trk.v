@@ -883,8 +883,8 @@ module mkh_trk #(
   );
 
   // Only the Comp that grants an Upgrade names its tracker, and it is the one
-  // Comp a tracker sends in a state other than I. The test reads the output
-  // register, so the arbiter payload is left as it was.
+  // Comp a tracker sends in a state other than I. The select reads the
+  // arbiter's output register, so the payload mux is left as it was.
   assign m_trsp_htxn = ((m_trsp_opcode == RSPO_COMP) && (m_trsp_state == LST_I)) ? {TRK_W{1'b0}}
       : trsp_trk;
   assign m_trsp_status = STS_OK;
