@@ -654,14 +654,21 @@ cycle go from the lowest tracker index up.
 - When no fill waits from an earlier cycle, the oldest is the arrival with
   the lowest index, and it can be picked in its arrival cycle. A fill that
   finds a free line therefore gets no extra cycle.
-- Every other arrival of the cycle gets the same group stamp, taken from a
-  counter that steps once per cycle with such arrivals. The head stamp names
-  the oldest open group, and the oldest fill is the lowest-index member of
-  that group. The head steps when the group's last member is picked.
-- Groups are never empty and at most ``NUM_TRK`` are open, so stamps of
-  ``TRK_W`` + 1 bits are compared for equality only. The stamps and the
-  arrival flags take about ``NUM_TRK`` (``TRK_W`` + 2) registers, against
-  ``NUM_TRK`` squared for an age matrix.
+- Every arrival of the cycle gets the same group stamp, taken from a counter
+  that steps once per cycle with arrivals. The head stamp names the oldest
+  open group, and the oldest fill is the lowest-index waiting member of that
+  group, found by a prefix OR rather than an index encode.
+- The stamps, the head flags and the queue-open flag are kept from
+  registered state alone, so the pick never feeds them. A head group whose
+  last member was picked, or whose only member was picked as it arrived, is
+  empty for one cycle and is passed over. In that cycle the picked fill sits
+  in the line stage and holds back every other fill anyway, so the pass
+  costs no cycle. Only the head group can be empty.
+- At most ``NUM_TRK`` groups are open, so stamps of ``TRK_W`` + 1 bits are
+  compared for equality only. Each tracker's head flag is compared against
+  the current and the next head stamp a cycle ahead, so the pick sees no
+  stamp compare. The stamps, flags and arrival flags take about ``NUM_TRK``
+  (``TRK_W`` + 3) registers, against ``NUM_TRK`` squared for an age matrix.
 
 The ready cycle of a memory fill is the cycle in which its last R beat
 counts, which can be later than its handshake. A handshake in the cycle of

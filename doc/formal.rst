@@ -558,12 +558,14 @@ had no result on the others. The job is not part of ``make formal``.
        first promise.
    * - ``a_fill_done_taken``
      - A started fill is not done before its take.
-   * - ``a_fill_groups_bound``, ``a_fill_groups_open``
-     - At most ``NUM_TRK`` groups are open, and groups are open exactly when
-       the unit holds a fill from an earlier cycle.
+   * - ``a_fill_groups_bound``, ``a_fill_groups_open``, ``a_fill_groups_kept``
+     - At most ``NUM_TRK`` groups are open, a group is open while the unit
+       holds a fill from an earlier cycle, and two or more are open only
+       while it does.
    * - ``a_fill_head_group``, ``a_fill_stamps_open``
-     - The head group has a member, and every waiting fill holds the stamp of
-       an open group.
+     - The head group has a member, except while a started fill in the line
+       or lookup stage holds back every other fill, and every waiting fill
+       holds the stamp of an open group.
    * - ``a_fill_unit_view``
      - The unit's waiting fills are the fills that wait at the ports and did
        not arrive in this cycle, and its queued fills are those that arrived

@@ -151,8 +151,9 @@ Inside the job unit, bound checkers follow the fill order and the job table.
   a fill that arrived earlier, or in the same cycle at a lower tracker
   index, still waits.
 - ``mkh_fill_queue_sva`` checks the unit's group stamps: every waiting fill
-  holds the stamp of an open group, no open group is empty, and only the
-  oldest fill is picked.
+  holds the stamp of an open group, only the head group can be empty and
+  only while a started fill holds back every other, and only the oldest
+  fill is picked.
 - ``mkh_amo_job_sva`` sets ``copy_pass_seen`` when a fill job ends
   (``drain_fill``) while a copy or merge of another line waits in a valid
   table entry whose beats are not yet requested. The flag is cleared only at

@@ -17,7 +17,7 @@ cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I rtl --top mkh_fill_queue_fv \
-  rtl/mkh_find_first_tree.v rtl/mkh_find_first.v rtl/mkh_fifo.v rtl/mkh_amo_job.v \
+  rtl/mkh_find_first_tree.v rtl/mkh_find_first.v rtl/mkh_fifo.v rtl/mkh_rr_arb_below.v rtl/mkh_amo_job.v \
   formal/mkh_fill_queue_fv.sv
 prep -top mkh_fill_queue_fv
 memory_map -formal
@@ -33,5 +33,6 @@ rtl/mkh_defs.vh rtl/mkh_defs.vh
 rtl/mkh_find_first_tree.v rtl/mkh_find_first_tree.v
 rtl/mkh_find_first.v rtl/mkh_find_first.v
 rtl/mkh_fifo.v rtl/mkh_fifo.v
+rtl/mkh_rr_arb_below.v rtl/mkh_rr_arb_below.v
 rtl/mkh_amo_job.v rtl/mkh_amo_job.v
 formal/mkh_fill_queue_fv.sv formal/mkh_fill_queue_fv.sv

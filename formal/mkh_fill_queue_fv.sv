@@ -156,7 +156,7 @@ module mkh_fill_queue_fv #(
   wire [NUM_TRK*STAMP_W-1:0] unit_stamp = dut.stamp_reg;
   wire [STAMP_W-1:0] head_stamp = dut.head_stamp_reg;
   wire [STAMP_W-1:0] next_stamp = dut.next_stamp_reg;
-  wire head_found = dut.head_found;
+  wire head_found = |dut.head_member;
   wire [NUM_TRK-1:0] unit_req = dut.req_reg;
   wire [NUM_TRK-1:0] unit_fill = dut.is_fill;
   wire [NUM_TRK-1:0] unit_serving = dut.serving_reg;
@@ -357,8 +357,9 @@ module mkh_fill_queue_fv #(
       a_fill_take_free: assert (ok_take_free);
       a_fill_done_taken: assert (ok_done_taken);
       a_fill_groups_bound: assert (open_groups <= NUM_TRK);
-      a_fill_groups_open: assert ((open_groups != 0) == (|unit_queued));
-      a_fill_head_group: assert (open_groups == 0 || head_found);
+      a_fill_groups_open: assert (!(|unit_queued) || open_groups != 0);
+      a_fill_groups_kept: assert (open_groups < 2 || (|unit_queued));
+      a_fill_head_group: assert (open_groups == 0 || head_found || dut.fill_ahead);
       a_fill_stamps_open: assert (ok_stamps_open);
       a_fill_unit_view: assert (ok_unit_view);
       a_fill_stamp_order: assert (ok_stamp_order);

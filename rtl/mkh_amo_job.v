@@ -590,98 +590,94 @@ module mkh_amo_job #(
   assign fill_waiting = |(req_reg & is_fill & ~serving);
 
   // FILL ORDER
-  // Fills that arrive in one cycle form a group, and every fill that is not
-  // picked in its arrival cycle keeps the stamp of its group. Groups are served
-  // in stamp order and the fills of a group from the lowest tracker up. Stamps
-  // are compared only for equality, and at most NUM_TRK groups are open, so
-  // one bit above TRK_W keeps the oldest group apart from the next free stamp.
+  // Fills that arrive in one cycle form a group with the next stamp. Groups are
+  // served in stamp order and the fills of a group from the lowest tracker up.
+  // Stamps are compared only for equality, and at most NUM_TRK groups are open,
+  // so one bit above TRK_W keeps the oldest group apart from the next free stamp.
+  // The groups are kept from registered state alone, off the pick path. A group
+  // whose last fill was picked, or whose only fill was picked as it arrived, is
+  // passed over in the next cycle, while fill_ahead holds back every fill anyway.
   localparam STAMP_W = TRK_W + 1;
 
   reg [NUM_TRK-1:0] fill_seen_reg;  // waited in the previous cycle
   reg [NUM_TRK*STAMP_W-1:0] stamp_reg;
+  reg [NUM_TRK-1:0] in_head_reg;  // stamp equals head_stamp_reg
   reg [STAMP_W-1:0] head_stamp_reg;  // oldest open group
   reg [STAMP_W-1:0] next_stamp_reg;  // stamp of the next group
-  reg [NUM_TRK-1:0] head_member;
-  reg [NUM_TRK-1:0] oldest;
-  reg [NUM_TRK-1:0] group_join;
+  reg [NUM_TRK-1:0] in_head_next;
 
   wire [NUM_TRK-1:0] fill_wait = req_reg & is_fill & ~serving;
   wire [NUM_TRK-1:0] fill_arrive = fill_wait & ~fill_seen_reg;
   wire [NUM_TRK-1:0] fill_queued = fill_wait & fill_seen_reg;
-  wire queue_open = head_stamp_reg != next_stamp_reg;
+  reg queue_open_reg;  // head_stamp_reg differs from next_stamp_reg
+  wire queue_open = queue_open_reg;
+  wire [NUM_TRK-1:0] head_member = fill_queued & in_head_reg;
 
-  always @(*) begin
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      head_member[t] = fill_queued[t] && (stamp_reg[t*STAMP_W+:STAMP_W] == head_stamp_reg);
-    end
-  end
+  // Each candidate is the lowest set bit of its vector, found by a prefix OR.
+  wire [NUM_TRK-1:0] head_below;
+  wire [NUM_TRK-1:0] arrive_below;
 
-  wire head_found;
-  wire [TRK_W-1:0] head_idx;
-  wire arrive_found;
-  wire [TRK_W-1:0] arrive_idx;
-
-  mkh_find_first #(
+  mkh_rr_arb_below #(
       .N(NUM_TRK)
-  ) u_head_first (
-      .req  (head_member),
-      .base ({TRK_W{1'b0}}),
-      .found(head_found),
-      .idx  (head_idx)
+  ) u_head_below (
+      .bits (head_member),
+      .below(head_below)
   );
 
-  mkh_find_first #(
+  mkh_rr_arb_below #(
       .N(NUM_TRK)
-  ) u_arrive_first (
-      .req  (fill_arrive),
-      .base ({TRK_W{1'b0}}),
-      .found(arrive_found),
-      .idx  (arrive_idx)
+  ) u_arrive_below (
+      .bits (fill_arrive),
+      .below(arrive_below)
   );
 
   // oldest waiting fill
-  wire oldest_found = queue_open ? head_found : arrive_found;
-  wire [TRK_W-1:0] oldest_idx = queue_open ? head_idx : arrive_idx;
-  wire oldest_picked = start && oldest_found && (pick_idx == oldest_idx);
-
-  always @(*) begin
-    for (t = 0; t < NUM_TRK; t = t + 1) begin
-      oldest[t] = oldest_found && (oldest_idx == t[TRK_W-1:0]);
-    end
-  end
+  wire [NUM_TRK-1:0] oldest = queue_open ? (head_member & ~head_below) : (fill_arrive & ~arrive_below);
 
   assign fill_allowed = {NUM_TRK{free_any && !fill_ahead}} & oldest;
 
   // groups
-  wire head_last = queue_open && oldest_picked && !(|(head_member & ~oldest));
+  wire head_pass = queue_open && !(|head_member);
+  wire group_new = |fill_arrive;
+
+  // The head flags of the next cycle are compared against both possible head
+  // stamps, so the pass only selects between them.
+  wire [STAMP_W-1:0] head_stamp_inc = head_stamp_reg + 1'b1;
+  wire [STAMP_W-1:0] next_stamp_inc = next_stamp_reg + 1'b1;
+  wire [STAMP_W-1:0] head_stamp_next = head_pass ? head_stamp_inc : head_stamp_reg;
+  wire [STAMP_W-1:0] next_stamp_next = group_new ? next_stamp_inc : next_stamp_reg;
+  wire next_is_head = next_stamp_reg == head_stamp_reg;
+  wire next_is_head_inc = next_stamp_reg == head_stamp_inc;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
-      group_join[t] = fill_arrive[t] && !(oldest_picked && !queue_open && oldest[t]);
+      if (fill_arrive[t]) begin
+        in_head_next[t] = head_pass ? next_is_head_inc : next_is_head;
+      end else begin
+        in_head_next[t] = head_pass ? (stamp_reg[t*STAMP_W+:STAMP_W] == head_stamp_inc) : in_head_reg[t];
+      end
     end
   end
-
-  wire group_new = |group_join;
 
   always @(posedge clk) begin
     if (rst) begin
       fill_seen_reg  <= {NUM_TRK{1'b0}};
+      in_head_reg    <= {NUM_TRK{1'b0}};
       head_stamp_reg <= {STAMP_W{1'b0}};
       next_stamp_reg <= {STAMP_W{1'b0}};
+      queue_open_reg <= 1'b0;
     end else begin
-      fill_seen_reg <= fill_wait;
-      if (head_last) begin
-        head_stamp_reg <= head_stamp_reg + 1'b1;
-      end
-      if (group_new) begin
-        next_stamp_reg <= next_stamp_reg + 1'b1;
-      end
+      fill_seen_reg  <= fill_wait;
+      in_head_reg    <= in_head_next;
+      head_stamp_reg <= head_stamp_next;
+      next_stamp_reg <= next_stamp_next;
+      queue_open_reg <= head_stamp_next != next_stamp_next;
     end
   end
 
   always @(posedge clk) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
-      if (group_join[t]) begin
+      if (fill_arrive[t]) begin
         stamp_reg[t*STAMP_W+:STAMP_W] <= next_stamp_reg;
       end
     end

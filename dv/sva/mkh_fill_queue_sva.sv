@@ -17,9 +17,9 @@ module mkh_fill_queue_sva #(
     stamp_reg,
     head_stamp_reg,
     next_stamp_reg,
-    head_found,
-    oldest_found,
-    oldest_idx
+    head_member,
+    oldest,
+    fill_ahead
 );
   `include "mkh_defs.vh"
 
@@ -35,13 +35,14 @@ module mkh_fill_queue_sva #(
   input wire [NUM_TRK*STAMP_W-1:0] stamp_reg;
   input wire [STAMP_W-1:0] head_stamp_reg;
   input wire [STAMP_W-1:0] next_stamp_reg;
-  input wire head_found;
-  input wire oldest_found;
-  input wire [TRK_W-1:0] oldest_idx;
+  input wire [NUM_TRK-1:0] head_member;
+  input wire [NUM_TRK-1:0] oldest;  // one-hot, or zero
+  input wire fill_ahead;
 
   // GROUP STAMPS
-  // Every queued fill holds a stamp of an open group, and no open group is
-  // empty, so the head group always names the oldest fill.
+  // Every queued fill holds a stamp of an open group, and only the head group
+  // can be empty, in the cycle after its last fill was picked, while that fill
+  // holds back every other.
   wire [STAMP_W-1:0] open_groups = next_stamp_reg - head_stamp_reg;
   reg stamps_open;
   integer t;
@@ -58,17 +59,19 @@ module mkh_fill_queue_sva #(
   a_fill_groups_bound :
   assert property (@(posedge clk) disable iff (rst) open_groups <= NUM_TRK);
   a_fill_groups_open :
-  assert property (@(posedge clk) disable iff (rst) (open_groups != 0) == (|fill_queued));
+  assert property (@(posedge clk) disable iff (rst) (|fill_queued) |-> (open_groups != 0));
+  a_fill_groups_kept :
+  assert property (@(posedge clk) disable iff (rst) (open_groups >= 2) |-> (|fill_queued));
   a_fill_stamps_open :
   assert property (@(posedge clk) disable iff (rst) stamps_open);
   a_fill_head_group :
-  assert property (@(posedge clk) disable iff (rst) (open_groups != 0) |-> head_found);
+  assert property (@(posedge clk) disable iff (rst) (open_groups != 0) |-> (|head_member) || fill_ahead);
 
   // PICK
   // A fill is picked only as the oldest one and only with a line free.
   a_fill_in_order :
   assert property (@(posedge clk) disable iff (rst)
-      start && is_fill[pick_idx] |-> oldest_found && (pick_idx == oldest_idx));
+      start && is_fill[pick_idx] |-> oldest[pick_idx]);
   a_fill_needs_line :
   assert property (@(posedge clk) disable iff (rst) start && is_fill[pick_idx] |-> free_any);
 
@@ -96,7 +99,7 @@ bind mkh_amo_job mkh_fill_queue_sva #(
     .stamp_reg     (stamp_reg),
     .head_stamp_reg(head_stamp_reg),
     .next_stamp_reg(next_stamp_reg),
-    .head_found    (head_found),
-    .oldest_found  (oldest_found),
-    .oldest_idx    (oldest_idx)
+    .head_member   (head_member),
+    .oldest        (oldest),
+    .fill_ahead    (fill_ahead)
 );

@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-job: read_slang -I rtl --top amo_job_base rtl/mkh_find_first.v rtl/mkh_find_first_tree.v rtl/mkh_fifo.v rtl/mkh_amo_job.v amo_job_base.sv
+job: read_slang -I rtl --top amo_job_base rtl/mkh_find_first.v rtl/mkh_find_first_tree.v rtl/mkh_fifo.v rtl/mkh_rr_arb_below.v rtl/mkh_amo_job.v amo_job_base.sv
 job: prep -top amo_job_base
 job: flatten
 job: select -assert-count 1 w:u.fill_allowed
@@ -25,6 +25,7 @@ rtl/mkh_defs.vh rtl/mkh_defs.vh
 rtl/mkh_find_first.v rtl/mkh_find_first.v
 rtl/mkh_find_first_tree.v rtl/mkh_find_first_tree.v
 rtl/mkh_fifo.v rtl/mkh_fifo.v
+rtl/mkh_rr_arb_below.v rtl/mkh_rr_arb_below.v
 rtl/mkh_amo_job.v rtl/mkh_amo_job.v
 rtl/mkh_amo_slots.v rtl/mkh_amo_slots.v
 formal/mutants/amo_job_base.sv
