@@ -262,15 +262,14 @@ Port checks
   zero, and the APB driver that a write or an access with ``PSLVERR``
   returns zero read data. Fields that other checks already cover (``qos``,
   the granted state, the AXI length, size and burst) keep their checks.
-- The RTL does not meet the field-value checks yet. Run with
-  ``dv/regress.sh`` on the top-level lines of ``dv/regress.list``, they
-  fail 39 of the 97 lines at the default set, 21 of 37 lines chosen at the
-  minimum set and 11 of 20 chosen at the maximum set, and no other check
-  fails in those runs. Three faults cause every failure: the Comp of a
-  WritePartial or of a stale WriteBack carries a tracker index in ``htxn``,
-  line CompData with ``STS_DATA_ERR`` carries state E (ReadShared,
-  ReadUnique and Upgrade) and non-zero data (ReadOnce too), and W beats of
-  partial writes carry non-zero bytes under a low strobe.
+- When the checks came in they failed 39 of the 97 top-level lines at the
+  default set, 21 of 37 lines chosen at the minimum set and 11 of 20 chosen
+  at the maximum set, on three faults: the Comp of a WritePartial or of a
+  stale WriteBack carried a tracker index in ``htxn``, line CompData with
+  ``STS_DATA_ERR`` carried state E and non-zero data, and W beats of partial
+  writes carried non-zero bytes under a low strobe. The trackers and the
+  data buffer now drive zero there, and every line of ``dv/regress.list``
+  runs with the checks.
 
 Grant order
 -----------
@@ -1969,8 +1968,9 @@ Four of them survived their first tests. We handled them as follows:
   monitors checked it (see Port checks). Run alone through
   ``dv/mutants/run.sh``, it is now killed by ``top_retry_qos`` at the
   minimum set, whose RetryAcks and CreditGrants carry ``htxn`` 15, and its
-  row names that test. ``top_random``, which it survived, now fails on the
-  unchanged RTL (see Port checks), so it could not show a kill.
+  row names that test. ``top_random`` also checks the field, but it failed
+  on the RTL of that time, which did not yet drive zero in every such
+  field, so the row was moved to a test that passed there.
 
 M72 to M95 ran through ``dv/mutants/run.sh`` on a table holding only these
 rows, three rows at a time, with the same tests, proofs and lists as
