@@ -809,9 +809,11 @@ groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill``,
 ``formal-setq``, ``formal-return`` and ``formal-sva``, which ``make -j``
 runs side by side. ``formal-dir`` runs the directory's induction and cover
 jobs. Each job writes its work folder below ``build/formal/`` and fails when
-it has no result after ``FORMAL_TIMEOUT`` seconds (1,800 by default). The
-directory's induction job also stops itself after 900 s, and an undecided
-step fails it. A failing job leaves its counterexample there as a VCD file,
+it has no result after ``FORMAL_TIMEOUT`` seconds (1,800 by default), and
+an undecided induction step fails it. The directory's induction job had its
+own limit of 900 s, which it ran past beside the test step of ``.ci/run``,
+where its one solver thread shares 8 cores with the tests and the other
+proofs, so it now has the common limit. A failing job leaves its counterexample there as a VCD file,
 except the abc jobs whose scripts map memories, because their traces cannot
 be mapped back through that step. Their counterexamples are found again with
 the smtbmc cover or a bounded run of the same harness.

@@ -11,7 +11,6 @@ cover: mode cover
 cover: depth 21
 induct: mode prove
 induct: depth 2
-induct: timeout 900
 pdr: mode prove
 
 [engines]
