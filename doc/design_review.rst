@@ -22,6 +22,9 @@ test confirmed each one on the earlier design before it was fixed.
 SQ-1 came from a test whose expectation the design did not meet, and which
 the specification did not settle.
 
+FO-1 was found by a cover of the fill queue proof, and FV-1 by a mutant that
+no test could catch.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -413,3 +416,28 @@ the specification did not settle.
        lookup. The test checks that L0 reads memory after L1 completes, that
        no held line is snooped, and counts the first read of each line.
      - ``top_set_queue_readonce_victim``, the set queue checker
+   * - FO-1
+     - The home buffer is full and fills wait for a line. Fill A's data
+       arrives in one cycle and fill B's in the next, with B on a lower
+       tracker. The job unit joined waiting fills to its queue one per
+       cycle in round-robin order, so B could be queued ahead of A, against
+       the interface's promise of data-arrival order.
+     - medium
+     - Fills are stamped by arrival cycle and served in stamp order, the
+       fills of one cycle from the lowest tracker up. The interface now
+       defines the ready cycle at the ports, including R beats held behind
+       data flits, and the checker ``mkh_fill_ready_sva`` holds every fill
+       request to four cycles after it.
+     - ``top_amo_fill_order`` (fails on the earlier design at the three
+       sets), ``a_fill_order`` of the fill order checker and of
+       ``fill_queue.sby``
+   * - FV-1
+     - Admission's RetryAck carries all ones in ``htxn``. The interface gave
+       the field no meaning there, so no test could fail, and the same held
+       for ``htxn`` of other Comps, the state and data of CompData after a
+       read error and W bytes under a low strobe.
+     - low
+     - Every field without meaning in a message from the home is zero, and
+       the trackers and the data buffer now drive zero where they did not.
+     - the field-value checks of the monitors in every test, ``top_retry_qos``
+       (kills M67)
