@@ -1740,16 +1740,13 @@ save time.
 Measured time
 -------------
 
-The ``.ci/run`` of the current RTL took 30 minutes 2 seconds of wall time
-and 183 minutes of CPU time on a clean checkout of 8 cores, and all its
-steps but one passed (417 passed, 1 failed). Lint took under a minute, the
-test step 21 minutes with the coverage build and the proofs beside it, elab
-a few seconds, the mutants about 2.5 minutes and the coverage runs with
-their report about 6. The failing step was the fill queue's
-bounded proof, whose join bound had not yet counted the job unit's new
-input register. It has been corrected, and a second ``.ci/run`` on a clean
-checkout of the corrected commit passed every step (419 passed, 0 failed)
-in 27 minutes 17 seconds of wall time and 180 minutes of CPU time.
+The ``.ci/run`` of the release commit took 57 minutes 36 seconds of wall
+time and 364 minutes of CPU time on a clean checkout of 8 cores, and all
+455 steps passed. The layout and its equivalence check ran beside it for
+its first 50 minutes, so the tests shared the cores with them (load average
+48 to 58 when read). The longest test run, ``top_err_count_saturate``
+at the maximum set, took 660 s of its 1,200 s limit. An earlier run on the RTL before the release changes, with nothing
+beside it, took 27 minutes 17 seconds.
 
 Coverage
 ========
@@ -2492,94 +2489,96 @@ runs at the default set only.
    * - Lint, Verilator ``-Wall`` and slang at the three sets
      - ``make lint``
      - Both tools pass, every waiver with its reason
-     - not yet run on the release commit
+     - passed at the three sets (``.ci/run`` of ``e690194``)
    * - Unit and top-level tests at the three sets
      - ``make test``
      - Every line of ``dv/regress.list`` passes, apart from lines marked
        ``known``, which must be listed known issues
-     - not yet run on the release commit
+     - all 341 lines passed, none marked ``known``
    * - Read-miss flit to ARVALID
      - ``make test`` (``top_latency``)
      - At most 8 cycles
-     - not yet run on the release commit
+     - 5 cycles at each set
    * - Dirty read to its forward snoop
      - ``make test`` (``top_latency``)
      - At most 6 cycles
-     - not yet run on the release commit
+     - 6 cycles at each set
    * - Directory acceptance, hit-only clean Evicts and Upgrades
      - ``make test`` (``top_dir_accept``)
      - At least 0.9 requests per cycle over 20,000 cycles
-     - not yet run on the release commit
+     - 1.000 at the default and maximum sets (0.292 at the minimum set, information)
    * - AXI R busy, random read misses against a 40-cycle memory
      - ``make test`` (``top_axi_r_busy``)
      - At least 90 % of cycles
-     - not yet run on the release commit
+     - 100 % at the default and maximum sets (24.6 % at the minimum set, information)
    * - Atomic throughput, 64 agents sending AMOADD to one resident line
      - ``make test`` (``top_amo_throughput``, default set)
      - At least one atomic every 2 cycles
-     - not yet run on the release commit
+     - 0.969 atomics per cycle
    * - Elaboration at the three sets
      - ``make elab``
      - No unintended latch, combinational loop, undriven or multiply
        driven net
-     - not yet run on the release commit
+     - passed
    * - Line and branch coverage of ``rtl/``
      - ``make coverage``
      - At least 90 % of lines and 90 % of branches, every exclusion with
        its reason
-     - not yet run on the release commit
+     - lines 2,319 of 2,323 (99.8 %), branches 1,160 of 1,164 (99.7 %),
+       every file at 96 % or more
    * - Cover points
      - ``make coverage``
      - Every bin hit that is not excluded
-     - not yet run on the release commit
+     - all 251 bins hit
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``,
        and each bounded proof has its depth stated in "Formal proofs"
-     - not yet run on the release commit
+     - all 18 steps passed, the fill order proof bounded at depth 16
    * - Mutants of ``dv/mutants/table.tsv``
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - not yet run on the release commit
+     - 76 killed, 8 proved equivalent, 2 waived (M13, M25), 9 gone, none open
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
-     - not yet run on the release commit
+     - passed, 241 s for the four checks on an idle machine (model files unchanged since ``e389be9``, where they ran)
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
-     - not yet run on the release commit
+     - met, worst setup slack +2.5 ps, no failing endpoint, no timing exception (RTL of ``6ba81ec``, the same as the release commit's)
    * - Layout at the pnr set, routing
      - ``make pnr``
      - Every net routed, no router violation
-     - not yet run on the release commit
+     - every net routed, 0 router violations
    * - Layout at the pnr set, slow corner (``WC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock, with minimum and
        maximum delays on every port
-     - not yet run on the release commit
+     - setup +214.0 ps, hold +27.2 ps
    * - Layout at the pnr set, fast corner (``BC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock
-     - not yet run on the release commit
+     - setup +744.2 ps, hold +15.8 ps
    * - Equivalence of the routed netlist with the RTL
      - ``make equiv-pnr``
      - Proved equal (exit code 0)
-     - not yet run on the release commit
+     - proved equal
    * - Gate-level test of the synthesized netlist at the pnr set
      - ``make gates-pnr``
      - ``top_flows`` and ``top_amo_apb_gates`` pass
-     - not yet run on the release commit
+     - both passed
    * - Gate-level reset from unknown state
      - ``make gates-pnr-reset``
      - Every control output known when the slice leaves reset, from
        unknown register values
-     - not yet run on the release commit
+     - passed
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not yet run on the release commit
+     - not met: 57 min 36 s, 455 steps passed and none failed, with the
+       layout and its equivalence check running beside it for 50 minutes
 
 Not covered yet
 ===============

@@ -84,10 +84,22 @@ The documents are in `doc/`: the interface specification
 review table, the models, the formal proofs and the test plan. Which tool
 runs each step is in `tools/README.rst`.
 
+## Release 1.0
+
+Release 1.0 is the block of the requirements with every feature listed
+above, at the three parameter sets. The ID register reads 0x4D48_0100
+(version 1.0), as the register map and `sw/mkh_home_regs.h` give it. Every
+figure below was measured on commit `e690194` and its RTL, which the full-size synthesis
+and the layout ran on as commit `6ba81ec` (the two differ only in documents and in
+the time limit of one proof). The sign-off table, with each check, its make
+target and its result, is in the verification plan (`doc/verification.rst`,
+Sign-off). No known issue is a data corruption, a hang or a missing
+feature.
+
 ## Measured results
 
 Measured by `make test` (performance tests, seed 1) in the `.ci/run` of
-the current RTL, in which all 335 lines of `dv/regress.list` passed.
+the release commit, in which all 341 lines of `dv/regress.list` passed.
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
@@ -98,85 +110,100 @@ the current RTL, in which all 335 lines of `dv/regress.list` passed.
 | Atomic throughput, 64 agents adding to one resident line | at least 0.5 per cycle | 0.969 | not run | not run |
 | Atomic misses to distinct lines (`top_amo_miss_stream`), information | none | 0.050 lines per cycle, mean 1,278 cycles | 0.050, mean 178 | 0.050, mean 1,278 |
 
-On the earlier RTL, whose job unit ran one job at a time, `top_amo_miss_stream`
-gave 0.044 lines per cycle and a mean latency of 1,470 cycles at the default
-set (205 at the minimum set).
-
 The minimum set has 16 trackers, 14 reads in flight and 256 directory
 entries, and its two throughput figures are printed as information. The
 atomic throughput test (`top_amo_throughput`) runs at the default set only.
 
 Measured by `make coverage` (top-level tests at the default set, Verilator)
-in the `.ci/run` of the current RTL: RTL lines 2,304 of 2,308 (99.8 %),
-branches 1,145 of 1,149 (99.7 %) and all 251 cover bins that are not
-excluded, against a goal of 90 %. Every file is at 96 % or more of its lines
-and branches. The exclusions and their reasons are in
-`dv/coverage_exclusions.tsv`. The coverage runs of the count saturation tests
-start the counts close to 0xFFFF (`+count_preload`), and `make test` counts
-them from zero.
+in the same `.ci/run`: RTL lines 2,319 of 2,323 (99.8 %), branches
+1,160 of 1,164 (99.7 %) and all 251 cover bins that are not excluded,
+against a goal of 90 %. Every file is at 96 % or more of its lines and
+branches (the lowest are `mkh_amo_alu.v` at 30 of 31 lines and
+`mkh_trk_oarb.v` at 111 of 114 branches). The exclusions and their reasons
+are in `dv/coverage_exclusions.tsv`. The coverage runs of the count
+saturation tests start the counts close to 0xFFFF (`+count_preload`), and
+`make test` counts them from zero.
+
+Measured by `make mutants` in the same `.ci/run`: 95 rows in
+`dv/mutants/table.tsv`, of which 76 are killed by their tests, 8 are proved
+equivalent, 2 are waived with their reasons and 9 have lost their line or
+do not build. No row is open.
+
+Measured by `make formal` in the same `.ci/run`: all 18 proof, cover and bench steps pass.
+The directory's slot allocation, the home buffer line table, the set
+queues, the sharer encoder and the buffers' read returns are proved for
+every reachable state, and the fill order is proved to depth 16 (see
+"Formal proofs").
+
+Measured by `make model` on an idle machine (the model files are unchanged
+since): every model passes, in 241 s for the four checks (protocol 51 s,
+pipeline 54 s, its liveness pass 3 s, set queue 33 s of verifier time).
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
-period), in two runs from clean build folders on the current RTL: 291,327
-cells, 44,783 registers and 1,106 register-file macros in 293,821 square
-microns. Both runs meet the clock with a worst setup slack of +59.0 ps and
-no failing endpoint, and the layout estimate is +10.3 ps. The worst path is
-the far-atomic engine's commit lane adder.
+period) on the release RTL: 298,039 cells, 44,879 registers and 1,106
+register-file macros in 294,664 square microns. The clock is met with a
+worst setup slack of +2.5 ps and no failing endpoint, and the layout
+estimate is +17.5 ps. A run of the same RTL from another clean build folder
+gave the same figures. The worst path is the far-atomic engine's commit
+lane adder.
 
-Measured by `make pnr` (32 trackers, 512 sets, 30 reads, on the current
-RTL): the layout routes every net with no router violation, 239,982
-standard cells and 158 register-file macros, 178,256 square microns of die
-at 37.5 % utilization. Worst setup and hold slack are +401.0 and +37.0 ps at
-the slow corner and +835.1 and +17.3 ps at the fast corner.
-`make equiv-pnr` proved the routed netlist equal to the RTL, and `make
-gates-pnr` (`top_flows` and `top_amo_apb_gates`, the far-atomic engine and
-APB registers) and `make gates-pnr-reset` (`top_reset_only` from unknown
-state) passed on the netlist of `make synth-pnr`.
+Measured by `make pnr` (32 trackers, 512 sets, 30 reads) on the release
+RTL: the layout routes every net with no router violation, 247,948
+standard cells and 158 register-file macros, 178,459 square microns of die
+at 37.7 % utilization. Worst setup and hold slack are +214.0 and +27.2 ps at
+the slow corner and +744.2 and +15.8 ps at the fast corner. `make equiv-pnr` proved the routed netlist equal to the
+RTL, and `make gates-pnr` (`top_flows` and `top_amo_apb_gates`) and `make
+gates-pnr-reset` (`top_reset_only` from unknown state) passed on the
+netlist of `make synth-pnr`, all on the release RTL.
 
 ## Known issues
 
-- Full-size synthesis meets the clock by +59.0 ps (`make synth`), and the
+None of these is a data corruption, a hang or a missing feature.
+
+- Full-size synthesis meets the clock by +2.5 ps (`make synth`), and the
   worst path is the far-atomic engine's commit lane adder, which synthesis
   builds as a ripple because its own layout estimate finds time to spare.
-  That path came out between -21.0 and +4.7 ps in runs of earlier versions
-  of this RTL that differed only in other units, so an unrelated change can
-  turn it negative. The issue stage's pick from tracker state into the
-  operand-info read has no structural fix and came out at -2.9 ps in one
-  such run (+139 ps now).
+  That path has come out between -21.0 and +59.0 ps in runs of versions of
+  this RTL that differed only in other units, so an unrelated change can
+  turn it negative. The job unit's fill order first missed the clock by
+  191.4 ps and now has +165 ps, after its group state was taken off the
+  pick path.
 - The far-atomic job unit is pipelined, but a stream of atomic misses is
   paced by the engine's single replacement in flight (about 19 cycles per
   line, of which the job unit takes some 12 for the victim's copy and the
   next lookup), so `top_amo_miss_stream` moves 0.050 lines per cycle. A job
   that waits in the lookup stage behind an earlier job of its line also
-  holds the jobs of other lines behind it, and no test yet holds a copy in
-  its job table entry while fills for other lines pass it.
+  holds the jobs of other lines behind it. `top_amo_copy_pass` holds a copy
+  in its job table entry while fills of other lines pass it, but no test
+  makes a copy wait for a line with atomics still in flight, so that wait
+  is a guard that the tests do not reach.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
   AXI R busy (24.6 %) figures are below the targets, which are met at the
   default and maximum sets. The minimum set has 16 trackers and 14 reads in
   flight, so it cannot keep a 40-cycle memory busy.
-- `make model` took 317 s in all on a machine whose load average stayed
-  between 48 and 75 on 8 cores (protocol 74 s, pipeline 145 s, its liveness
-  pass 2 s, set queue 32 s). Each model is cut to stay within five minutes,
-  and the drain property of the pipeline model is checked at two lines
-  only, where no miss creates a victim. The set queue model has one set and
-  leaves out the victim tracker reservation. No model contains the fill
-  queue or the flush (see "Protocol and pipeline models").
-- The directory pipeline's slot-allocation proof is bounded at depth 20,
-  which reaches the first victim (step 19), and k-induction did not close.
-  Its harness answers the set-queue query within the trackers' rules but does
-  not model the order inside a queue. The far-atomic engine's line table
-  proof is complete at 32 slots. The fill queue proof at 4 trackers is
-  bounded at depth 16, because its full proof (abc pdr) had no result after
-  19 minutes on the pipelined job unit. No formal proof covers the set
-  queues inside the trackers, the rest of the far-atomic engine or the RAS
-  unit, whose properties run only as assertions in simulation. `make
-  formal` takes over five minutes (the directory's bounded proof took
-  about 15 minutes beside the test step of `.ci/run`); see "Formal proofs".
-- Fills join the fill queue one per cycle in round-robin order, so a fill
-  whose data arrived a cycle later can be queued ahead of one that has not
-  joined yet (cover `c_join_passes_older` of `fill_queue.sby`, at step 3).
-  The interface promises lines in the order in which the fill data arrived.
-  This was found by the formal cover and is not tested at the top level.
+- The Murphi models are cut to stay within five minutes (241 s for all four
+  checks of `make model` on an idle machine), and the drain property of the
+  pipeline model is checked at two lines only, where no miss creates a
+  victim. The set queue model has one set and leaves out the victim tracker
+  reservation. No model contains the fill order or the flush (see
+  "Protocol and pipeline models").
+- The fill order proof at 4 trackers is bounded at depth 16, because its
+  full proof (abc pdr) had no result after 15 minutes. The set queue proof
+  is complete but bounds a waiter's wait in accepted lookups, not cycles,
+  takes the directory's choices as free inputs, and rests on the
+  directory's bounce of a claim on a held set, which no proof shows (the
+  simulation assertion `a_set_claim_head` checks it). No formal proof
+  covers the rest of the far-atomic engine or the RAS unit, whose
+  properties run only as assertions in simulation. The directory's
+  induction step takes about 3 minutes of one solver thread and depends on
+  bitwuzla, with which alone it closes.
+- The fill order promise rests on every fill request reaching the job unit
+  four cycles after the fill's ready cycle at the ports. The checker
+  `mkh_fill_ready_sva` guards this in every simulation, but no proof does.
+  The ports do not show which line a fill takes, so `top_amo_fill_order`
+  checks the order of results in rounds where lines free one at a time, and
+  it made two fills ready in one cycle in only 3 pairs per set.
 - The flush steps after the drain, the set queue's rate and the fill
   queue's rate are bounded by chains over the work found, and
   `top_flush_bound`, `top_busy_set_bound` and `top_amo_replace_order` check
@@ -198,21 +225,18 @@ state) passed on the netlist of `make synth-pnr`.
   each such replacement can cost one refused op and its hold. The
   derivation of the interface's wait term for a home buffer line (`A`) does
   not count such refusals. The completion bound checked in
-  `top_amo_replace_pass` is far above what the test measures, so its sharp checks are the order against the held
-  WritePartial and the count of refusals.
+  `top_amo_replace_pass` is far above what the test measures, so its sharp
+  checks are the order against the held WritePartial and the count of
+  refusals.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
-- Two rows of the mutant table survive their tests and are listed as open
-  in `dv/mutants/open.tsv`. M60 (the reset value of the job unit's beat
-  round-robin base) survives every minimum-set atomic test, and its
-  equivalence proof closes only under an assumption about the buffers' read
-  data that is not proved. M67 (the `htxn` field of admission's responses)
-  changes a field that the interface gives no meaning there, so no test
-  written from the specification can see it.
-- `.ci/run` took 27 minutes 17 seconds on a clean checkout of 8 cores
-  (419 steps passed), with the coverage build and the proofs running beside
-  the test step, so it has little margin under its aim of half an hour.
+- `.ci/run` of the release commit took 57 minutes 36 seconds on 8 cores
+  (455 steps passed, none failed), against an aim of half an hour. The
+  layout and its equivalence check ran beside it for its first 50 minutes.
+  The run before the release changes took 27 minutes 17 seconds on a clean
+  checkout with nothing beside it, so the step has little margin even
+  alone.
 
 ## Running
 
