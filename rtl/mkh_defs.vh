@@ -60,6 +60,7 @@ localparam [STATE_W-1:0] DIR_PTR = 3'd1;
 localparam [STATE_W-1:0] DIR_CNT = 3'd2;
 localparam [STATE_W-1:0] DIR_OWN = 3'd3;
 localparam [STATE_W-1:0] DIR_HOME = 3'd4;
+localparam [STATE_W-1:0] DIR_STASH = 3'd5;  // stash offered, owner slot holds the target
 
 // REQUEST OPCODES
 localparam REQ_OP_W = 4;
@@ -72,6 +73,7 @@ localparam [REQ_OP_W-1:0] REQ_READ_ONCE = 4'd5;
 localparam [REQ_OP_W-1:0] REQ_WRITE_PARTIAL = 4'd6;
 localparam [REQ_OP_W-1:0] REQ_ATOMIC_ALU = 4'd7;
 localparam [REQ_OP_W-1:0] REQ_ATOMIC_CAS = 4'd8;
+localparam [REQ_OP_W-1:0] REQ_WRITE_STASH = 4'd9;
 
 // atomic operations
 localparam AMO_OP_W = 4;
@@ -102,6 +104,7 @@ localparam [SNP_OP_W-1:0] SNP_INV_DATA = 3'd1;
 localparam [SNP_OP_W-1:0] SNP_FWD_SHARED = 3'd2;
 localparam [SNP_OP_W-1:0] SNP_FWD_UNIQUE = 3'd3;
 localparam [SNP_OP_W-1:0] SNP_FWD_ONCE = 3'd4;
+localparam [SNP_OP_W-1:0] SNP_STASH = 3'd5;
 
 // LINE STATES carried in responses and data
 localparam LST_W = 2;
@@ -149,7 +152,8 @@ localparam REQ_QOS_LSB = REQ_ADDR_LSB + ADDR_W;
 localparam REQ_GRANTED_LSB = REQ_QOS_LSB + 1;
 localparam REQ_AMO_OP_LSB = REQ_GRANTED_LSB + 1;
 localparam REQ_AMO_SIZE_LSB = REQ_AMO_OP_LSB + AMO_OP_W;
-localparam REQ_FLIT_W = REQ_AMO_SIZE_LSB + AMO_SIZE_W;
+localparam REQ_STASH_TGT_LSB = REQ_AMO_SIZE_LSB + AMO_SIZE_W;
+localparam REQ_FLIT_W = REQ_STASH_TGT_LSB + AGENT_W;
 
 // SNOOP FLIT, home to caching agent
 localparam SNP_OP_LSB = 0;
@@ -167,7 +171,8 @@ localparam RSPI_HTXN_LSB = RSPI_SRC_LSB + AGENT_W;
 localparam RSPI_STATE_LSB = RSPI_HTXN_LSB + TRK_W;
 localparam RSPI_FWD_LSB = RSPI_STATE_LSB + LST_W;
 localparam RSPI_EVICTING_LSB = RSPI_FWD_LSB + 1;
-localparam RSPI_FLIT_W = RSPI_EVICTING_LSB + 1;
+localparam RSPI_TXN_LSB = RSPI_EVICTING_LSB + 1;
+localparam RSPI_FLIT_W = RSPI_TXN_LSB + TXN_W;
 
 // RESPONSE FLIT, home to agent
 localparam RSPO_OP_LSB = 0;
@@ -210,15 +215,17 @@ localparam CRD_W = 5;
 localparam ECOMP_DEPTH = 8;
 
 // DIRECTORY OPS presented at D0
-localparam DOP_W = 3;
-localparam [DOP_W-1:0] DOP_LOOKUP = 3'd0;
-localparam [DOP_W-1:0] DOP_EVICT = 3'd1;
-localparam [DOP_W-1:0] DOP_REMOVE = 3'd2;
-localparam [DOP_W-1:0] DOP_CLEAR = 3'd3;
-localparam [DOP_W-1:0] DOP_SCRUB = 3'd4;
-localparam [DOP_W-1:0] DOP_INIT = 3'd5;
-localparam [DOP_W-1:0] DOP_FLUSH = 3'd6;
-localparam [DOP_W-1:0] DOP_REPLACE = 3'd7;  // home buffer replacement, 3'd6 is the flush walk's
+localparam DOP_W = 4;
+localparam [DOP_W-1:0] DOP_LOOKUP = 4'd0;
+localparam [DOP_W-1:0] DOP_EVICT = 4'd1;
+localparam [DOP_W-1:0] DOP_REMOVE = 4'd2;
+localparam [DOP_W-1:0] DOP_CLEAR = 4'd3;
+localparam [DOP_W-1:0] DOP_SCRUB = 4'd4;
+localparam [DOP_W-1:0] DOP_INIT = 4'd5;
+localparam [DOP_W-1:0] DOP_FLUSH = 4'd6;
+localparam [DOP_W-1:0] DOP_REPLACE = 4'd7;  // home buffer replacement, 4'd6 is the flush walk's
+localparam [DOP_W-1:0] DOP_STASH_CONFIRM = 4'd8;  // stash offered to owner target
+localparam [DOP_W-1:0] DOP_STASH_FREE = 4'd9;  // stash offered to invalid
 
 // reply the tracker owes its requester after a lookup
 localparam RPL_W = 3;
@@ -280,6 +287,7 @@ localparam [AERR_W-1:0] AERR_ADDR = 2'd0;
 localparam [AERR_W-1:0] AERR_OPCODE = 2'd1;
 localparam [AERR_W-1:0] AERR_ATOMIC = 2'd2;
 localparam SCRUB_INTERVAL_W = 8;
+localparam STASH_EN_RESET = 1'b1;
 localparam SCRUB_PASS_W = 16;
 localparam NUM_IRQ = 6;
 
