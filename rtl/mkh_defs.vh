@@ -286,6 +286,7 @@ localparam AERR_W = 2;
 localparam [AERR_W-1:0] AERR_ADDR = 2'd0;
 localparam [AERR_W-1:0] AERR_OPCODE = 2'd1;
 localparam [AERR_W-1:0] AERR_ATOMIC = 2'd2;
+localparam [AERR_W-1:0] AERR_STASH = 2'd3;  // WriteStash source or target
 localparam SCRUB_INTERVAL_W = 8;
 localparam STASH_EN_RESET = 1'b1;
 localparam SCRUB_PASS_W = 16;
