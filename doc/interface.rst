@@ -526,8 +526,13 @@ Request opcodes (``REQ_OP_W`` = 4)
      - AtomicCas
      - both
      - Far compare-and-swap
+   * - 9
+     - WriteStash
+     - I/O
+     - Write bytes of a line under byte enables and offer the new line to
+       the caching agent ``stash_tgt``
 
-Codes 9 to 15 are not defined.
+Codes 10 to 15 are not defined.
 
 Snoop types (``SNP_OP_W`` = 3)
 ------------------------------
@@ -554,6 +559,10 @@ Snoop types (``SNP_OP_W`` = 3)
    * - 4
      - SnpFwdOnce
      - Forward a snapshot to the requester, keep the current state
+   * - 5
+     - SnpStash
+     - Offer the line in M to the target of a WriteStash, which accepts or
+       declines
 
 Response opcodes
 ----------------
@@ -569,7 +578,7 @@ Response opcodes
    * - agent to home (``RSPI_OP_W`` = 1)
      - 0
      - SnpResp
-     - Snoop response without data
+     - Snoop response without data, or the answer to SnpStash
    * - agent to home
      - 1
      - CompAck
@@ -607,7 +616,7 @@ Data opcodes, agent to home (``DATI_OP_W`` = 1)
      - Meaning
    * - 0
      - WriteData
-     - WriteBack or WritePartial data, or an atomic operand
+     - WriteBack, WritePartial or WriteStash data, or an atomic operand
    * - 1
      - SnpRespData
      - Snoop response with dirty data
@@ -705,7 +714,7 @@ the home sends, a field that has no meaning in that message is zero.
 Request flit, agent to home
 ---------------------------
 
-``REQ_FLIT_W`` = 68 + A (75 at the default).
+``REQ_FLIT_W`` = 68 + 2A (82 at the default).
 
 .. list-table::
    :header-rows: 1
@@ -756,6 +765,12 @@ Request flit, agent to home
      - 2
      - [74:73]
      - Atomic operand size, ignored otherwise
+   * - stash_tgt
+     - 68 + A
+     - A
+     - [81:75]
+     - WriteStash: the caching agent offered the line. Zero in every other
+       request, where the home ignores it.
 
 Snoop flit, home to caching agent
 ---------------------------------
@@ -805,7 +820,7 @@ Snoop flit, home to caching agent
 Response flit, agent to home
 ----------------------------
 
-``RSPI_FLIT_W`` = 5 + A + T (18 at the default).
+``RSPI_FLIT_W`` = 13 + A + T (26 at the default).
 
 .. list-table::
    :header-rows: 1
@@ -835,17 +850,27 @@ Response flit, agent to home
      - 1 + A + T
      - 2
      - [15:14]
-     - SnpResp: the agent's final state. CompAck: zero.
+     - SnpResp: the agent's final state. SnpResp to SnpStash: M accepts,
+       I declines. CompAck: zero.
    * - fwd
      - 3 + A + T
      - 1
      - [16]
-     - SnpResp: CompData was sent to the requester
+     - SnpResp: CompData was sent to the requester. Zero in the answer to
+       SnpStash.
    * - evicting
      - 4 + A + T
      - 1
      - [17]
-     - SnpResp: a WriteBack of the line was outstanding
+     - SnpResp: a WriteBack of the line was outstanding. Zero in the answer
+       to SnpStash.
+   * - txn
+     - 5 + A + T
+     - 8
+     - [25:18]
+     - SnpResp accepting a SnpStash: the target's own txn for the transfer,
+       returned in the CompData. Zero in every other response, where the
+       home ignores it.
 
 Response flit, home to agent
 ----------------------------
@@ -883,7 +908,7 @@ Response flit, home to agent
      - Tracker. Meaningful in DBIDResp, CompDBIDResp and in the Comp that
        grants an Upgrade. No meaning in responses sent by admission
        (RetryAck, CreditGrant, request errors) or in any other Comp (Evict,
-       WriteBack, WritePartial).
+       WriteBack, WritePartial, WriteStash).
    * - state
      - 11 + A + T
      - 2
@@ -982,12 +1007,12 @@ data to a requester sends the same flit over the mesh.
      - 0
      - A
      - [6:0]
-     - Requester
+     - Requester, or the target of a stash
    * - txn
      - A
      - 8
      - [14:7]
-     - Requester's txn
+     - Requester's txn, or the txn of the target's accept
    * - htxn
      - 8 + A
      - T
@@ -1002,7 +1027,7 @@ data to a requester sends the same flit over the mesh.
      - 9 + A + T
      - 2
      - [23:22]
-     - Granted state, I for an atomic. No meaning with ``STS_DATA_ERR``
+     - Granted state, M for a stash, I for an atomic. No meaning with ``STS_DATA_ERR``
        for line data.
    * - status
      - 11 + A + T
@@ -1027,7 +1052,9 @@ Messages
 Every message that answers a request carries the requester's ``txn``. The
 home transaction ID (``htxn``) is the index of the tracker that serves the
 request. It travels in snoops, DBIDResp, CompDBIDResp and CompData, and
-comes back in snoop responses, write data and CompAck.
+comes back in snoop responses, write data and CompAck. The CompData of a
+stash is the exception to the first rule: it carries the ``txn`` that the
+target chose in its accept.
 
 A line is sent as two data flits, beat 0 and then beat 1. The two beats of one
 message need not be in consecutive cycles.
@@ -1045,10 +1072,13 @@ message need not be in consecutive cycles.
    * - WritePartial
      - request
      - as above. The bytes written are given by the data's byte enables.
+   * - WriteStash
+     - request
+     - as WritePartial, with stash_tgt
    * - AtomicAlu, AtomicCas
      - request
      - as above with amo_op (AtomicAlu) and amo_size
-   * - SnpInv, SnpInvData
+   * - SnpInv, SnpInvData, SnpStash
      - snoop
      - tgt, htxn, line
    * - SnpFwdShared, SnpFwdUnique, SnpFwdOnce
@@ -1056,7 +1086,7 @@ message need not be in consecutive cycles.
      - tgt, htxn, line, fwd_id, fwd_txn
    * - SnpResp
      - response in
-     - src, htxn, state, fwd, evicting
+     - src, htxn, state, fwd, evicting, and txn when it accepts a SnpStash
    * - CompAck
      - response in
      - src, htxn
@@ -1074,15 +1104,15 @@ message need not be in consecutive cycles.
      - tgt, qos
    * - WriteData
      - data in
-     - src, htxn, beat, be, data. Two beats for WriteBack and WritePartial,
-       one for an atomic operand.
+     - src, htxn, beat, be, data. Two beats for WriteBack, WritePartial and
+       WriteStash, one for an atomic operand.
    * - SnpRespData
      - data in
      - src, htxn, beat, state, fwd, evicting, be (all ones), data. Two beats.
    * - CompData
      - data out, or owner to requester
      - tgt, txn, htxn, beat, state, status, be, data. Two beats for line
-       data, one for an atomic result.
+       data (a stash included), one for an atomic result.
 
 Flows
 =====
@@ -1114,6 +1144,10 @@ held line. A transaction completes, and its successor may look up, when:
 - WriteBack, WritePartial, an atomic fill: the memory write has been taken by
   the memory port in order (the memory port guarantees that a later read of
   the line sees it), or no write is needed and the reply has left.
+- WriteStash: after an accept, the target's CompAck has arrived and the
+  confirm pass is done. After a decline or a read error, the free pass is
+  done and the memory write has been taken in order. A WriteStash served as
+  a WritePartial completes as one.
 
 Directory outcomes
 ------------------
@@ -1237,7 +1271,8 @@ WriteBack (caching agent in M) and Evict (caching agent in S or E):
      - Comp
      - none (freed)
    * - Evict
-     - none, other owner, R not listed, home owned, line under replacement
+     - none, other owner, R not listed, home owned, stash offered, line
+       under replacement
      - Comp
      - unchanged
 
@@ -1298,7 +1333,8 @@ that R sent. The Comp of a WritePartial is sent once the memory port has taken
 the write in order. A later error on its B is logged (see Errors) and is not
 reported to R. ReadOnce and WritePartial need no CompAck.
 
-Atomics are served as in Far atomics below.
+Atomics are served as in Far atomics, and WriteStash as in Cache stashing
+below.
 
 Message sequences
 -----------------
@@ -1534,17 +1570,176 @@ The ports do not show which line a fill takes. When lines free one at a time
 and each only after the result of the fill that took the previous one, the
 results leave in the order above.
 
+Cache stashing
+==============
+
+An I/O agent W that writes a line can name a caching agent T, the target,
+that should receive the new line in its own cache. W sends WriteStash with
+``stash_tgt`` = T. The home invalidates every cached copy, T's included,
+builds the whole new line in the tracker's buffer line and offers it to T
+with SnpStash. T accepts and receives the line in M, and memory is not
+written. T may also decline, and the line then goes to memory as a full-line
+write. W's Comp does not wait for T's answer, because the tracker holds the
+line until the stash ends and every later request of the line therefore sees
+W's data.
+
+Stashing is enabled by ``STASH_EN`` of the ``FEATURE_CTRL`` register (see
+"Manukau-HN registers"), which is set at reset. While it is clear, a
+WriteStash that passes the request checks (see Errors) is served exactly as
+a WritePartial. Admission samples the bit when it takes the request.
+
+Accepted stash on a line with no entry::
+
+    W -> H   WriteStash (txn, addr, stash_tgt T)
+    H -> W   DBIDResp (htxn t)
+    W -> H   WriteData beat 0, beat 1 (htxn t, any be)
+    H -> mem AR (ID t), two R beats          only if some byte is not enabled
+    H -> W   Comp (txn, status STS_OK)
+    H -> T   SnpStash (htxn t)
+    T -> H   SnpResp (state M, txn u)
+    H -> T   CompData beat 0, beat 1 (txn u, htxn t, state M, status STS_OK)
+    H        confirm pass, the entry becomes owner T
+    T -> H   CompAck (htxn t)
+
+The confirm pass follows the accept and may finish before or after the
+CompAck arrives.
+
+Declined stash, from the answer on::
+
+    T -> H   SnpResp (state I, txn 0)
+    H        free pass, the entry is freed
+    H -> mem write of the full line (WSTRB all ones)
+
+The Comp to W and the SnpStash to T are both sent once the full line is in
+the buffer and every invalidation has been answered, and neither waits for
+the other. DBIDResp is sent as soon as the WriteStash has a tracker, as for
+WritePartial. The full line is built from W's bytes over the owner's data when
+the owner answered with SnpRespData, and over memory data otherwise. The
+memory read is issued only once both WriteData beats are in and every
+invalidation has been answered without data. A WriteStash whose byte
+enables are all ones reads nothing.
+
+Lookup of a WriteStash (W an I/O agent, T the target):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 30 26
+
+   * - Entry
+     - Snoops
+     - Line built from
+     - Entry written at lookup
+   * - none
+     - none
+     - W's bytes over memory
+     - stash offered to T (allocates a way)
+   * - pointer S, T not in L
+     - SnpInv to L
+     - W's bytes over memory
+     - stash offered to T
+   * - pointer S, T in L
+     - SnpInv to L, T included
+     - W's bytes over memory
+     - stash offered to T
+   * - counted S
+     - SnpInv to every caching agent, T included
+     - W's bytes over memory
+     - stash offered to T
+   * - owner O, clean (SnpResp)
+     - SnpInvData to O
+     - W's bytes over memory
+     - stash offered to T
+   * - owner O, dirty (SnpRespData)
+     - SnpInvData to O
+     - W's bytes over O's data, no memory read
+     - stash offered to T
+   * - owner T
+     - SnpInvData to T
+     - W's bytes over T's data if T sent it, else over memory
+     - stash offered to T
+   * - home owned
+     - none
+     - merge into the home buffer line, Comp, no offer
+     - unchanged
+
+A home-owned line is served exactly as a WritePartial on it, because the
+line is in use by atomics at the home. A miss allocates a way as a read miss
+does, with the same victim and the same delays (see Stalls). The directory
+issues no memory access for a WriteStash lookup. Every read and write of a
+stash comes from its tracker.
+
+End of the stash:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 22 18 26
+
+   * - Case
+     - Directory pass
+     - Memory
+     - To T
+     - Transaction ends when
+   * - T accepts (SnpResp, state M)
+     - confirm, owner T
+     - none
+     - CompData, state M
+     - T's CompAck has arrived and the confirm pass is done
+   * - T declines (SnpResp, state I)
+     - free, no entry
+     - full-line write
+     - nothing more
+     - the free pass is done and the memory port has taken the write in
+       order
+   * - The merge read fails
+     - free, no entry
+     - partial write of W's bytes, ``WSTRB`` equal to W's byte enables
+     - no SnpStash
+     - the free pass is done and the memory port has taken the write in
+       order
+
+After a read error W gets Comp with ``STS_OK`` once the memory port has taken
+its partial write, and the read error is logged as every read error is (see
+Errors). The partial write is correct because the line had no dirty owner,
+so memory held the other bytes.
+
+Stash-offered entry
+-------------------
+
+The lookup writes the entry in state stash offered (code 5), with T in slot 0
+as the owner to be, in the same layout as an owned entry (see Directory
+entry). The confirm pass turns it into owner T, and the free pass frees it. No
+request looks the entry up while it is in this state, because the stash
+holds its line and its way until one of the two passes has replaced it.
+Victim choice and the flush walk therefore never take it. An Evict that finds
+the entry stash offered, from T or from any other agent, gets Comp and
+changes nothing. A confirm or free pass that finds the entry invalid, which
+happens only after an uncorrectable ECC error, writes nothing (see Errors).
+
+Offer and answer
+----------------
+
+SnpStash carries ``tgt`` = T, ``htxn`` = t and ``line``, with ``fwd_id`` and
+``fwd_txn`` zero. T answers with SnpResp, ``fwd`` 0 and ``evicting`` 0. State
+M with a ``txn`` of T's own accepts, and state I with ``txn`` zero declines.
+The agent rules for T are rules 17 and 18 under Agent obligations. After an
+accept the CompData carries T's ``txn``, the tracker as ``htxn``, state M,
+status ``STS_OK`` and ``be`` all ones, and T's CompAck returns that ``htxn``.
+A declined stash sends nothing more to T.
+
 Agent obligations
 =================
 
 The home relies on these rules. An agent model must follow every one of them.
 
 1. An agent has at most one request outstanding per line. A request that got
-   RetryAck stays outstanding until its resent copy completes.
-2. An agent's ``txn`` values are unique among its outstanding requests.
+   RetryAck stays outstanding until its resent copy completes. An accepted
+   stash counts as an outstanding request of its target (rule 18).
+2. An agent's ``txn`` values are unique among its outstanding requests,
+   accepted stashes included.
 3. Caching agents send only ReadShared (from I), ReadUnique (from I),
    Upgrade (from S), WriteBack (from M), Evict (from S or E) and atomics. I/O
-   agents send only ReadOnce, WritePartial and atomics, and keep no copy.
+   agents send only ReadOnce, WritePartial, WriteStash and atomics, and keep
+   no copy. The ``stash_tgt`` of a WriteStash is a caching agent.
 4. A caching agent never drops an S or E line silently (it sends Evict) and
    never drops an M line without WriteBack. A line in E may become M without
    telling the home.
@@ -1562,8 +1757,9 @@ The home relies on these rules. An agent model must follow every one of them.
    another agent, E included, before that Comp arrives.
 8. An agent with a WriteBack outstanding answers every snoop of the line from
    its write-back buffer with final state I and the evicting flag set (table
-   below). It keeps the buffer until the WriteBack's reply. On CompDBIDResp it
-   sends the data, on Comp it discards the buffer.
+   below). The exception is SnpStash, which it declines with the evicting
+   flag clear (rule 17). It keeps the buffer until the WriteBack's reply. On
+   CompDBIDResp it sends the data, on Comp it discards the buffer.
 9. An Upgrade may be answered with CompData. The agent installs the data and
    the granted state. An agent with an Upgrade outstanding answers snoops as
    an agent in S.
@@ -1572,8 +1768,8 @@ The home relies on these rules. An agent model must follow every one of them.
     holds no copy while the atomic is outstanding.
 11. Write data and operands are sent only after DBIDResp or CompDBIDResp, to
     the ``htxn`` given there. WriteBack sends two beats with ``be`` all ones.
-    WritePartial sends two beats, beat 0 first, with any ``be`` (all ones is
-    a full write). An atomic sends one operand beat.
+    WritePartial and WriteStash send two beats, beat 0 first, with any
+    ``be`` (all ones is a full write). An atomic sends one operand beat.
 12. The beats of one message are sent beat 0 first.
 13. An agent answers a snoop as the table below says. It may answer "I, fwd
     0" to a forward snoop only when its copy is clean. For SnpFwdUnique it
@@ -1591,6 +1787,19 @@ The home relies on these rules. An agent model must follow every one of them.
     grant once more and is resent after a later CreditGrant in the same way.
 16. Agents and the mesh always sink snoops, responses and data, and return
     credits for them.
+17. A caching agent answers every SnpStash with SnpResp, ``fwd`` 0 and
+    ``evicting`` 0. It accepts with state M and a ``txn`` of its own, or
+    declines with state I and ``txn`` zero. It declines when, as it answers,
+    it has a request of the line outstanding (an Evict until its Comp, a
+    WriteBack until its Comp or its data, any other request until it
+    completes). It also declines whenever it cannot place the line without
+    sending a request of its own, because a snoop answer must never wait for
+    the request channel. Rule 7 holds for SnpStash as for every snoop, so
+    with an Evict outstanding the answer follows the Evict's Comp.
+18. After accepting, the target takes both CompData beats, installs the line
+    in M and sends CompAck with their ``htxn``. From its accept until that
+    CompAck the stash counts as its outstanding request of the line, so it
+    sends no request of the line in between.
 
 Snoop answers of a caching agent (the requester gets nothing when no CompData
 is listed):
@@ -1679,6 +1888,21 @@ is listed):
      - state I
      - SnpResp (I, fwd 1, evicting 1)
      - I
+   * - SnpStash
+     - I, nothing of the line outstanding, room for the line
+     - none
+     - SnpResp (M, txn) to accept, or SnpResp (I) to decline
+     - M once CompData is in, or I
+   * - SnpStash
+     - I, a request of the line outstanding, or no room without a request
+     - none
+     - SnpResp (I)
+     - I
+   * - SnpStash
+     - write-back buffer
+     - none
+     - SnpResp (I, evicting 0)
+     - I
 
 SnpRespData always carries both beats with ``be`` all ones. The home counts
 a SnpRespData as answered when its beat 1 arrives.
@@ -1740,13 +1964,38 @@ WritePartial against an owner
   WriteData beats and the SnpRespData beats may arrive in any order and
   interleaved, and the result is the same.
 
+WriteStash against its target
+  The home resolves every meeting of a stash with its target's own traffic
+  on the line as follows.
+
+  - A stale Evict from T. T's Evict of an old S or E copy that reaches the
+    directory before the lookup acts on the old entry as usual. One that
+    arrives after it finds the entry stash offered, gets Comp and changes
+    nothing. T answers any SnpInv of the lookup and the SnpStash only after
+    that Comp (rule 7), so the Evict is always applied before the confirm
+    pass, and no stale Evict of T can meet the entry as owner T.
+  - T's WriteBack outstanding at the lookup. SnpInvData finds T evicting,
+    and its dirty data is merged under W's bytes. T declines the SnpStash
+    (rule 17), the free pass frees the entry and the full line is written.
+    T's WriteBack then finds that T is not the owner and gets Comp with no
+    data taken.
+  - T's own request before its answer. A request of T that is ahead of the
+    stash in the line's chain completes first, and the stash then looks the
+    line up as usual. One that waits behind the stash, or is still on its
+    way, makes T decline, and it is served normally after the stash.
+  - T's requests after an accept. T sends none until its CompAck (rule 18).
+    A request of the line sent after the CompAck waits behind the stash and
+    finds owner T.
+  - Evicts of other agents that cross the invalidation find the entry stash
+    offered, or no entry after a decline, and change nothing.
+
 Atomic against a recall
   Atomics queued on a resident line before a ReadShared, ReadUnique or
   Upgrade execute first, in order. The recall then moves the line to R.
   Atomics that arrive after the recall wait behind it and find owner R, so
   they recall the line with SnpInvData and fill the home buffer again. A
-  ReadOnce or WritePartial behind queued atomics likewise waits for them, and
-  atomics behind it see its data.
+  ReadOnce, WritePartial or WriteStash behind queued atomics likewise waits
+  for them, and atomics behind it see its data.
 
 Atomic against a victim
   A victim created on a line whose atomic has a tracker but has not yet
@@ -1762,8 +2011,12 @@ Misses on a held set
   request of their line, and that each find every way of their set held, or
   another request already waiting there, at their first lookup, therefore get
   the ways in the order in which the home accepted them (the request flit
-  that was not retried), and each miss reads memory in that order. Requests
-  of the set that take no way are served around them in any order.
+  that was not retried), and each miss reads memory in that order, except a
+  WriteStash. A WriteStash miss takes its way in that order but reads memory
+  only once its data beats and every invalidation answer are in, so its read
+  can follow the reads of misses accepted after it. A WriteStash whose byte
+  enables are all ones never reads. Requests of the set that take no way are
+  served around them in any order.
 
 Reads and writes of one line at the memory port
   An AR for a line is not issued while an AW for it waits for its B. An AW is
@@ -1787,6 +2040,7 @@ Snoop channel
 
 Free orders
   The order of the CompAck and the snoop answers of one transaction, the
+  order of a stash's Comp to the writer and its SnpStash to the target, the
   order of answers from different agents, the order between an Evict's Comp
   and a snoop at the evicting agent, the order of replies to different agents
   and transactions, and the interleaving of beats of different messages on
@@ -1865,8 +2119,13 @@ request that fails releases its reserved tracker.
      - Failing request
    * - Opcode not allowed
      - 1
-     - Opcode 9 to 15, an opcode that the sender's kind may not send
-       (rule 3), or a source at or above ``NUM_CA+NUM_IO``
+     - Opcode 10 to 15, an opcode that the sender's kind may not send
+       (rule 3) other than WriteStash, or a source at or above
+       ``NUM_CA+NUM_IO``
+   * - Stash source or target
+     - 3
+     - WriteStash from a caching agent, or with ``stash_tgt`` at or above
+       ``NUM_CA``
    * - Address outside the slice
      - 0
      - addr[9:6] differs from ``slice_id``
@@ -1877,7 +2136,8 @@ request that fails releases its reserved tracker.
        the operand size
 
 The agent treats such a Comp as the end of the request and sends no CompAck
-or data. Each failure is logged (code, source, address) and counted.
+or data. Each failure is logged (code, source, address) and counted. The
+stash checks apply whether stashing is enabled or not.
 
 Other errors:
 
@@ -1894,8 +2154,13 @@ Other errors:
    * - SLVERR or DECERR on an atomic fill
      - CompData with ``STS_DATA_ERR``, the atomic is not performed, the
        home-owned entry is cleared. Logged as a read error.
-   * - SLVERR or DECERR on any write (WriteBack, WritePartial, dirty data
-       after a snoop, victim, home buffer write-back)
+   * - SLVERR or DECERR on the merge read of a WriteStash
+     - No SnpStash is sent. W's bytes are written to memory with ``WSTRB``
+       equal to its byte enables, a free pass removes the stash-offered
+       entry, and W gets Comp with ``STS_OK`` once the memory port has taken
+       the write. Logged as a read error.
+   * - SLVERR or DECERR on any write (WriteBack, WritePartial, WriteStash,
+       dirty data after a snoop, victim, home buffer write-back)
      - Logged as a write error against the line. No agent is told. The
        memory contents of the line are then not defined.
    * - Correctable directory ECC error
@@ -1905,7 +2170,10 @@ Other errors:
      - The entry is treated as invalid, counted and logged as fatal. The
        coherence of that line is lost: agents may still hold copies (M
        included) that the directory no longer knows about, a later request
-       can be granted E beside them, and dirty data can be lost.
+       can be granted E beside them, and dirty data can be lost. A stash
+       whose stash-offered entry is lost this way still ends as in the
+       table of Cache stashing, and its confirm or free pass writes
+       nothing.
 
 Each op reads a whole directory row. For every op that finds errors the home
 reports one event: the lowest-numbered way with an uncorrectable error if
@@ -1976,7 +2244,8 @@ The home may delay traffic only in these ways:
   set's queue may take a way of that set, and any other lookup that would
   take one waits behind it in the same queue. A lookup that takes no way (a
   ReadOnce, WriteBack or WritePartial that misses) is never delayed by a
-  queue. A way is held from the lookup that takes it until that transaction
+  queue. A WriteStash that misses allocates a way and waits as a read miss
+  does. A way is held from the lookup that takes it until that transaction
   completes. A request whose lookup waits, in its line's chain or in a set
   queue, holds no way. The entry of a way whose transaction has completed
   can therefore be replaced while a hit on it waits in the queue, and that
@@ -1998,13 +2267,14 @@ mesh and the memory. All figures are in cycles.
    * - Symbol
      - Assumption
    * - ``Ts``
-     - A snoop is answered (SnpResp, or beat 1 of SnpRespData, at the home's
-       input) within ``Ts`` of leaving the home. For an agent with an Evict
-       outstanding, ``Ts`` counts from the later of the snoop and the Evict's
-       Comp leaving the home.
+     - A snoop, SnpStash included, is answered (SnpResp, or beat 1 of
+       SnpRespData, at the home's input) within ``Ts`` of leaving the home.
+       For an agent with an Evict outstanding, ``Ts`` counts from the later
+       of the snoop and the Evict's Comp leaving the home.
    * - ``Ta``
      - CompAck arrives within ``Ta`` of the last CompData beat or Comp
-       reaching the requester. The last write data or operand beat arrives
+       reaching the requester, or of the last CompData beat of a stash
+       reaching its target. The last write data or operand beat arrives
        within ``Ta`` of its DBIDResp or CompDBIDResp leaving the home.
    * - ``Tm``, ``Tr``, ``Tw``
      - The memory raises each ready within ``Tm`` of the valid, returns the
@@ -2052,11 +2322,16 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
        access per tracker is ahead of it, each done within its handshakes,
        its data and its B. An R beat waits at most ``Ti`` for data in.
    * - ``X``
-     - 3 ``P`` + ``S`` + 3 ``M`` + 2 ``O`` + ``Ta`` + ``NUM_TRK``
+     - 3 ``P`` + 2 ``S`` + 3 ``M`` + 2 ``O`` + 2 ``Ta`` + 2 ``NUM_TRK``
      - One transaction from the lookup of the head of its line's chain to
        completion: lookup, snoops and read in parallel, a fallback read, the
        reply, CompAck, one second pass, the memory write, and for an atomic a
-       home buffer replacement (queued atomics, write-back, clear pass).
+       home buffer replacement (queued atomics, write-back, clear pass). A
+       WriteStash adds the offer: its SnpStash waits at most ``NUM_TRK``
+       cycles for its turn among the trackers' snoop jobs and is answered
+       within ``S``, and after an accept the CompData leaves within ``O``
+       and the CompAck follows within ``Ta``. Its data beats arrive within
+       ``Ta`` of the DBIDResp, in parallel with its invalidations.
    * - ``V``
      - ``X``
      - One victim tracker from creation to free
@@ -2167,9 +2442,14 @@ these times:
 A miss reads memory within 4 cycles of its acceptance plus its AR wait.
 ``Vq`` is ``Ve`` below. For a miss, ``Hq`` = 12 + ``Tm`` + ``Tr`` + ``Ta``:
 12 cycles of its own (acceptance to AR, last R beat to CompData, CompAck to
-release) and its AR wait, read and CompAck. The latencies hold while only the
+release) and its AR wait, read and CompAck. A WriteStash miss is the
+exception. It reads memory only after its last data beat, if at all, and
+holds its way until its stash ends, so its ``Hq`` is its whole transaction
+and is bounded only by ``X``. The latencies hold while only the
 queue's head and the victim trackers send tracker ops, as in a stream to one
-set. With other tracker ops each of the three grows by up to ``P``.
+set. With other tracker ops each of the three grows by up to ``P``, and
+while other trackers offer stashes a victim's snoop job can wait up to
+``NUM_TRK`` cycles more for its turn.
 
 The wait ``A`` likewise covers any load. Under a stream of misses to ``Ns``
 full sets that keeps both victim trackers busy, fills that wait for a home
@@ -2373,8 +2653,8 @@ Entry fields:
        address bits [3 + ``SET_W`` : 4].
    * - state
      - [``ENTRY_W-1`` : ``SHR_W+TAG_W``]
-     - 0 invalid, 1 pointer S, 2 counted S, 3 owned, 4 home owned. Codes 5
-       to 7 are read as invalid.
+     - 0 invalid, 1 pointer S, 2 counted S, 3 owned, 4 home owned, 5 stash
+       offered. Codes 6 and 7 are read as invalid.
 
 .. list-table::
    :header-rows: 1
@@ -2395,6 +2675,10 @@ Entry fields:
      - Slot 0 holds the owner with its valid bit set, the other slots zero
    * - home owned
      - Zero
+   * - stash offered
+     - As owned, with the stash target in slot 0 as the owner to be. Only a
+       WriteStash lookup writes this state, and its confirm or free pass
+       replaces it (see Cache stashing).
 
 The check code is an extended Hamming code. Hamming positions 1 to
 ``ENTRY_W`` + *r* hold check bit *j* at position 2^j and the entry bits, bit 0
