@@ -68,6 +68,11 @@ Map
      - RW
      - 0x0002_0004
      - Low-class weight, high-class reservation
+   * - 0x014
+     - ``FEATURE_CTRL``
+     - RW
+     - 0x0000_0001
+     - Feature enables
    * - 0x020
      - ``SCRUB_CTRL``
      - RW
@@ -251,6 +256,29 @@ QoS
        ``TRK_W`` read as zero.
 
 A write takes effect for requests admitted from the next cycle.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [0]
+     - ``STASH_EN``
+     - 1
+     - WriteStash offers its line to the target. While clear, a WriteStash
+       is served exactly as a WritePartial.
+
+Admission samples ``STASH_EN`` when it takes a WriteStash, so a write takes
+effect for requests admitted from the next cycle and a stash already taken
+runs to its end. The request checks of WriteStash (code 3 of
+``REQ_ERR_LOG``) apply whatever the bit says. Stashing is described in
+"Manukau-HN interface", section Cache stashing.
 
 Scrub
 -----
@@ -454,7 +482,8 @@ Writing a log register also clears its address registers.
      - [25:24]
      - ``CODE``
      - 0 address outside the slice, 1 opcode not allowed, 2 atomic not
-       supported
+       supported, 3 WriteStash from a caching agent or with ``stash_tgt`` at
+       or above ``NUM_CA``
    * - ``REQ_ERR_LOG``
      - [31]
      - ``VALID``

@@ -7,6 +7,7 @@
 #define MKH_PARAM1                0x008u
 #define MKH_STATUS                0x00Cu
 #define MKH_QOS                   0x010u
+#define MKH_FEATURE_CTRL          0x014u
 #define MKH_SCRUB_CTRL            0x020u
 #define MKH_SCRUB_STATUS          0x024u
 #define MKH_FLUSH_CTRL            0x030u
@@ -30,6 +31,7 @@
 /* RESET VALUES */
 #define MKH_ID_RESET              0x4D480100u
 #define MKH_QOS_RESET             0x00020004u
+#define MKH_FEATURE_CTRL_RESET    0x00000001u
 #define MKH_SCRUB_CTRL_RESET      0x00000400u
 #define MKH_IRQ_ENABLE_RESET      0x0000000Au
 
@@ -70,6 +72,10 @@
 #define MKH_QOS_LOW_WEIGHT_MASK    0x0000000Fu
 #define MKH_QOS_HIGH_RESERVE_SHIFT 16u
 #define MKH_QOS_HIGH_RESERVE_MASK  0x00FF0000u
+
+/* FEATURE_CTRL */
+#define MKH_FEATURE_CTRL_STASH_EN_SHIFT 0u
+#define MKH_FEATURE_CTRL_STASH_EN_MASK  0x00000001u
 
 /* SCRUB */
 #define MKH_SCRUB_CTRL_ENABLE_SHIFT     0u
@@ -145,6 +151,7 @@
 #define MKH_REQ_ERR_CODE_ADDR           0u
 #define MKH_REQ_ERR_CODE_OPCODE         1u
 #define MKH_REQ_ERR_CODE_ATOMIC         2u
+#define MKH_REQ_ERR_CODE_STASH          3u
 
 /* ERROR INJECTION */
 #define MKH_ERR_INJECT_ARM_SHIFT    0u
