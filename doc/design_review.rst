@@ -10,8 +10,10 @@ the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
 fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 to BR-4
 come from comparing stated bounds with the figures that their tests measure. Every fix
 below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
-that say "not fixed" stand in the README's known issues. Every test named here without that mark passes
-in ``make test`` at the default, minimum and maximum parameter sets.
+that say "not fixed" stand in the README's known issues. Every test named in
+the first table without that mark passes in ``make test`` at the default,
+minimum and maximum parameter sets. The review of cache stashing has a table
+of its own at the end.
 
 JU-1 was found in the RTL of the far-atomic job unit, against the rule that
 no one-request-at-a-time state machine sits where throughput is specified.
@@ -441,3 +443,80 @@ no test could catch.
        the trackers and the data buffer now drive zero where they did not.
      - the field-value checks of the monitors in every test, ``top_retry_qos``
        (kills M67)
+
+Cache stashing
+==============
+
+One reviewer who had no part in the stashing plan of release 1.1 read the
+requirements, the plan and the release 1.0 specification, and worked cases
+through them. Findings ST-1 to ST-4 come from that review. Their fixes are in
+the sections Cache stashing, Agent obligations, Where requests meet and
+Bounds of "Manukau-HN interface" and in the stashing section of "Manukau-HN
+architecture".
+
+The stashing RTL, the model changes and the tests named below are not yet in
+the build, so none of these checks has run. Each row names the test or run
+that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ST-1
+     - The stale-Evict check was made at admission, but the Evict acts in
+       D3. Line L is pointer S {T, X}. W's WriteStash to T is in D1 when T's
+       Evict of L passes admission, which sees no stash on L and issues a
+       plain Evict. The lookup writes owner T in D4, the Evict frees that
+       entry in D3 a cycle later, and T accepts after its Evict's Comp. T
+       then holds M with no entry while memory keeps the old line, and a
+       later ReadUnique from Y misses, reads the old data and gets E, so two
+       agents can write L. An Evict that waits for a completion place does
+       the same.
+     - high
+     - The lookup writes the entry in a new state, stash offered to T, and
+       the Evict is decided in D3 on the entry as it stands. An Evict that
+       finds the entry stash offered gets Comp and changes nothing. The
+       accept's pass turns the entry into owner T, and the decline's pass
+       frees it.
+     - ``top_stash_evict_race`` (T's Evict reaches D3 in each of the cycles
+       just after the lookup), and the pipeline model's stash cut in ``make
+       model``, with the Evict interleaved with the lookup in every order
+   * - ST-2
+     - T accepts, and its core loads L before the CompData arrives. T is in
+       I with nothing outstanding, so it sends ReadShared, which waits
+       behind the stash. T installs W's data in M and sends CompAck, and its
+       ReadShared then finds owner T, is served from memory with the old
+       data, and T installs that, so W's write is lost.
+     - medium
+     - From its accept until its CompAck the stash counts as the target's
+       outstanding request of the line, and the target sends no request of
+       the line in between (agent rules 1 and 18).
+     - The protocol model in ``make model`` with target requests after an
+       accept, the caching agent model's assertion that no request of the
+       line leaves between an accept and its CompAck, and
+       ``top_stash_target_request``
+   * - ST-3
+     - A partial WriteStash miss on line A and then a ReadShared miss on
+       line B wait in the queue of a full set, A first. Both take ways in
+       order, but B's read leaves from D3 while A's waits for its data, so
+       the AR of B comes first, against the rule that queued misses read
+       memory in acceptance order.
+     - low
+     - The interface now says that a WriteStash miss takes its way in queue
+       order but reads memory only once its data and invalidation answers
+       are in, and that a WriteStash with every byte enabled never reads.
+     - ``top_stash_set_queue``
+   * - ST-4
+     - The planned reset test sent a WriteStash in the first cycle after
+       reset, which no agent may do, because request credits return only
+       after the directory init sweep.
+     - low
+     - The test sends its WriteStash on the first request credit after the
+       sweep, and drives the response and data inputs in the first cycles
+       after reset as the other reset tests do.
+     - ``top_stash_reset`` at the default, minimum and maximum sets
