@@ -272,7 +272,8 @@ new owner at once, and no request sees the line until every ack is in. Only
 Evicts and victim choice look at a locked line. Evicts act on the final state,
 and victim choice skips busy ways. The only second passes are the
 was-evicting fix-up, the removal after a memory read error, and the clear when
-a line leaves the home buffer.
+a line leaves the home buffer. Stashing adds its confirm and free passes (see
+Cache stashing).
 
 D3 decides the action with the table of "Manukau-HN interface", section
 Directory outcomes, and D4 hands the tracker its reply kind (``RPL_*``), the
@@ -403,7 +404,8 @@ Snoop engine
 ============
 
 Jobs come from D3 (always accepted, so a forward snoop leaves one cycle after
-the decision) and from the victim trackers. Each tracker has at most one job.
+the decision) and from the victim trackers, and with stashing also from the
+request trackers (see Cache stashing). Each tracker has at most one job.
 
 - A single-target job that finds the engine idle passes straight to the snoop
   output register.
@@ -729,6 +731,57 @@ behind merges the retire lane in load, because its read met the lane write in
 the same cycle. ``busy`` of a line is high from the cycle after an issue
 through its lane write, so the engine counts the issue cycle and the next as
 busy itself.
+
+Cache stashing
+==============
+
+Stashing adds one flow to the request trackers and a few fields, ops and
+paths to the units around them. The flow is specified in "Manukau-HN
+interface", section Cache stashing. This section is the design that the
+stashing RTL follows, and that RTL is not yet in the build.
+
+- Mesh port. The request unpack adds ``stash_tgt`` and the response unpack
+  adds ``txn``, at the offsets of ``mkh_defs.vh``. No outgoing flit changes.
+- Admission. WriteStash passes the opcode check from an I/O source only. A
+  WriteStash from a caching agent, or with ``stash_tgt`` at or above
+  ``NUM_CA``, fails with ``AERR_STASH``. That check follows the opcode check
+  and comes before the slice check, and it does not look at the enable. The
+  enable ``cfg_stash_en`` comes from a flop of the RAS unit (``STASH_EN``).
+  While it is low, admission allocates a WriteStash with the opcode
+  ``REQ_WRITE_PARTIAL``, so no unit behind admission sees the stash. The
+  tracker keeps ``stash_tgt`` with its other request fields.
+- Directory. D3 decides a WriteStash lookup as a WritePartial for its
+  snoops (SnpInv to the list or to every caching agent with no exclusion,
+  SnpInvData to an owner), and as a read miss for its way (allocation,
+  victim, bounces and set queue). It writes ``DIR_STASH`` with the target
+  in slot 0 and launches no memory read. A home-owned line is decided
+  exactly as for WritePartial. ``DOP_STASH_CONFIRM`` rewrites the tracker's
+  held way from ``DIR_STASH`` to ``DIR_OWN`` with the same slot, and
+  ``DOP_STASH_FREE`` writes it invalid. Both are tracker passes, decided in
+  D3 on the entry as the forwarding window leaves it, and a pass that does
+  not find ``DIR_STASH`` on its line writes nothing. An Evict that finds
+  ``DIR_STASH`` gets its Comp and writes nothing, and D3 decodes that case
+  ahead of the sharer encoder's remove. ``DOP_W`` is 4 bits for the two new
+  ops.
+- Trackers. After the lookup a stash tracker waits for its snoop summary and
+  both data beats. It then reads memory through its memory request stage
+  unless the owner sent data or the requester-byte mask is full. Once the
+  line is complete it sends Comp to the writer and its offer job. The answer
+  comes back in the summary, where ``SUM_KEPT`` set means an accept, and the
+  tracker takes the target's ``txn`` from the SnpResp that carries its own
+  ``htxn``. An accept sends the CompData request and the confirm pass and
+  waits for the CompAck. A decline sends the free pass and the full-line
+  write. A read error skips the offer and sends the free pass, the write
+  with the mask as strobes, and the Comp once the write is held in order.
+- Snoop engine. The tracker job input takes jobs from the request trackers
+  as well as from the two victim trackers, through a round-robin arbiter
+  with one job per cycle. A tracker has at most one job at a time. The offer
+  is a single-target job with opcode ``SNP_STASH`` and no exclusion, so it
+  is counted and summarized like any list job.
+- Line data buffer. Memory read data already writes only the bytes outside
+  the requester mask, which merges the writer's bytes over memory with no
+  new logic. The CompData to the target is read from the tracker's line
+  like any CompData, with state M and every byte enable set.
 
 RAS and configuration
 =====================
