@@ -7,8 +7,11 @@ const
   WAY_COUNT: 1;
   CHAIN_LEN: 4;        -- one request per agent and line
   CA_ATOMICS: true;
+  IO_ATOMICS: true;
   READ_ONCE: true;
   WRITE_PARTIAL: true;
+  WRITE_STASH: true;
+  STASH_FULL: true;    -- a WriteStash may write every byte and read nothing
 
 type
   Ca: scalarset(CA_COUNT);
@@ -42,20 +45,23 @@ type
     CA_EVF,            -- Evict outstanding, forwarded, response held
     CA_MWB,            -- WriteBack outstanding, buffer not yet snooped
     CA_WBI,            -- WriteBack outstanding, snooped to I
-    CA_AMO             -- atomic outstanding, no copy
+    CA_AMO,            -- atomic outstanding, no copy
+    CA_STA             -- stash accepted, CompData still to come
   };
-  IoState: enum { IO_IDLE, IO_RO, IO_WP, IO_WPD, IO_AMO };
+  IoState: enum { IO_IDLE, IO_RO, IO_WP, IO_WPD, IO_WS, IO_WSD, IO_AMO };
   Grant: enum { G_I, G_S, G_E, G_M };
 
-  Op: enum { OP_NONE, OP_RS, OP_RU, OP_UPG, OP_WB, OP_EVICT, OP_RO, OP_WP, OP_AMO };
-  SnpOp: enum { SNP_NONE, SNP_INV, SNP_INVD, SNP_FWDS, SNP_FWDU, SNP_FWDO };
+  Op: enum { OP_NONE, OP_RS, OP_RU, OP_UPG, OP_WB, OP_EVICT, OP_RO, OP_WP, OP_WS, OP_AMO };
+  SnpOp: enum { SNP_NONE, SNP_INV, SNP_INVD, SNP_FWDS, SNP_FWDU, SNP_FWDO, SNP_STASH };
   HomeMsg: enum { H_NONE, H_COMP, H_DBID, H_COMPDBID, H_COMPDATA, H_FWDDATA };
-  DirState: enum { D_INV, D_PTR, D_CNT, D_OWN, D_HOME, D_OTHER };  -- D_OTHER: way held by the second line
+  -- D_STASH: offered to the target named in owner, D_OTHER: way held by the second line
+  DirState: enum { D_INV, D_PTR, D_CNT, D_OWN, D_HOME, D_STASH, D_OTHER };
   Phase: enum {
     T_SNOOP,           -- snoops, memory read or fill outstanding
     T_ACK,
     T_DATA,
-    T_RECALL           -- on a home-owned line, copy and release still to run
+    T_RECALL,          -- on a home-owned line, copy and release still to run
+    T_STASH            -- SnpStash outstanding
   };
   HbState: enum { HB_NONE, HB_FILL, HB_VALID };
 
@@ -84,6 +90,7 @@ type
     evicting: boolean;
     has_data: boolean;
     data: Data;
+    accept: boolean;   -- answer to SnpStash
   end;
 
   ToAgent: record
@@ -94,6 +101,7 @@ type
 
   ToHome: record
     valid: boolean;
+    full: boolean;     -- every byte enabled, both lanes written
     data: Data;
   end;
 
@@ -123,6 +131,7 @@ type
     not_fwd: boolean;
     evicting: boolean;
     acked: boolean;
+    target: Ca;        -- WriteStash
   end;
 
   Victim: record
@@ -143,6 +152,7 @@ type
     r: Requester;
     op: Op;
     queued: boolean;
+    target: Ca;        -- WriteStash
   end;
 
   Chain: record
@@ -212,7 +222,7 @@ end;
 
 function needs_way(op: Op): boolean;
 begin
-  return op = OP_RS | op = OP_RU | op = OP_UPG | op = OP_AMO;
+  return op = OP_RS | op = OP_RU | op = OP_UPG | op = OP_WS | op = OP_AMO;
 end;
 
 function listed(w: Way; a: Ca): boolean;
@@ -239,6 +249,14 @@ begin
   dir[w].state := D_OWN;
   dir[w].tag := l;
   dir[w].owner := a;
+end;
+
+procedure set_stash(w: Way; l: Line; t: Ca);
+begin
+  undefine dir[w];
+  dir[w].state := D_STASH;
+  dir[w].tag := l;
+  dir[w].owner := t;
 end;
 
 procedure set_home(w: Way; l: Line);
@@ -360,6 +378,10 @@ begin
     if msg != H_COMP then
       error "WritePartial got an unexpected response after its data";
     end;
+  case IO_WSD:
+    if msg != H_COMP then
+      error "WriteStash got an unexpected response after its data";
+    end;
   case IO_AMO:
     if msg != H_COMPDATA then
       error "atomic got an unexpected response";
@@ -401,6 +423,7 @@ begin
   srsp[a][l].forwarded := forwarded;
   srsp[a][l].evicting := evicting;
   srsp[a][l].has_data := false;
+  srsp[a][l].accept := false;
 end;
 
 procedure send_resp_data(a: Ca; l: Line; forwarded: boolean; evicting: boolean; data: Data);
@@ -525,6 +548,9 @@ begin
     clear_entry(w);
     return;
   end;
+  if dir[w].state = D_STASH then
+    error "victim of a stash-offered entry";
+  end;
   vic[old].active := true;
   vic[old].pending := 0;
   vic[old].dirty := false;
@@ -602,7 +628,7 @@ end;
 function ready(l: Line): boolean;
 begin
   return trk[l].active & trk[l].phase = T_SNOOP & trk[l].pending = 0
-         & (trk[l].op != OP_WP | io_dhome[l].valid);
+         & ((trk[l].op != OP_WP & trk[l].op != OP_WS) | io_dhome[l].valid);
 end;
 
 -- After the reply only the CompAck is awaited, so the rest of the tracker is
@@ -658,9 +684,13 @@ begin
     set_owner(w, l, trk[l].requester.id);
     release_home_line(l);
     await_ack(l);
-  case OP_WP:
+  case OP_WP, OP_WS:
     hb[l].data.lo := io_dhome[l].data.lo;
     latest[l].lo := io_dhome[l].data.lo;
+    if io_dhome[l].full then
+      hb[l].data.hi := io_dhome[l].data.hi;
+      latest[l].hi := io_dhome[l].data.hi;
+    end;
     undefine io_dhome[l];
     io_dhome[l].valid := false;
     send_io(l, H_COMP);
@@ -749,11 +779,15 @@ end;
 
 -- One atomic pass of the request through the directory pipeline. It writes
 -- the final entry at once and starts the snoops, as D3 and D4 do.
-procedure lookup(r: Requester; op: Op; l: Line);
+procedure lookup(head: Waiter; l: Line);
 var
+  r: Requester;
+  op: Op;
   w: WaySel;
   a: Ca;
 begin
+  r := head.r;
+  op := head.op;
   undefine trk[l];
   trk[l].active := true;
   trk[l].requester := r;
@@ -779,6 +813,9 @@ begin
     if op = OP_AMO then
       set_home(w, l);
       take_home_slot(l);
+    elsif op = OP_WS then
+      set_stash(w, l, head.target);
+      trk[l].target := head.target;
     else
       set_owner(w, l, a);
       trk[l].grant := G_E;
@@ -914,6 +951,21 @@ begin
       clear_entry(w);
     end;
 
+  -- Every holder is invalidated as for WritePartial, the target included,
+  -- and the entry is offered to the target.
+  case OP_WS:
+    trk[l].target := head.target;
+    switch dir[w].state
+    case D_PTR, D_CNT:
+      snoop_sharers(w, l, r, trk[l].pending);
+    case D_OWN:
+      send_snoop(dir[w].owner, l, SNP_INVD);
+      trk[l].pending := 1;
+    else
+      error "WriteStash lookup on an invalid way";
+    end;
+    set_stash(w, l, head.target);
+
   else
     error "lookup of an op without a tracker";
   end;
@@ -925,9 +977,10 @@ begin
          & (find_way(l) >= 0 | !needs_way(op) | place_way(l) >= 0);
 end;
 
+-- A WriteStash goes on with its own rule, which may meet a read error.
 procedure after_step(l: Line);
 begin
-  if ready(l) then
+  if ready(l) & trk[l].op != OP_WS then
     finish(l);
   end;
 end;
@@ -1070,14 +1123,14 @@ ruleset l: Line do
   end;
 
   rule "I/O atomic"
-    io[l] = IO_IDLE
+    IO_ATOMICS & io[l] = IO_IDLE
   ==>
     io[l] := IO_AMO;
     amo_admit(io_requester(), l);
   end;
 
   rule "I/O agent takes DBIDResp"
-    io_toag[l].msg != H_NONE
+    io_toag[l].msg != H_NONE & io[l] != IO_WS
   ==>
     if io[l] != IO_WP | io_toag[l].msg != H_DBID then
       error "I/O agent got an unexpected response";
@@ -1086,8 +1139,46 @@ ruleset l: Line do
     io_toag[l].msg := H_NONE;
     io[l] := IO_WPD;
     io_dhome[l].valid := true;
+    io_dhome[l].full := false;
     io_dhome[l].data.lo := other_lo(latest[l].lo);
     after_step(l);
+  end;
+
+end;
+
+ruleset l: Line; t: Ca do
+
+  rule "write stash"
+    WRITE_STASH & io[l] = IO_IDLE
+  ==>
+    io[l] := IO_WS;
+    chain_push(l, io_requester(), OP_WS, false);
+    chain[l].ent[chain[l].len - 1].target := t;
+    send_io(l, H_DBID);
+  end;
+
+end;
+
+-- A full write sends both lanes. The high lane's new value differs from the
+-- latest one when the data leaves, which is all that symmetry can tell.
+ruleset l: Line; full: boolean do
+
+  rule "I/O agent takes the DBIDResp of a WriteStash"
+    io_toag[l].msg != H_NONE & io[l] = IO_WS & (!full | STASH_FULL)
+  ==>
+    if io_toag[l].msg != H_DBID then
+      error "WriteStash got an unexpected response before its data";
+    end;
+    undefine io_toag[l];
+    io_toag[l].msg := H_NONE;
+    io[l] := IO_WSD;
+    undefine io_dhome[l];
+    io_dhome[l].valid := true;
+    io_dhome[l].full := full;
+    io_dhome[l].data.lo := other_lo(latest[l].lo);
+    if full then
+      io_dhome[l].data.hi := other_hi(latest[l].hi);
+    end;
   end;
 
 end;
@@ -1107,7 +1198,7 @@ ruleset l: Line do
   begin
     head := chain[l].ent[0];
     chain_pop(l);
-    lookup(head.r, head.op, l);
+    lookup(head, l);
     after_step(l);
   end;
 
@@ -1124,7 +1215,7 @@ ruleset l: Line do
 
   rule "copy and release"
     trk[l].active & trk[l].phase = T_RECALL
-    & (trk[l].op != OP_WP | io_dhome[l].valid)
+    & ((trk[l].op != OP_WP & trk[l].op != OP_WS) | io_dhome[l].valid)
   ==>
     recall(l);
   end;
@@ -1150,6 +1241,117 @@ ruleset l: Line do
 
 end;
 
+-- STASH AT THE HOME
+
+-- The line is built from the writer's bytes over the dirty owner's data, over
+-- memory, or alone when every byte is written. A failed merge read makes no
+-- offer and the writer's bytes go to memory as a partial write.
+procedure stash_offer(l: Line; fail: boolean);
+var
+  w: WaySel;
+  line: Data;
+  t: Ca;
+begin
+  w := find_way(l);
+  if w < 0 then
+    error "WriteStash without its stash-offered entry";
+  end;
+  if dir[w].state != D_STASH then
+    error "WriteStash without its stash-offered entry";
+  end;
+  if fail then
+    if mem[l].hi != latest[l].hi then
+      error "partial write over stale memory";
+    end;
+    mem[l].lo := io_dhome[l].data.lo;
+    latest[l].lo := io_dhome[l].data.lo;
+    clear_entry(w);
+    undefine io_dhome[l];
+    io_dhome[l].valid := false;
+    send_io(l, H_COMP);
+    release(l);
+    return;
+  end;
+
+  if io_dhome[l].full then
+    line := io_dhome[l].data;
+    latest[l] := line;
+  else
+    if trk[l].dirty then
+      line := trk[l].buf;
+    else
+      line := mem[l];
+    end;
+    if line != latest[l] then
+      error "stash merges under stale data";
+    end;
+    line.lo := io_dhome[l].data.lo;
+    latest[l].lo := line.lo;
+  end;
+  undefine io_dhome[l];
+  io_dhome[l].valid := false;
+  send_io(l, H_COMP);
+
+  t := trk[l].target;
+  undefine trk[l];
+  trk[l].active := true;
+  trk[l].op := OP_WS;
+  trk[l].phase := T_STASH;
+  trk[l].target := t;
+  trk[l].buf := line;
+  send_snoop(t, l, SNP_STASH);
+end;
+
+-- Accept: CompData M from the tracker's line and the confirm pass, then the
+-- target's CompAck. Decline: the free pass and the memory write.
+procedure stash_answer(a: Ca; l: Line);
+var
+  w: WaySel;
+  line: Data;
+begin
+  if a != trk[l].target then
+    error "stash answer from an agent that was not offered the line";
+  end;
+  if srsp[a][l].has_data | srsp[a][l].forwarded then
+    error "stash answer with data or a forward";
+  end;
+  w := find_way(l);
+  if w < 0 then
+    error "stash answer without a stash-offered entry";
+  end;
+  if dir[w].state != D_STASH | dir[w].owner != a then
+    error "stash answer without a stash-offered entry";
+  end;
+  line := trk[l].buf;
+  if srsp[a][l].accept then
+    send_ca(a, l, H_COMPDATA, G_M);
+    toag[a][l].data := line;
+    set_owner(w, l, a);
+    undefine trk[l];
+    trk[l].active := true;
+    trk[l].requester.io := false;
+    trk[l].requester.id := a;
+    trk[l].op := OP_WS;
+    trk[l].acked := false;
+    trk[l].phase := T_ACK;
+  else
+    clear_entry(w);
+    mem[l] := line;
+    release(l);
+  end;
+end;
+
+ruleset l: Line; fail: boolean do
+
+  rule "stash line complete"
+    ready(l) & trk[l].op = OP_WS
+    & (!fail | (!trk[l].dirty & !io_dhome[l].full))
+  ==>
+    stash_offer(l, fail);
+  end;
+
+end;
+
 ruleset a: Ca; l: Line do
 
   rule "evict applied"
@@ -1161,8 +1363,12 @@ ruleset a: Ca; l: Line do
   rule "snoop response at home"
     srsp[a][l].valid
   ==>
-    if trk[l].active then
-      if trk[l].pending = 0 then
+    if trk[l].active & trk[l].phase = T_STASH then
+      stash_answer(a, l);
+      undefine srsp[a][l];
+      srsp[a][l].valid := false;
+    elsif trk[l].active then
+      if trk[l].phase != T_SNOOP | trk[l].pending = 0 then
         error "snoop response beyond the expected count";
       end;
       trk[l].pending := trk[l].pending - 1;
@@ -1262,7 +1468,7 @@ ruleset a: Ca; l: Line do
   -- An agent with an Evict outstanding holds the snoop until the Evict's
   -- Comp, then answers from I. Only the forward below can happen earlier.
   rule "snoop at agent"
-    snp[a][l].op != SNP_NONE
+    snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_STASH
     & ca[a][l].state != CA_SEV & ca[a][l].state != CA_EEV & ca[a][l].state != CA_EVF
   ==>
     switch ca[a][l].state
@@ -1351,9 +1557,10 @@ ruleset a: Ca; l: Line do
   end;
 
   rule "snoop unexpected while evicting"
-    (ca[a][l].state = CA_SEV & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_INV)
+    (ca[a][l].state = CA_SEV & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_INV
+     & snp[a][l].op != SNP_STASH)
     | (ca[a][l].state = CA_EEV & snp[a][l].op = SNP_INV)
-    | (ca[a][l].state = CA_EVF & snp[a][l].op != SNP_NONE)
+    | (ca[a][l].state = CA_EVF & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_STASH)
   ==>
     error "unexpected snoop to an evicting agent";
   end;
@@ -1426,6 +1633,14 @@ ruleset a: Ca; l: Line do
       drop(a, l, CA_I);
       send_resp(a, l, true, false);
 
+    case CA_STA:
+      if m.msg != H_COMPDATA | m.grant != G_M then
+        error "accepted stash got an unexpected response";
+      end;
+      ca[a][l].state := CA_M;
+      ca[a][l].data := m.data;
+      send_ack(a, l);
+
     case CA_MWB, CA_WBI:
       if m.msg = H_COMPDBID then
         dhome[a][l].valid := true;
@@ -1441,6 +1656,31 @@ ruleset a: Ca; l: Line do
     end;
     undefine toag[a][l];
     toag[a][l].msg := H_NONE;
+  end;
+
+end;
+
+-- A target answers every SnpStash at once. It may accept only from I with
+-- nothing of the line outstanding, and declines whenever it has a request
+-- of the line outstanding or cannot place the line. From the accept to its
+-- CompAck it sends no request of the line, which CA_STA enforces.
+ruleset a: Ca; l: Line; accept: boolean do
+
+  rule "stash offer at agent"
+    snp[a][l].op = SNP_STASH & (!accept | ca[a][l].state = CA_I)
+  ==>
+    switch ca[a][l].state
+    case CA_S, CA_SMA, CA_E, CA_M, CA_MWB, CA_STA:
+      error "line offered to an agent that holds it";
+    else
+    end;
+    send_resp(a, l, false, false);
+    srsp[a][l].accept := accept;
+    if accept then
+      ca[a][l].state := CA_STA;
+    end;
+    undefine snp[a][l];
+    snp[a][l].op := SNP_NONE;
   end;
 
 end;
@@ -1512,6 +1752,7 @@ end;
 function quiet(l: Line): boolean;
 begin
   if trk[l].active | vic[l].active | io[l] = IO_WP | io[l] = IO_WPD
+     | io[l] = IO_WS | io[l] = IO_WSD
      | hb[l].state = HB_FILL
      | io_toag[l].msg != H_NONE | io_dhome[l].valid then
     return false;
@@ -1522,7 +1763,7 @@ begin
       return false;
     end;
     switch ca[c][l].state
-    case CA_SEV, CA_EEV, CA_EVF, CA_MWB, CA_WBI:
+    case CA_SEV, CA_EEV, CA_EVF, CA_MWB, CA_WBI, CA_STA:
       return false;
     else
     end;
@@ -1640,6 +1881,15 @@ invariant "atomics queue only on a resident line"
     queued_on(l) -> hb[l].state = HB_VALID
   end;
 
+-- Every stale Evict of the target is applied before its invalidation is
+-- answered, so none is left when the offer goes out.
+invariant "no Evict of the target pending at the offer"
+  forall l: Line do
+    forall a: Ca do
+      snp[a][l].op = SNP_STASH -> !evict[a][l]
+    end
+  end;
+
 invariant "counted entry never empty"
   forall w: Way do
     dir[w].state = D_CNT -> dir[w].count > 0
@@ -1705,10 +1955,12 @@ begin
 end;
 
 cover "atomic queued behind a chained atomic and a recall"
-  exists l: Line do queued_behind_recall(l) end;
+  !CA_ATOMICS
+  | exists l: Line do queued_behind_recall(l) end;
 
 cover "three atomics queued on a resident line"
-  exists l: Line do queued_count(l) = 3 end;
+  !CA_ATOMICS
+  | exists l: Line do queued_count(l) = 3 end;
 
 cover "atomic fill with the dirty owner's data on its way"
   exists l: Line do
@@ -1722,12 +1974,76 @@ cover "broadcast victim with an atomic waiting"
   end;
 
 cover "WritePartial waiting to merge into the home buffer line"
-  exists l: Line do
+  !WRITE_PARTIAL
+  | exists l: Line do
     trk[l].active & trk[l].phase = T_RECALL & trk[l].op = OP_WP & !io_dhome[l].valid
   end;
 
 cover "WritePartial and a dirty owner's data both on their way"
-  exists l: Line do
+  !WRITE_PARTIAL
+  | exists l: Line do
     trk[l].active & trk[l].op = OP_WP & !io_dhome[l].valid
+    & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
+  end;
+
+function stash_entry(l: Line; a: Ca): boolean;
+var
+  w: WaySel;
+begin
+  w := find_way(l);
+  if w < 0 then
+    return false;
+  end;
+  return dir[w].state = D_STASH & dir[w].owner = a;
+end;
+
+function offered(a: Ca; l: Line): boolean;
+begin
+  return snp[a][l].op = SNP_STASH;
+end;
+
+cover "stash accepted with its CompData on the way"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do ca[a][l].state = CA_STA end end;
+
+cover "stale Evict from the target on a stash-offered entry"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do evict[a][l] & stash_entry(l, a) end end;
+
+cover "offer to a target whose Evict Comp is on its way"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do
+    offered(a, l) & (ca[a][l].state = CA_SEV | ca[a][l].state = CA_EEV)
+  end end;
+
+cover "offer to a target with its WriteBack outstanding"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do offered(a, l) & ca[a][l].state = CA_WBI end end;
+
+cover "offer to a target whose own request waits behind the stash"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do
+    offered(a, l)
+    & (ca[a][l].state = CA_ISD | ca[a][l].state = CA_IMD | ca[a][l].state = CA_AMO)
+  end end;
+
+cover "WriteStash waiting to merge into the home buffer line"
+  !WRITE_STASH
+  | exists l: Line do
+    trk[l].active & trk[l].phase = T_RECALL & trk[l].op = OP_WS & !io_dhome[l].valid
+  end;
+
+cover "full-line WriteStash with a dirty owner's data on its way"
+  !WRITE_STASH | !STASH_FULL
+  | exists l: Line do
+    trk[l].active & trk[l].op = OP_WS & trk[l].phase = T_SNOOP
+    & io_dhome[l].valid & io_dhome[l].full
+    & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
+  end;
+
+cover "WriteStash data and a dirty owner's data both on their way"
+  !WRITE_STASH
+  | exists l: Line do
+    trk[l].active & trk[l].op = OP_WS & trk[l].phase = T_SNOOP & !io_dhome[l].valid
     & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
   end;
