@@ -22,40 +22,57 @@ text. Where the architecture was silent we had to choose, and those choices
 are listed per model. The set queue model found one more gap, in the replay
 rule of the queue head, which is also listed under Findings.
 
+Cache stashing of I/O writes (release 1.1) was added to the protocol and
+pipeline models before its RTL. Neither model found a counterexample against
+the stashing rules of the architecture. What we had to decide, and what the
+fault copies show, is listed under the two models and under Findings.
+
 Running the models
 ------------------
 
-``make model`` runs four checks, ``model-protocol``, ``model-pipeline``,
-``model-pipeline-live`` and ``model-setq``. It is not part of CI. Each model
+``make model`` runs six checks, ``model-protocol``, ``model-protocol-stash``,
+``model-pipeline``, ``model-pipeline-live``, ``model-pipeline-stash`` and
+``model-setq``. It is not part of CI. Each model
 is copied to ``build/model``, translated to C, compiled and run, and a run
 that reports an error, a failed liveness property, an unreached cover, a
 deadlock or that passes five minutes fails. The limit is ``MODEL_TIMEOUT``
 (300 seconds), and the steps are::
 
    mkdir -p build/model
-   sed -e '' model/protocol.m >build/model/protocol.m
+   sed -e 's/^\(  WRITE_STASH:\).*/\1 false;/' model/protocol.m >build/model/protocol.m
    rumur --threads 4 --pack-state off --scalarset-schedules off \
          --output build/model/protocol.c build/model/protocol.m
    cc -O2 -mcx16 -o build/model/protocol build/model/protocol.c -lpthread
    timeout 300 build/model/protocol
 
-and the same for the others. The pipeline model is too large for its
-liveness pass to finish in time, so it runs twice from the same file:
+and the same for the others. Each model file has every feature on at its
+full size, which is too large to finish in time, so the checks run cut-down
+copies of the same two files:
 
-- ``model-pipeline`` runs it at full size with ``DRAIN_CHECK`` set to false.
-  The drain property is then true in every state, so the liveness pass has
-  nothing to prove. Every invariant, the deadlock check and every cover are
-  checked at full size.
-- ``model-pipeline-live`` runs it with ``LINE_COUNT`` set to 2 and the
-  drain property on, so liveness is proved at that smaller size only. Both
-  lines then fit in the two ways, so no miss creates a victim, and only
-  home buffer replacements do. The cover of a miss in D3 behind a
-  replacement needs a third line and is true at once at two lines, so it
-  counts only in ``model-pipeline``.
+- ``model-protocol`` runs the protocol model with stashing off
+  (``WRITE_STASH`` false), which is the release 1.0 model.
+- ``model-protocol-stash`` runs it with stashing on and the atomics of the
+  caching agents off (``CA_ATOMICS`` false). The I/O agent still sends
+  atomics, so a line can be home owned when a WriteStash reaches it.
+- ``model-pipeline`` runs the pipeline model at full size with stashing off
+  (``STASH`` false) and ``DRAIN_CHECK`` false. The drain property is then
+  true in every state, so the liveness pass has nothing to prove. Every
+  invariant, the deadlock check and every cover are checked at full size.
+- ``model-pipeline-stash`` runs it at three lines with stashing and the
+  drain property on, one agent (``AGENT_COUNT`` 1) and the atomics off
+  (``ATOMICS`` false).
+- ``model-pipeline-live`` runs it with ``LINE_COUNT`` set to 2, with two
+  agents and with atomics, stashing and the drain property on, so liveness
+  is proved at that smaller size. Both lines then fit in the two ways, so no miss
+  creates a victim, and only home buffer replacements do. The covers of a
+  miss in D3 behind a replacement and of a stash lookup that creates a
+  victim need a third line and are true at once at two lines, so they count
+  only in the full-size runs.
 
-The copy step applies these edits (``MODEL_EDIT_pipeline`` and
-``MODEL_EDIT_pipeline-live`` in the Makefile), and a run whose edit changes no
-line fails. Rumur comes from the Debian package ``rumur``. The settings trade
+A cover that a cut makes unreachable is written to be true at once in that
+run, and names the constant that does it. The copy step applies the edits
+(``MODEL_EDIT_*`` in the Makefile), and a run whose edit changes no line
+fails. Rumur comes from the Debian package ``rumur``. The settings trade
 memory and the readability of traces for speed, as Rumur describes them. We
 did not time them against the defaults.
 
@@ -93,48 +110,66 @@ model now proves liveness at a smaller size.
    * - ``model-protocol``
      - 3 caching agents and 1 I/O agent, every one sending atomics, ReadOnce
        and WritePartial, 2 pointers, 1 way, 1 home buffer slot, 1 full line
-       and a second line that takes and frees the way and the slot
+       and a second line that takes and frees the way and the slot, no
+       stashing
      - 1,525,927
      - 6,051,889
-     - 51 s
+     - 90 s
      - no error, every cover reached, liveness proved
+   * - ``model-protocol-stash``
+     - as ``model-protocol`` with partial WriteStash, atomics from the I/O
+       agent only, and no ReadOnce or WritePartial
+     - 1,773,624
+     - 7,049,775
+     - 105 s
+     - no error, every cover reached (five true at once by the cut),
+       liveness proved
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
-       time, a home buffer of one line, drain property off
+       time, a home buffer of one line, no stashing, drain property off
      - 3,487,179
      - 12,882,927
-     - 54 s
-     - no error, every cover reached
+     - 154 s
+     - no error, every cover reached (the stashing ones true at once)
    * - ``model-pipeline-live``
-     - as ``model-pipeline`` with 2 lines, drain property on
-     - 63,662
-     - 168,707
-     - 3 s
-     - no error, every cover reached (one true at two lines), liveness
+     - as ``model-pipeline`` with 2 lines, one atomic or WriteStash at a
+       time, drain property on
+     - 308,712
+     - 889,937
+     - 21 s
+     - no error, every cover reached (two true at two lines), liveness
        proved
+   * - ``model-pipeline-stash``
+     - as ``model-pipeline-live`` with 3 lines, 1 agent and no atomics
+     - 23,539
+     - 68,220
+     - 1 s
+     - no error, every cover reached (the seven that need atomics true at
+       once), liveness proved
    * - ``model-setq``
      - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
      - 527,801
      - 1,855,277
-     - 33 s
+     - 41 s
      - no error, every cover reached, liveness proved
 
 The figures come from one ``make model`` run with four verifier threads on
-the 8-core build machine with nothing else running. ``uptime`` showed a load
-average of 0.7 at the start, 2.8 at most during the run and 1.9 at the end.
-The whole target took 241 s of wall time and 471 s of processor time, from
-``time``. The verifier times are the search times that each model prints,
-and the times of the files it wrote agree with them to the second.
-Translation and compilation are outside the time limit and took, from the
-times of the files they wrote, 38 s for the protocol model, 26 s for
-``model-pipeline``, 22 s for ``model-pipeline-live`` and 13 s for
-``model-setq``.
+the 8-core build machine, which other jobs kept busy throughout. ``uptime``
+showed a one-minute load average of 88 at the start, between 81 and 116
+when read every 20 s during the run, and 108 at the end. The whole target
+took 588 s of wall time and 615 s of processor time, from ``time``. The
+verifier times are the search times that each model prints, and the times
+of the files it wrote agree with them. Translation and compilation are
+outside the time limit and took, from the times of the files they wrote,
+50 s for ``model-protocol-stash``, 27 to 31 s for each other model and
+11 s for ``model-setq``.
 
-Earlier runs on a loaded machine show how much margin the limit leaves. At a
-load average of 48 to 75 the verifier took 74 s for the protocol model, 145 s
-for ``model-pipeline``, 2 s for its liveness pass and 32 s for the set queue
-model (317 s for the whole target).
+The longest run, ``model-pipeline``, used about half of its 300 s at that
+load. Release 1.0 ran the same protocol, pipeline and set queue models on
+an idle machine (load average below 3), where the verifier took 51 s, 54 s
+and 33 s, and at a load average of 48 to 75, where it took 74 s, 145 s and
+32 s.
 
 An earlier run of the same protocol and pipeline models, with a set queue
 model that announced every release at once (477,300 states), saw a load
@@ -156,7 +191,7 @@ of its one outstanding request: ReadShared, ReadUnique, Upgrade (with the copy
 still held or already lost to a SnpInv), Evict from S or E, Evict after an
 early forward, WriteBack before and after its buffer has been snooped, and an
 atomic. A store moves E to M silently. The I/O agent issues ReadOnce,
-WritePartial and atomics.
+WritePartial, WriteStash and atomics.
 
 Every request but an Evict joins the wait chain of its line in arrival order,
 and the head of the chain looks the line up once no tracker or victim holds
@@ -267,6 +302,59 @@ Added checks and covers:
   waiting to merge into the home buffer line, and a WritePartial with a dirty
   owner's data on its way.
 
+Cache stashing
+~~~~~~~~~~~~~~
+
+The I/O agent sends WriteStash with any caching agent as its target. It gets
+its tracker and DBIDResp at once, as a WritePartial does, and waits in the
+line's chain. Its data writes the low lane, or both lanes when every byte is
+enabled (``STASH_FULL``).
+
+The lookup invalidates every holder as a WritePartial does, the target
+included, and writes the stash-offered state, which names the target. A line
+with no entry takes the way as a read miss does and may create a victim. A
+home-owned line takes the write into the home buffer line in its copy and
+release step, and no offer is made.
+
+Once the data is in and every invalidation is answered, one step builds the
+line and sends Comp to the I/O agent and SnpStash to the target. The line is
+the writer's data over the owner's SnpRespData, over memory, or the writer's
+data alone when every byte is enabled. When memory must be read, the step
+may take a read error instead: the low lane goes to memory, the entry is
+freed, the I/O agent gets Comp and no offer is made.
+
+The target answers SnpStash at once with a SnpResp that accepts or declines.
+It may accept only from I with nothing of the line outstanding, and it may
+always decline, which stands for a target that cannot place the line. An
+accepting target waits for CompData in a state of its own, from which it
+sends no request of the line, and sends CompAck after it. At the home, an
+accept is one step that sends CompData M from the tracker's line and turns
+the entry into owner T, and the tracker then waits for CompAck. A decline is
+one step that frees the entry and writes the line to memory, and the tracker
+ends. An Evict acts on the entry as it stands, and on a stash-offered entry
+it gets its Comp and changes nothing.
+
+Added checks and covers:
+
+- the line built for the offer holds the latest value outside the writer's
+  bytes, and a partial write after a failed read goes over memory that holds
+  it too,
+- no SnpStash reaches an agent that holds the line, and no Evict of the
+  target is pending when the offer goes out,
+- the answer comes from the target, carries neither data nor a forward, and
+  finds its stash-offered entry,
+- a stash-offered entry on a quiet line fails the exact-directory check, so
+  every stash must end with its directory pass,
+- the existing checks cover the rest: the stashed copy must hold the latest
+  value, a later read of memory or a forward must return it, no write of
+  the I/O agent may be lost, and every line must drain,
+- covers, each of which must be reached: an accepted stash waiting for its
+  CompData, a stale Evict of the target on a stash-offered entry, an offer
+  to a target whose Evict Comp is on its way, to one with its WriteBack
+  outstanding and to one whose own request waits behind the stash, a
+  WriteStash waiting to merge into the home buffer line, and a full-line
+  and any WriteStash with a dirty owner's data on its way.
+
 Left out
 ~~~~~~~~
 
@@ -287,6 +375,25 @@ Left out
 - Protocol retry and credit grants. Admission always finds a tracker.
 - ECC, scrub, flush and init.
 - The I/O agent's full-line write (a WritePartial with every byte enabled).
+  A WriteStash does write the full line.
+- Stashing together with the atomics of the caching agents. ``model-protocol``
+  has no stashing and ``model-protocol-stash`` has no atomics from caching
+  agents, so an offer never meets a caching agent's atomic in the chain, and
+  no resident line has more than one atomic queued while a WriteStash waits.
+  With both on, the model passed 6,052,924 states without an error, every
+  cover reached, in 240 s of search at a load average of 17 to 38, which
+  leaves no margin at the loads we see.
+- The gap between the CompData and the confirm pass of an accept, which are
+  one step. The pipeline model has the pass as an op of its own.
+- The stash enable bit, the request errors of a WriteStash (a source that is
+  not an I/O agent, a target that is not a caching agent) and memory write
+  errors.
+- A target that sends a request of the line after its accept, which review
+  finding ST-2 rules out. The agent model has one request per line, so the
+  accepted state simply sends none. The fault copy below lets a target
+  accept while its ReadShared already waits behind the stash, which puts
+  the same request in the same place in the chain, and shows the data loss
+  of that finding.
 
 Decisions
 ~~~~~~~~~
@@ -325,6 +432,17 @@ The remaining choices follow the architecture and do not change it:
 - The tracker's summary, its fix-up pass and its reply form one step. Evicts
   of other agents can still pass between the lookup and that step.
 - An atomic gets DBIDResp with its tracker, also when it waits in the chain.
+- A target with an Evict outstanding answers SnpStash at once with a
+  decline, instead of holding the answer until the Evict's Comp as it holds
+  its other snoop answers. The hold keeps a stale Evict from meeting a later
+  entry. An Evict of the target that is still pending at the offer would
+  need an unanswered invalidation, so the invariant above shows that only
+  the Comp can still be on its way.
+- An Evict of any agent, not only of the target, changes nothing on a
+  stash-offered entry. Every other holder was invalidated at the lookup, so
+  its Evict is stale too.
+- SnpStash to an agent in S, E or M is treated as an unexpected message, as
+  is a snoop to an agent that has accepted a stash. Neither occurs.
 - The response that ends a request of the I/O agent, and an atomic's result to
   a caching agent, are taken in the step that sends them. The agent only goes
   idle on them and may issue again at any later step. DBIDResp stays in its
@@ -423,6 +541,58 @@ out, one refused on a busy way, a lookup in D3 behind the replacement of its
 line in D4, a miss in D3 behind a replacement in D4, a fill waiting for the
 home buffer, and an atomic bound to a resident line.
 
+Cache stashing
+~~~~~~~~~~~~~~
+
+The I/O agent sends one WriteStash at a time, with either agent as target,
+and it shares the ``ONE_ATOMIC`` limit with the atomics. It takes a request
+tracker and joins its line's chain like any request, and the target's own
+state is left alone. Its lookup in D3 does this:
+
+- on a pointer or counted entry, it drops the sharers and writes the
+  stash-offered state, which names the target,
+- on a miss, it takes a way as a read miss does, with a victim when the set
+  is full,
+- on a home-owned entry, it leaves the entry as it is and merges into the
+  resident line, and no offer follows,
+- it claims its way in every case, and never finds a stash-offered entry.
+
+Once every dropped sharer's Evict has passed D4, the offer is answered. The
+target accepts only when it has nothing of the line outstanding (a target
+that held the line and was invalidated counts as having nothing), and it may
+always decline. A failed merge read makes no offer but frees the entry as a
+decline does, so for the directory it is a decline. The answer comes at any
+cycle, and the tracker's confirm pass or free pass enters D0 in that cycle.
+The pass runs from D0 to D4 like every op, with the same forwarding, finds
+the stash-offered entry in D3 and writes owner T or invalid. Owner T is a
+one-pointer entry naming T, as every owned entry is in this model. The
+tracker keeps its way locked until the pass's D4, where it completes. An
+accepting target holds nothing and sends nothing on the line until then,
+and holds the line afterwards.
+
+An Evict acts in D3 on the entry as it stands. On a stash-offered entry it
+gets its Comp and changes nothing. The target's Evict can enter D0 in any
+cycle before, with or after the lookup, so every order of the two in the
+stages is in the state space.
+
+Added checks and covers:
+
+- the row seen in D3 matches the ghost in the stash-offered state and its
+  target too,
+- a lookup never finds a stash-offered entry, a miss never victimizes one,
+  and a stash-offered entry belongs to a WriteStash in the pipeline or
+  locked,
+- a pass finds its stash-offered entry, and its result reaches a tracker
+  that is waiting for it,
+- a locked line keeps its entry until the free pass, and an accepting
+  target goes back to holding the line only after the confirm pass,
+- the drain property includes the WriteStash and the accepting target,
+- covers, each of which must be reached: the target's Evict in D3 one and
+  two stages behind the lookup, and in D4 one stage ahead of it, a stash
+  lookup that creates a victim, one on a home-owned entry, a target that
+  declines with its own request outstanding, and a confirm pass and a free
+  pass each in D4 with a lookup of another line in D3.
+
 Left out
 ~~~~~~~~
 
@@ -461,6 +631,29 @@ Left out
 - The hold between two replacements. Any number of cycles may pass.
 - Owned entries and snoops. They are in the protocol model.
 - Resident-line atomics that skip the directory. They never enter D0.
+- Stashing at full size. ``model-pipeline`` has no stashing. At three lines
+  ``model-pipeline-stash`` has one agent and no atomics, so there a
+  WriteStash never meets another agent's sharer, a counted entry, a
+  home-owned entry or a home buffer replacement. ``model-pipeline-live``
+  has all of these with two agents, at two lines, where a stash miss never
+  creates a victim. With two agents, three lines and the atomics on, the
+  search passed 8.9 million states without an error and without finishing
+  in 554 s at a load average of 90 to 113, when we stopped it, and with the
+  atomics off it passed 7.3 million states in 510 s at a load average of 77
+  to 104 without finishing.
+- Two WriteStash at a time, and a WriteStash beside an atomic (the shared
+  ``ONE_ATOMIC`` limit).
+- The agents' side of the offer. The snoop, the answer, the CompData and
+  the CompAck take no cycles here, and only their effect on the entry and
+  on the target's state is modelled. The protocol model has the messages.
+- The wait between the answer and the pass's issue, and between the pass's
+  D4 and the end of the transaction (the CompAck of an accept, the memory
+  write of a decline or a failed read). The answer comes at any cycle, so
+  the pass still meets every op of the set in every stage. An earlier
+  version of the model had both waits, and its search with two agents, three
+  lines and atomics off took about as many states as the model without
+  them (7.28 million in 485 s, unfinished), so they are not what makes that
+  size too large.
 
 Decisions
 ~~~~~~~~~
@@ -477,6 +670,8 @@ Decisions
   fall on any cycle.
 - A replacement whose line is no longer home owned, for example because a
   recall has taken it, is refused like a held one.
+- A pass claims its way in D4 as a lookup does. Its tracker holds the way
+  already, so the claim only repeats what the tracker registers show.
 
 Set queue model
 ---------------
@@ -716,10 +911,30 @@ limits were added, which is the model with both limits off.
      - none
      - no error in 1,525,927 states
      -
+   * - protocol
+     - an Evict on a stash-offered entry changes nothing (ST-1)
+     - WriteStash without its stash-offered entry
+     - 50,193
+     -
+   * - protocol
+     - a target with a request of the line outstanding declines (ST-2)
+     - memory read returns stale data
+     - 17,327
+     -
+   * - pipeline
+     - an Evict on a stash-offered entry changes nothing (ST-1)
+     - a locked line keeps its entry
+     - 575
+     -
 
 The full size of the pipeline model has ``ONE_REQUEST`` and ``ONE_ATOMIC``
 false, and those copies were stopped after 1.35 million states. The protocol
-model has one size.
+model has one size. The stashing copies were made from the models of
+release 1.1 at the sizes of ``model-protocol-stash`` and
+``model-pipeline-stash``, and their traces are the first two stashing cases
+under Directed tests. In the first, the Evict frees the entry, and the
+home's own check stops the offer, where the RTL would go on to make the
+target an owner with no entry.
 
 Some removals go unnoticed, and each has a reason that lies in the current
 rules or in a cut of the models:
@@ -753,7 +968,8 @@ empty. It does not show the bound of review finding TR-1 in cycles, and it
 has one set only. Review finding TR-4
 is a port timing rule, and TR-5 concerns the flush, which neither model
 contains. TR-2 is in the protocol model, as the cover and the fault copy
-above show.
+above show. Of the stashing findings, ST-3 concerns the set queue, whose
+model has no WriteStash, and ST-4 the reset, which no model contains.
 
 Findings
 --------
@@ -810,6 +1026,21 @@ queue model checks the rule on the right.
      - Not yet stated. The model counts a release from the head's last
        issue, and the architecture should say so.
 
+No run found a counterexample against the stashing rules of the
+architecture. The stashing fault copies show that both models reach the
+cases of review findings ST-1 and ST-2 and fail without their rules. The
+architecture leaves three points open, and the models decide them as
+follows. The interface should state the first two.
+
+- A target with an Evict of the line outstanding answers SnpStash at once
+  with a decline. It does not hold the answer until the Evict's Comp, as it
+  holds its other snoop answers. The protocol model checks that no Evict of
+  the target is still pending when the offer goes out.
+- An Evict from any agent, not only from the target, gets its Comp and
+  changes nothing on a stash-offered entry.
+- The confirm and free passes claim their way in D4 as a lookup does, so
+  the forwarding window treats them like any tracker op.
+
 Directed tests from the models
 ------------------------------
 
@@ -817,9 +1048,10 @@ Before the atomics, no run produced a counterexample against the
 architecture. The cases below pin down the two protocol rules above, replay
 the shortest traces that the models found for the review findings when the
 fix was removed, and turn each atomic finding and the chain of review finding
-TR-2 into a test. The last two cases come from the set queue model, the
-first from its finding and the second from its decision on woken trackers.
-The testbench must check each outcome.
+TR-2 into a test. Two cases come from the set queue model, the first from
+its finding and the second from its decision on woken trackers. The last
+two replay the traces of the stashing fault copies. No test exists yet for
+them. The testbench must check each outcome.
 
 .. list-table::
    :header-rows: 1
@@ -921,3 +1153,27 @@ The testbench must check each outcome.
        miss that takes no way), and then the ReadOnce of L1. Ways of S are
        taken in queue order. Covered by
        ``top_set_queue_readonce_victim``.
+   * - Stale Evict of the target right behind the stash lookup (ST-1)
+     - Agent A reads line X on a miss, gets E and completes. The I/O agent
+       sends a partial WriteStash of X with target A. The stash lookup
+       issues at D0 in cycle n and A's Evict of X in cycle n+1.
+     - In cycle n+4 the Evict sees the stash-offered entry in D3, patched
+       from the lookup in D4, gets exactly one Comp and changes nothing. A
+       answers the SnpInvData "I, not forwarded" after that Comp, the
+       tracker reads memory and merges the writer's bytes, the writer gets
+       Comp and A gets SnpStash. After an accept A holds M with the merged
+       line and the entry names A as owner, so a ReadShared of X from B is
+       forwarded by A. After a decline the entry is free and memory holds
+       the merged line. With the rule removed, the Evict frees the entry
+       and the tracker holds a line with no entry, so an accepting A would
+       hold M unseen by the directory.
+   * - Target accepting with its own ReadShared waiting (ST-2)
+     - Line X has no entry. The I/O agent sends a partial WriteStash of X
+       with target A, and A then sends ReadShared of X, which waits behind
+       the stash.
+     - A declines the SnpStash. The free pass frees the entry and memory
+       takes the merged line. A's ReadShared then misses, reads memory and
+       gets CompData E with the writer's bytes. With the rule removed, A
+       accepts and installs the line in M, and its ReadShared then finds A
+       as owner and is answered from memory, which still holds the old
+       line.

@@ -7,7 +7,9 @@ const
   REQ_TRK_COUNT: 2;
   VIC_TRK_COUNT: 2;
   ONE_REQUEST: true;   -- an agent has one request outstanding at a time
-  ONE_ATOMIC: true;    -- one atomic request outstanding at a time
+  ONE_ATOMIC: true;    -- one atomic or WriteStash outstanding at a time
+  ATOMICS: true;       -- agents send atomics
+  STASH: true;         -- the I/O agent sends WriteStash, one at a time
   DRAIN_CHECK: true;   -- false leaves the liveness pass nothing to prove
 
 type
@@ -32,7 +34,8 @@ type
   end;
 
   -- One pointer slot, so the second sharer turns the entry to counted mode.
-  EntryState: enum { E_INV, E_PTR, E_CNT, E_HOME };
+  -- A stash-offered entry names its target in ptr.
+  EntryState: enum { E_INV, E_PTR, E_CNT, E_HOME, E_STASH };
   Entry: record
     state: EntryState;
     tag: Line;
@@ -51,7 +54,7 @@ type
   end;
 
   Bounce: enum { B_NONE, B_NO_VICTIM, B_SET_BUSY, B_VICTIM_MATCH };
-  OpKind: enum { K_LOOKUP, K_EVICT, K_REPLACE };
+  OpKind: enum { K_LOOKUP, K_EVICT, K_REPLACE, K_PASS };
 
   NewVictim: record
     valid: boolean;
@@ -64,8 +67,10 @@ type
   Stage: record
     valid: boolean;
     kind: OpKind;
-    trk: ReqTrk;         -- lookup
+    trk: ReqTrk;         -- lookup and pass
     atomic: boolean;
+    stash: boolean;      -- WriteStash lookup
+    confirm: boolean;    -- pass, else the free pass
     line: Line;
     agent: Agent;
     row: Row;            -- D1 to D3
@@ -78,9 +83,15 @@ type
   end;
 
   TrkState: enum { T_FREE, T_WAIT, T_PEND, T_PIPE, T_LOCK };
+
+  -- A WriteStash after its lookup: invalidations outstanding, confirm or
+  -- free pass in the pipeline, or merged into the home buffer line.
+  StashPhase: enum { S_INVAL, S_CONFIRM, S_FREE, S_HOME };
   Tracker: record
     state: TrkState;
     atomic: boolean;
+    stash: boolean;      -- WriteStash from the I/O agent, agent is its target
+    phase: StashPhase;
     line: Line;
     agent: Agent;
     way: Way;
@@ -96,11 +107,14 @@ type
     home: boolean;       -- writes a home buffer line back
   end;
 
-  AgentState: enum { A_NONE, A_REQ, A_HELD, A_EVICT };
+  -- A_STASH: accepted a stash, holds nothing until the confirm pass is done
+  AgentState: enum { A_NONE, A_REQ, A_HELD, A_EVICT, A_STASH };
 
   Truth: record
     present: boolean;
     home: boolean;
+    stash: boolean;
+    target: Agent;
     sharers: Sharers;
   end;
 
@@ -198,6 +212,14 @@ begin
       if (row[w].state = E_HOME) != truth[l].home then
         return false;
       end;
+      if (row[w].state = E_STASH) != truth[l].stash then
+        return false;
+      end;
+      if truth[l].stash then
+        if row[w].ptr != truth[l].target then
+          return false;
+        end;
+      end;
       if row[w].state = E_PTR then
         if sharer_count(truth[l].sharers) != 1 | !truth[l].sharers[row[w].ptr] then
           return false;
@@ -244,6 +266,14 @@ begin
       e.count := e.count - 1;
     end;
   end;
+end;
+
+procedure truth_absent(l: Line);
+begin
+  undefine truth[l];
+  truth[l].present := false;
+  truth[l].home := false;
+  truth[l].stash := false;
 end;
 
 -- D3 RESOLVE
@@ -367,26 +397,56 @@ begin
     out.write.way := w;
     out.write.entry := row[w];
     out.write.claim := false;
-    truth[l].present := false;
-    truth[l].home := false;
-    undefine truth[l].sharers;
+    truth_absent(l);
     return;
   end;
 
   a := d3.agent;
   out.agent := a;
+
+  -- The stash passes find the offered entry under their own lock and turn
+  -- it into owner a, which is a one-pointer entry here, or free it.
+  if d3.kind = K_PASS then
+    out.trk := d3.trk;
+    out.confirm := d3.confirm;
+    if w < 0 | victim_match(l) then
+      error "stash pass finds no stash-offered entry";
+    end;
+    if row[w].state != E_STASH | row[w].ptr != a then
+      error "stash pass finds no stash-offered entry";
+    end;
+    if d3.confirm then
+      row[w].state := E_PTR;
+      truth[l].stash := false;
+      undefine truth[l].target;
+      for b: Agent do
+        truth[l].sharers[b] := b = a;
+      end;
+    else
+      clear_entry(row[w]);
+      truth_absent(l);
+    end;
+    out.write.valid := true;
+    out.write.way := w;
+    out.write.entry := row[w];
+    out.write.claim := true;
+    return;
+  end;
+
   if d3.kind = K_LOOKUP then
     out.trk := d3.trk;
     out.atomic := d3.atomic;
+    out.stash := d3.stash;
     out.fill := false;
     for b: Agent do
       out.dropped[b] := false;
     end;
   end;
 
-  -- Evicts never bounce. On a victim match or a miss they change nothing.
+  -- Evicts never bounce. On a victim match or a miss they change nothing,
+  -- and on a stash-offered entry they change nothing either.
   if d3.kind = K_EVICT then
-    if w >= 0 & !victim_match(l) & row[w].state != E_HOME then
+    if w >= 0 & !victim_match(l) & row[w].state != E_HOME & row[w].state != E_STASH then
       remove_sharer(row[w], a);
       out.write.valid := true;
       out.write.way := w;
@@ -407,7 +467,30 @@ begin
   end;
 
   if w >= 0 then
-    if d3.atomic then
+    if row[w].state = E_STASH then
+      error "lookup finds a stash-offered entry";
+    end;
+  end;
+
+  if w >= 0 then
+    if d3.stash then
+      if row[w].state = E_HOME then
+        if !resident[l] then
+          error "WriteStash merges into a line not in the home buffer";
+        end;
+      else
+        out.dropped := truth[l].sharers;
+        undefine row[w];
+        row[w].state := E_STASH;
+        row[w].tag := l;
+        row[w].ptr := a;
+        truth[l].stash := true;
+        truth[l].target := a;
+        for b: Agent do
+          truth[l].sharers[b] := false;
+        end;
+      end;
+    elsif d3.atomic then
       if row[w].state = E_HOME then
         if !resident[l] then
           error "atomic binds to a line not in the home buffer";
@@ -458,31 +541,37 @@ begin
         out.bounce := B_NO_VICTIM;
         return;
       end;
+      if row[w].state = E_STASH then
+        error "victim of a stash-offered entry";
+      end;
       out.victim.valid := true;
       out.victim.vic := v.vic;
       out.victim.line := row[w].tag;
       out.victim.sharers := truth[row[w].tag].sharers;
       out.victim.home := truth[row[w].tag].home;
-      truth[row[w].tag].present := false;
-      truth[row[w].tag].home := false;
-      undefine truth[row[w].tag].sharers;
+      truth_absent(row[w].tag);
     end;
     undefine row[w];
     row[w].tag := l;
+    truth[l].present := true;
+    truth[l].home := d3.atomic;
+    truth[l].stash := d3.stash;
+    for b: Agent do
+      truth[l].sharers[b] := false;
+    end;
     if d3.atomic then
       out.fill := true;
       row[w].state := E_HOME;
+    elsif d3.stash then
+      row[w].state := E_STASH;
+      row[w].ptr := a;
+      truth[l].target := a;
     else
       row[w].state := E_PTR;
       row[w].ptr := a;
     end;
-    truth[l].present := true;
-    truth[l].home := d3.atomic;
-    for b: Agent do
-      truth[l].sharers[b] := false;
-    end;
   end;
-  if !d3.atomic then
+  if !d3.atomic & !d3.stash then
     truth[l].sharers[a] := true;
   end;
   out.write.valid := true;
@@ -554,6 +643,7 @@ procedure commit();
 var
   t: ReqTrk;
   v: VicSel;
+  me: TrkId;
 begin
   if !d4.valid then
     return;
@@ -569,6 +659,26 @@ begin
       error "Comp for an Evict that is not outstanding";
     end;
     agent[d4.line][d4.agent] := A_NONE;
+  elsif d4.kind = K_PASS then
+    t := d4.trk;
+    if trk[t].state != T_LOCK | !trk[t].stash then
+      error "stash pass result for a tracker without a stash";
+    end;
+    if d4.confirm != (trk[t].phase = S_CONFIRM) | trk[t].phase = S_INVAL then
+      error "stash pass result out of order";
+    end;
+    if d4.confirm then
+      if agent[d4.line][d4.agent] != A_STASH then
+        error "confirmed stash without an accepting target";
+      end;
+      agent[d4.line][d4.agent] := A_HELD;
+    end;
+    undefine me;
+    me.victim := false;
+    me.req := t;
+    wake(me, d4.line);
+    undefine trk[t];
+    trk[t].state := T_FREE;
   else
     t := d4.trk;
     if trk[t].state != T_PIPE then
@@ -579,6 +689,13 @@ begin
       trk[t].way := d4.write.way;
       trk[t].sharers := d4.dropped;
       trk[t].fill := d4.fill;
+      if trk[t].stash then
+        if d4.write.entry.state = E_HOME then
+          trk[t].phase := S_HOME;
+        else
+          trk[t].phase := S_INVAL;
+        end;
+      end;
     else
       v := live_victim_on(d4.line);
       if d4.bounce = B_VICTIM_MATCH & v.valid then
@@ -630,7 +747,7 @@ begin
     if d4.valid then
       patch(n3.row, n3.mask, d4.write);
     end;
-    if n3.kind = K_EVICT then
+    if n3.kind = K_EVICT | n3.kind = K_PASS then
       undefine n3.mask;
     end;
   end;
@@ -639,7 +756,7 @@ begin
   clear_stage(n2);
   if d1.valid then
     n2 := d1;
-    if n2.kind != K_EVICT then
+    if n2.kind != K_EVICT & n2.kind != K_PASS then
       for w: Way do
         n2.mask[w] := false;
       end;
@@ -659,9 +776,15 @@ begin
     if kind = K_LOOKUP then
       n1.trk := t;
       n1.atomic := trk[t].atomic;
+      n1.stash := trk[t].stash;
       n1.line := trk[t].line;
       n1.agent := trk[t].agent;
       trk[t].state := T_PIPE;
+    elsif kind = K_PASS then
+      n1.trk := t;
+      n1.line := trk[t].line;
+      n1.agent := trk[t].agent;
+      n1.confirm := trk[t].phase = S_CONFIRM;
     elsif kind = K_REPLACE then
       n1.line := l;
     else
@@ -803,7 +926,7 @@ function atomic_allowed(): boolean;
 begin
   if ONE_ATOMIC then
     for u: ReqTrk do
-      if trk[u].state != T_FREE & trk[u].atomic then
+      if trk[u].state != T_FREE & (trk[u].atomic | trk[u].stash) then
         return false;
       end;
     end;
@@ -814,13 +937,14 @@ end;
 ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
   rule "request admitted"
     trk[t].state = T_FREE & agent[l][a] = A_NONE & request_allowed(a)
-    & (!atomic | atomic_allowed())
+    & (!atomic | (ATOMICS & atomic_allowed()))
   ==>
   var
     v: VicSel;
   begin
     undefine trk[t];
     trk[t].atomic := atomic;
+    trk[t].stash := false;
     trk[t].line := l;
     trk[t].agent := a;
     trk[t].state := T_PEND;
@@ -839,12 +963,98 @@ ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
   end;
 end;
 
+-- A WriteStash joins its line's chain like any request. Its tracker names
+-- the target, whose own state is left alone.
+function stash_allowed(): boolean;
+begin
+  for u: ReqTrk do
+    if trk[u].state != T_FREE & trk[u].stash then
+      return false;
+    end;
+  end;
+  return atomic_allowed();
+end;
+
+ruleset t: ReqTrk; l: Line; a: Agent do
+  rule "WriteStash admitted"
+    STASH & trk[t].state = T_FREE & stash_allowed()
+  ==>
+  var
+    v: VicSel;
+  begin
+    undefine trk[t];
+    trk[t].atomic := false;
+    trk[t].stash := true;
+    trk[t].line := l;
+    trk[t].agent := a;
+    trk[t].state := T_PEND;
+    v := live_victim_on(l);
+    if v.valid then
+      wait_for_victim(t, v.vic);
+    end;
+    for u: ReqTrk do
+      if u != t & trk[u].state != T_FREE then
+        if trk[u].line = l then
+          wait_for_tracker(t, u);
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- The offer goes out once every invalidation is answered, and an evicting
+-- sharer answers only after its Evict's Comp. The target accepts only with
+-- nothing of the line outstanding, and a decline or a failed merge read
+-- both lead to the free pass. The pass issues in the cycle of the answer,
+-- and the tracker completes in its D4.
+function sharers_answered(t: ReqTrk): boolean;
+begin
+  for a: Agent do
+    if trk[t].sharers[a] & agent[trk[t].line][a] = A_EVICT then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+ruleset t: ReqTrk; accept: boolean do
+  rule "clock, stash answer and its pass"
+    trk[t].state = T_LOCK & trk[t].stash & trk[t].phase = S_INVAL & sharers_answered(t)
+    & (!accept
+       | agent[trk[t].line][trk[t].agent] = A_NONE
+       | (agent[trk[t].line][trk[t].agent] = A_HELD & trk[t].sharers[trk[t].agent]))
+  ==>
+  var
+    l: Line;
+    a: Agent;
+  begin
+    l := trk[t].line;
+    for b: Agent do
+      if trk[t].sharers[b] & agent[l][b] = A_HELD then
+        agent[l][b] := A_NONE;
+      end;
+    end;
+    if agent[l][trk[t].agent] = A_HELD then
+      error "the target holds the line at the offer";
+    end;
+    if accept then
+      agent[l][trk[t].agent] := A_STASH;
+      trk[t].phase := S_CONFIRM;
+    else
+      trk[t].phase := S_FREE;
+    end;
+    undefine trk[t].sharers;
+    clock(K_PASS, true, t, l, a);
+  end;
+end;
+
 -- An atomic that invalidated sharers waits for their answers, which an
 -- evicting sharer holds until its Evict's Comp. Its fill then needs the one
 -- home buffer line to be free, and its own atomic issues with the fill.
 ruleset t: ReqTrk do
   rule "tracker completes"
     trk[t].state = T_LOCK
+    & (!trk[t].stash | trk[t].phase = S_HOME)
     & (!trk[t].atomic
        | ((!trk[t].fill | slot_free())
           & forall a: Agent do
@@ -867,7 +1077,7 @@ ruleset t: ReqTrk do
         end;
       end;
       agent[trk[t].line][trk[t].agent] := A_NONE;
-    else
+    elsif !trk[t].stash then
       agent[trk[t].line][trk[t].agent] := A_HELD;
     end;
     undefine me;
@@ -935,9 +1145,7 @@ startstate
     for a: Agent do
       agent[l][a] := A_NONE;
     end;
-    undefine truth[l];
-    truth[l].present := false;
-    truth[l].home := false;
+    truth_absent(l);
     resident[l] := false;
   end;
 end;
@@ -970,7 +1178,18 @@ invariant "a home-owned entry is in the home buffer or its fill is held"
 
 invariant "a locked line keeps its entry"
   forall t: ReqTrk do
-    trk[t].state = T_LOCK -> truth[trk[t].line].present
+    (trk[t].state = T_LOCK
+     & !(trk[t].stash & trk[t].phase = S_FREE))
+    -> truth[trk[t].line].present
+  end;
+
+invariant "a stash-offered entry has its WriteStash"
+  forall l: Line do
+    truth[l].stash ->
+      exists t: ReqTrk do
+        (trk[t].state = T_PIPE | trk[t].state = T_LOCK)
+        & trk[t].stash & trk[t].line = l & trk[t].agent = truth[l].target
+      end
   end;
 
 invariant "one live victim per line"
@@ -1004,33 +1223,101 @@ liveness "requests and Evicts drain"
   !DRAIN_CHECK
   | forall l: Line do
     forall a: Agent do
-      agent[l][a] != A_REQ & agent[l][a] != A_EVICT
+      agent[l][a] != A_REQ & agent[l][a] != A_EVICT & agent[l][a] != A_STASH
     end
+  end
+  & forall t: ReqTrk do
+    trk[t].state = T_FREE | !trk[t].stash
   end;
 
 -- COVERS
 
 cover "replacement takes its line out"
-  d4.valid & d4.kind = K_REPLACE & d4.victim.valid;
+  !ATOMICS
+  | d4.valid & d4.kind = K_REPLACE & d4.victim.valid;
 
 cover "replacement refused on a busy way"
-  d4.valid & d4.kind = K_REPLACE & d4.bounce = B_SET_BUSY;
+  !ATOMICS
+  | d4.valid & d4.kind = K_REPLACE & d4.bounce = B_SET_BUSY;
 
 cover "lookup in D3 behind the replacement of its line in D4"
-  d4.valid & d4.kind = K_REPLACE & d4.victim.valid
+  !ATOMICS
+  | d4.valid & d4.kind = K_REPLACE & d4.victim.valid
   & d3.valid & d3.kind = K_LOOKUP & d3.line = d4.line;
 
 -- Two lines leave no line for the miss, so the cover is left to larger runs.
 cover "miss in D3 behind a replacement in D4"
-  LINE_COUNT < 3
+  LINE_COUNT < 3 | !ATOMICS
   | d4.valid & d4.kind = K_REPLACE & d4.victim.valid
   & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line
   & find_way(d3.row, d3.line) < 0;
 
 cover "fill waiting for the home buffer"
-  fill_waiting();
+  !ATOMICS
+  | fill_waiting();
 
 cover "atomic bound to a resident line"
-  exists t: ReqTrk do
+  !ATOMICS
+  | exists t: ReqTrk do
     trk[t].state = T_LOCK & trk[t].atomic & !trk[t].fill
   end;
+
+-- STASH COVERS
+
+function lookup_of_stash(s: Stage): boolean;
+begin
+  if s.valid then
+    if s.kind = K_LOOKUP then
+      return s.stash;
+    end;
+  end;
+  return false;
+end;
+
+function evict_of(s: Stage; l: Line; a: Agent): boolean;
+begin
+  if s.valid then
+    if s.kind = K_EVICT then
+      return s.line = l & s.agent = a;
+    end;
+  end;
+  return false;
+end;
+
+cover "Evict from the target in D3 behind its stash lookup in D4"
+  !STASH
+  | lookup_of_stash(d4) & d4.bounce = B_NONE & evict_of(d3, d4.line, d4.agent);
+
+cover "Evict from the target in D4 ahead of its stash lookup in D3"
+  !STASH
+  | lookup_of_stash(d3) & evict_of(d4, d3.line, d3.agent) & d4.write.valid;
+
+cover "Evict from the target in D3 two behind its stash lookup"
+  !STASH
+  | lookup_of_stash(d2) & evict_of(d3, d2.line, d2.agent);
+
+-- Two lines leave no line to victimize, as for the replacement cover above.
+cover "stash lookup that creates a victim"
+  LINE_COUNT < 3 | !STASH
+  | lookup_of_stash(d4) & d4.victim.valid;
+
+cover "stash lookup on a home-owned entry"
+  !STASH | !ATOMICS
+  | exists t: ReqTrk do trk[t].state = T_LOCK & trk[t].stash & trk[t].phase = S_HOME end;
+
+cover "target declines with its own request outstanding"
+  !STASH
+  | exists t: ReqTrk do
+    trk[t].state = T_LOCK & trk[t].stash & trk[t].phase = S_FREE
+    & agent[trk[t].line][trk[t].agent] = A_REQ
+  end;
+
+cover "confirm pass in D4 with a miss of another line in D3"
+  !STASH
+  | d4.valid & d4.kind = K_PASS & d4.confirm
+  & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line;
+
+cover "free pass in D4 with a miss of another line in D3"
+  !STASH
+  | d4.valid & d4.kind = K_PASS & !d4.confirm
+  & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line;
