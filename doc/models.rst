@@ -32,8 +32,8 @@ Running the models
 
 ``make model`` runs six checks, ``model-protocol``, ``model-protocol-stash``,
 ``model-pipeline``, ``model-pipeline-live``, ``model-pipeline-stash`` and
-``model-setq``. It is not part of CI. Each model
-is copied to ``build/model``, translated to C, compiled and run, and a run
+``model-setq``. It is not part of CI. Each model is copied to
+``build/model``, translated to C, compiled and run, and a run
 that reports an error, a failed liveness property, an unreached cover, a
 deadlock or that passes five minutes fails. The limit is ``MODEL_TIMEOUT``
 (300 seconds), and the steps are::
@@ -51,8 +51,10 @@ copies of the same two files:
 
 - ``model-protocol`` runs the protocol model with stashing off
   (``WRITE_STASH`` false), which is the release 1.0 model.
-- ``model-protocol-stash`` runs it with stashing on and the atomics of the
-  caching agents off (``CA_ATOMICS`` false). The I/O agent still sends
+- ``model-protocol-stash`` runs it with stashing on. The atomics of the
+  caching agents, the I/O agent's ReadOnce and WritePartial, and the
+  full-line WriteStash are off (``CA_ATOMICS``, ``READ_ONCE``,
+  ``WRITE_PARTIAL`` and ``STASH_FULL`` false). The I/O agent still sends
   atomics, so a line can be home owned when a WriteStash reaches it.
 - ``model-pipeline`` runs the pipeline model at full size with stashing off
   (``STASH`` false) and ``DRAIN_CHECK`` false. The drain property is then
@@ -63,15 +65,16 @@ copies of the same two files:
   (``ATOMICS`` false).
 - ``model-pipeline-live`` runs it with ``LINE_COUNT`` set to 2, with two
   agents and with atomics, stashing and the drain property on, so liveness
-  is proved at that smaller size. Both lines then fit in the two ways, so no miss
-  creates a victim, and only home buffer replacements do. The covers of a
+  is proved at that smaller size. Both lines then fit in the two ways, so
+  no miss creates a victim, and only home buffer replacements do. The
+  covers of a
   miss in D3 behind a replacement and of a stash lookup that creates a
   victim need a third line and are true at once at two lines, so they count
   only in the full-size runs.
 
 A cover that a cut makes unreachable is written to be true at once in that
 run, and names the constant that does it. The copy step applies the edits
-(``MODEL_EDIT_*`` in the Makefile), and a run whose edit changes no line
+(``MODEL_EDIT_*`` in the Makefile), and a run whose edits change no line
 fails. Rumur comes from the Debian package ``rumur``. The settings trade
 memory and the readability of traces for speed, as Rumur describes them. We
 did not time them against the defaults.
@@ -328,8 +331,8 @@ It may accept only from I with nothing of the line outstanding, and it may
 always decline, which stands for a target that cannot place the line. An
 accepting target waits for CompData in a state of its own, from which it
 sends no request of the line, and sends CompAck after it. At the home, an
-accept is one step that sends CompData M from the tracker's line and turns
-the entry into owner T, and the tracker then waits for CompAck. A decline is
+accept is one step that sends CompData M from the tracker's line and makes
+the target the owner, and the tracker then waits for CompAck. A decline is
 one step that frees the entry and writes the line to memory, and the tracker
 ends. An Evict acts on the entry as it stands, and on a stash-offered entry
 it gets its Comp and changes nothing.
@@ -376,13 +379,16 @@ Left out
 - ECC, scrub, flush and init.
 - The I/O agent's full-line write (a WritePartial with every byte enabled).
   A WriteStash does write the full line.
-- Stashing together with the atomics of the caching agents. ``model-protocol``
-  has no stashing and ``model-protocol-stash`` has no atomics from caching
-  agents, so an offer never meets a caching agent's atomic in the chain, and
-  no resident line has more than one atomic queued while a WriteStash waits.
-  With both on, the model passed 6,052,924 states without an error, every
-  cover reached, in 240 s of search at a load average of 17 to 38, which
-  leaves no margin at the loads we see.
+- Stashing together with the atomics of the caching agents, the I/O agent's
+  ReadOnce and WritePartial, and the full-line WriteStash. ``model-protocol``
+  has no stashing and ``model-protocol-stash`` has none of these, so an
+  offer never meets a caching agent's atomic in the chain, no resident line
+  has more than one atomic queued while a WriteStash waits, and the stash
+  that reads nothing and overwrites a dirty owner's whole line is not in
+  ``make model``. We ran the whole model file by hand with the flags of
+  ``make model``. It passed 6,052,924 states without an error, with every
+  cover reached and liveness proved, in 463 s of search at a load average
+  of 94 to 120, which is past the limit.
 - The gap between the CompData and the confirm pass of an accept, which are
   one step. The pipeline model has the pass as an op of its own.
 - The stash enable bit, the request errors of a WriteStash (a source that is
@@ -441,8 +447,9 @@ The remaining choices follow the architecture and do not change it:
 - An Evict of any agent, not only of the target, changes nothing on a
   stash-offered entry. Every other holder was invalidated at the lookup, so
   its Evict is stale too.
-- SnpStash to an agent in S, E or M is treated as an unexpected message, as
-  is a snoop to an agent that has accepted a stash. Neither occurs.
+- SnpStash to an agent that holds the line (S, E, M, or M with its
+  WriteBack not yet snooped) is treated as an unexpected message, as is a
+  snoop to an agent that has accepted a stash. Neither occurs.
 - The response that ends a request of the I/O agent, and an atomic's result to
   a caching agent, are taken in the step that sends them. The agent only goes
   idle on them and may issue again at any later step. DBIDResp stays in its
@@ -564,8 +571,9 @@ always decline. A failed merge read makes no offer but frees the entry as a
 decline does, so for the directory it is a decline. The answer comes at any
 cycle, and the tracker's confirm pass or free pass enters D0 in that cycle.
 The pass runs from D0 to D4 like every op, with the same forwarding, finds
-the stash-offered entry in D3 and writes owner T or invalid. Owner T is a
-one-pointer entry naming T, as every owned entry is in this model. The
+the stash-offered entry in D3, and makes the target the owner or frees the
+entry. The owned entry is a one-pointer entry naming the target, as every
+owned entry is in this model. The
 tracker keeps its way locked until the pass's D4, where it completes. An
 accepting target holds nothing and sends nothing on the line until then,
 and holds the line afterwards.
@@ -596,10 +604,11 @@ Added checks and covers:
 Left out
 ~~~~~~~~
 
-- Liveness at full size. The drain property is proved only at two lines
-  (``model-pipeline-live``), where no miss victimizes a line. At three lines
-  the search alone uses most of the time limit on the loaded machine (see
-  the results table). We also tried one victim tracker instead, which did
+- Liveness at full size. The drain property is proved at two lines with
+  two agents (``model-pipeline-live``), where no miss victimizes a line, and
+  at three lines with one agent and no atomics (``model-pipeline-stash``).
+  At three lines with two agents the search alone uses about half of the
+  time limit on the loaded machine (see the results table). We also tried one victim tracker instead, which did
   not shrink the search (past 3.2 million states when we stopped it), and
   one request tracker or one agent, which leave replacement covers
   unreached.
