@@ -214,6 +214,7 @@ module mkh_dir_commit #(
   wire is_clear = (d4_kind == DOP_CLEAR);
   wire is_init = (d4_kind == DOP_INIT);
   wire is_replace = (d4_kind == DOP_REPLACE);
+  wire is_stash_pass = (d4_kind == DOP_STASH_CONFIRM) | (d4_kind == DOP_STASH_FREE);
   wire [SET_W-1:0] set = d4_set;
 
   // ENTRY ENCODE
@@ -253,7 +254,7 @@ module mkh_dir_commit #(
   assign ram_wr_mask = is_init ? {ROW_W{1'b1}} : row_mask;
 
   // TRACKER RESULT
-  assign res_valid = d4_valid & (is_lookup | is_remove | is_clear | is_replace);
+  assign res_valid = d4_valid & (is_lookup | is_remove | is_clear | is_replace | is_stash_pass);
   assign res_trk = d4_trk;
   assign res_kind = d4_kind;
   assign res_bounce = d4_bounce;

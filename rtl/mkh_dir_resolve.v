@@ -183,6 +183,8 @@ module mkh_dir_resolve #(
   wire is_init = (d3_kind == DOP_INIT);
   wire is_flush = (d3_kind == DOP_FLUSH);
   wire is_replace = (d3_kind == DOP_REPLACE);
+  wire is_confirm = (d3_kind == DOP_STASH_CONFIRM);
+  wire is_stash_free = (d3_kind == DOP_STASH_FREE);
 
   wire req_read_shared = (d3_opcode == REQ_READ_SHARED);
   wire req_read_unique = (d3_opcode == REQ_READ_UNIQUE);
@@ -191,6 +193,7 @@ module mkh_dir_resolve #(
   wire req_read_once = (d3_opcode == REQ_READ_ONCE);
   wire req_write_partial = (d3_opcode == REQ_WRITE_PARTIAL);
   wire req_atomic = (d3_opcode == REQ_ATOMIC_ALU) || (d3_opcode == REQ_ATOMIC_CAS);
+  wire req_write_stash = (d3_opcode == REQ_WRITE_STASH);
 
   wire [SET_W-1:0] set = d3_line[LINE_SET_LSB+:SET_W];
   wire [TAG_W-1:0] tag = d3_line[LINE_TAG_LSB+:TAG_W];
@@ -272,7 +275,8 @@ module mkh_dir_resolve #(
     end
   end
 
-  wire need_alloc = is_lookup & ~hit & (req_read_shared | req_read_unique | req_upgrade | req_atomic);
+  wire need_alloc = is_lookup & ~hit &
+      (req_read_shared | req_read_unique | req_upgrade | req_atomic | req_write_stash);
   wire need_victim = need_alloc & ~any_free;
   assign way_select = hit ? hit_way : any_free ? free_way : plru_way;
 
@@ -334,6 +338,11 @@ module mkh_dir_resolve #(
   wire [PTR_W-1:0] tgt_excl;
   wire tgt_any;
 
+  // A stash lookup carries its target in the agent field. The target is snooped like any
+  // other holder, so the encoder sees no requester to leave out.
+  wire stash_lookup = is_lookup & req_write_stash;
+  wire enc_agent_valid = d3_agent_ca & ~stash_lookup;
+
   mkh_sharer_enc #(
       .NUM_CA  (NUM_CA),
       .NUM_IO  (NUM_IO),
@@ -350,7 +359,7 @@ module mkh_dir_resolve #(
       .op_clear      (enc_clear),
       .state_in      (cur_state),
       .shr_in        (cur_shr),
-      .agent_valid   (d3_agent_ca),
+      .agent_valid   (enc_agent_valid),
       .agent_ptr     (d3_agent[PTR_W-1:0]),
       .state_out     (new_state),
       .shr_out       (new_shr),
@@ -369,6 +378,7 @@ module mkh_dir_resolve #(
   wire st_cnt = (cur_state == DIR_CNT);
   wire st_own = (cur_state == DIR_OWN);
   wire st_home = (cur_state == DIR_HOME);
+  wire st_stash = (cur_state == DIR_STASH);
 
   reg snoop;
   reg snoop_no_excl;
@@ -478,6 +488,18 @@ module mkh_dir_resolve #(
           snoop_no_excl = 1'b1;
           if (st_own) m_djob_opcode = SNP_INV_DATA;
         end
+      end else if (req_write_stash) begin
+        // The encoder writes the target as owner, and the new entry takes the offered
+        // state instead. The tracker makes any memory access later, so none starts here.
+        if (st_home) begin
+          reply = RPL_RECALL;
+        end else begin
+          enc_owner = 1'b1;
+          reply = RPL_COMP;
+          snoop = tgt_any;
+          snoop_no_excl = 1'b1;
+          if (st_own) m_djob_opcode = SNP_INV_DATA;
+        end
       end else if (req_atomic) begin
         if (st_home) begin
           reply = RPL_AMO_HIT;
@@ -495,7 +517,8 @@ module mkh_dir_resolve #(
         end
       end
     end else if (is_evict) begin
-      enc_remove = hit & ~victim_match;
+      // An offered entry has no sharer an Evict could still name.
+      enc_remove = hit & ~victim_match & ~st_stash;
     end else if (is_remove) begin
       enc_remove = hit;
     end else if (is_clear) begin
@@ -504,12 +527,17 @@ module mkh_dir_resolve #(
       enc_clear = 1'b1;  // the written entry is all zeros, the line carries tag zero
     end else if (is_replace) begin
       enc_clear = replace_go;
+    end else if (is_confirm) begin
+      enc_owner = hit & st_stash;
+    end else if (is_stash_free) begin
+      enc_clear = hit & st_stash;
     end
   end
 
   // NEW ENTRY
   wire [ENTRY_W-1:0] new_entry;
-  assign new_entry[ENT_STATE_LSB+:STATE_W] = new_state;
+  wire stash_offer = stash_lookup & ~st_home;
+  assign new_entry[ENT_STATE_LSB+:STATE_W] = stash_offer ? DIR_STASH : new_state;
   assign new_entry[ENT_TAG_LSB+:TAG_W] = frees ? {TAG_W{1'b0}} : tag;
   assign new_entry[ENT_SHR_LSB+:SHR_W] = new_shr;
 
@@ -606,7 +634,8 @@ module mkh_dir_resolve #(
     d4_snoop <= m_djob_valid;
     d4_mem_rd <= m_mrd_valid;
     d4_mem_wr <= live & mem_wr;
-    d4_way_valid <= live & (claim | ((is_remove | is_clear) & hit));
+    d4_way_valid <= live & (claim | ((is_remove | is_clear) & hit) |
+        ((is_confirm | is_stash_free) & hit & st_stash));
     d4_way <= is_flush ? flush_way : way_select;
     d4_entry <= new_entry;
     d4_plru <= plru_next;

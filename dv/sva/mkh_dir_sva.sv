@@ -32,6 +32,7 @@ module mkh_dir_sva #(
     m_djob_valid,
     m_djob_mode,
     m_djob_list,
+    m_djob_excl_valid,
     m_mrd_valid,
     res_valid,
     res_kind,
@@ -54,7 +55,19 @@ module mkh_dir_sva #(
     victim_taken,
     victim_busy,
     way_write,
-    have_way
+    have_way,
+    d3_kind,
+    d3_opcode,
+    d3_agent,
+    live,
+    hit,
+    hit_state,
+    hit_shr,
+    new_entry,
+    d3_code_row,
+    ahead_written,
+    d4_entry,
+    ways_busy
 );
   `include "mkh_defs.vh"
 
@@ -82,6 +95,7 @@ module mkh_dir_sva #(
   input wire [NUM_VIC-1:0] vic_free;
   input wire m_djob_valid;
   input wire m_djob_mode;
+  input wire m_djob_excl_valid;
   input wire [SHR_W-1:0] m_djob_list;
   input wire m_mrd_valid;
   input wire res_valid;
@@ -106,6 +120,18 @@ module mkh_dir_sva #(
   input wire victim_busy;
   input wire way_write;
   input wire have_way;
+  input wire [DOP_W-1:0] d3_kind;
+  input wire [REQ_OP_W-1:0] d3_opcode;
+  input wire [AGENT_W-1:0] d3_agent;
+  input wire live;  // the op in D3 is not bounced
+  input wire hit;  // D3 entry after the patch from D4
+  input wire [STATE_W-1:0] hit_state;
+  input wire [SHR_W-1:0] hit_shr;
+  input wire [ENTRY_W-1:0] new_entry;
+  input wire [NUM_WAYS*CODE_W-1:0] d3_code_row;
+  input wire [NUM_WAYS-1:0] ahead_written;  // ways the op in D4 writes on this set
+  input wire [ENTRY_W-1:0] d4_entry;
+  input wire [NUM_WAYS-1:0] ways_busy;
 
   // ELABORATION CHECKS OF THE ENTRY WIDTHS
   generate
@@ -147,8 +173,29 @@ module mkh_dir_sva #(
   wire evict_fire = (top_fire && s_top_kind == DOP_EVICT) || (aop_fire && s_aop_kind == DOP_EVICT);
   wire eop_fire = s_eop_valid && s_eop_ready;
   wire result_fire = (top_fire && (s_top_kind == DOP_LOOKUP || s_top_kind == DOP_REMOVE ||
-      s_top_kind == DOP_CLEAR)) || (aop_fire && (s_aop_kind == DOP_LOOKUP ||
+      s_top_kind == DOP_CLEAR || s_top_kind == DOP_STASH_CONFIRM ||
+      s_top_kind == DOP_STASH_FREE)) || (aop_fire && (s_aop_kind == DOP_LOOKUP ||
       s_aop_kind == DOP_REMOVE || s_aop_kind == DOP_CLEAR)) || eop_fire;
+  wire stash_pass_fire = (top_fire && (s_top_kind == DOP_STASH_CONFIRM ||
+      s_top_kind == DOP_STASH_FREE)) || (aop_fire && (s_aop_kind == DOP_STASH_CONFIRM ||
+      s_aop_kind == DOP_STASH_FREE));
+
+  // D3 VIEW OF STASH OPS
+  wire d3_confirm = d3_valid && d3_kind == DOP_STASH_CONFIRM;
+  wire d3_stash_free = d3_valid && d3_kind == DOP_STASH_FREE;
+  wire d3_stash_lookup = d3_valid && d3_kind == DOP_LOOKUP && d3_opcode == REQ_WRITE_STASH;
+  wire d3_offered = hit && hit_state == DIR_STASH;
+  wire [STATE_W-1:0] new_state = new_entry[ENT_STATE_LSB+:STATE_W];
+  wire [SHR_W-1:0] new_shr = new_entry[ENT_SHR_LSB+:SHR_W];
+  wire [SLOT_W-1:0] agent_slot = {1'b1, d3_agent[PTR_W-1:0]};
+  wire [NUM_WAYS-1:0] ways_offered;
+  genvar way;
+  generate
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin : gen_offered
+      assign ways_offered[way] = (ahead_written[way] ? d4_entry[ENT_STATE_LSB+:STATE_W] :
+          d3_code_row[way*CODE_W+ENT_STATE_LSB+:STATE_W]) == DIR_STASH;
+    end
+  endgenerate
 
   // SOURCE HANDSHAKES
   a_top_hold :
@@ -251,6 +298,66 @@ module mkh_dir_sva #(
       vc_sel
   ));
 
+  // STASH OFFERS
+  // The stash tracker holds its line from the lookup to its confirm or free pass, so no
+  // other op of the line reaches an offered entry, and its way stays busy throughout.
+  a_stash_pass_source :
+  assert property (@(posedge clk) disable iff (rst) stash_pass_fire |-> top_fire);
+
+  a_stash_pass_on_offer :
+  assert property (@(posedge clk) disable iff (rst) d3_confirm || d3_stash_free |-> d3_offered);
+
+  a_stash_confirm_target :
+  assert property (@(posedge clk) disable iff (rst) d3_confirm && d3_offered |->
+      hit_shr[SLOT_W-1:0] == agent_slot);
+
+  a_stash_confirm_owner :
+  assert property (@(posedge clk) disable iff (rst) d3_confirm && d3_offered |-> way_write &&
+      new_state == DIR_OWN && new_shr == hit_shr);
+
+  a_stash_free_invalid :
+  assert property (@(posedge clk) disable iff (rst) d3_stash_free && d3_offered |-> way_write &&
+      new_state == DIR_INV && new_entry == {ENTRY_W{1'b0}});
+
+  a_stash_pass_quiet :
+  assert property (@(posedge clk) disable iff (rst) d3_confirm || d3_stash_free |-> live &&
+      !m_djob_valid && !m_mrd_valid ##1 res_valid && !res_bounce && !res_snoop && !res_mem_rd &&
+      !res_mem_wr && !vc_valid);
+
+  a_stash_pass_found :
+  assert property (@(posedge clk) disable iff (rst) d3_confirm || d3_stash_free |=>
+      res_way_valid == $past(
+      d3_offered
+  ));
+
+  a_stash_offer_written :
+  assert property (@(posedge clk) disable iff (rst) d3_stash_lookup && live && !(hit &&
+      hit_state == DIR_HOME) |-> way_write && new_state == DIR_STASH &&
+      new_shr == {{(SHR_W - SLOT_W) {1'b0}}, agent_slot});
+
+  a_stash_no_memory :
+  assert property (@(posedge clk) disable iff (rst) d3_stash_lookup |-> !m_mrd_valid ##1
+      !res_mem_rd && !res_mem_wr);
+
+  a_stash_no_exclusion :
+  assert property (@(posedge clk) disable iff (rst) d3_stash_lookup && m_djob_valid |->
+      !m_djob_excl_valid);
+
+  a_offer_not_looked_up :
+  assert property (@(posedge clk) disable iff (rst) d3_valid && (d3_kind == DOP_LOOKUP ||
+      d3_kind == DOP_REMOVE || d3_kind == DOP_CLEAR || d3_kind == DOP_REPLACE) |-> !d3_offered);
+
+  a_offer_evict_quiet :
+  assert property (@(posedge clk) disable iff (rst) d3_valid && d3_kind == DOP_EVICT &&
+      d3_offered |-> !way_write);
+
+  a_offer_busy :
+  assert property (@(posedge clk) disable iff (rst) d3_valid && d3_kind != DOP_INIT |->
+      (ways_offered & ~ways_busy) == {NUM_WAYS{1'b0}});
+
+  a_victim_not_offered :
+  assert property (@(posedge clk) disable iff (rst) vc_valid |-> vc_state != DIR_STASH);
+
   // ECC
   a_ecc_syndrome :
   assert property (@(posedge clk) disable iff (rst) ecc_valid |-> ecc_syndrome != {ECC_W{1'b0}});
@@ -266,52 +373,65 @@ bind mkh_dir mkh_dir_sva #(
     .NUM_WAYS(NUM_WAYS),
     .MAX_RD  (MAX_RD)
 ) u_mkh_dir_sva (
-    .clk          (clk),
-    .rst          (rst),
-    .init_done    (init_done),
-    .s_top_valid  (s_top_valid),
-    .s_top_ready  (s_top_ready),
-    .s_top_kind   (s_top_kind),
-    .s_top_trk    (s_top_trk),
-    .s_top_opcode (s_top_opcode),
-    .s_top_line   (s_top_line),
-    .s_top_agent  (s_top_agent),
-    .s_top_txn    (s_top_txn),
-    .s_aop_valid  (s_aop_valid),
-    .s_aop_ready  (s_aop_ready),
-    .s_aop_kind   (s_aop_kind),
-    .s_aop_trk    (s_aop_trk),
-    .s_aop_opcode (s_aop_opcode),
-    .s_aop_line   (s_aop_line),
-    .s_aop_agent  (s_aop_agent),
-    .s_aop_txn    (s_aop_txn),
-    .s_eop_valid  (s_eop_valid),
-    .s_eop_ready  (s_eop_ready),
-    .vic_free     (vic_free),
-    .m_djob_valid (m_djob_valid),
-    .m_djob_mode  (m_djob_mode),
-    .m_djob_list  (m_djob_list),
-    .m_mrd_valid  (m_mrd_valid),
-    .res_valid    (res_valid),
-    .res_kind     (res_kind),
-    .res_bounce   (res_bounce),
-    .res_snoop    (res_snoop),
-    .res_mem_rd   (res_mem_rd),
-    .res_mem_wr   (res_mem_wr),
-    .res_way_valid(res_way_valid),
-    .vc_valid     (vc_valid),
-    .vc_sel       (vc_sel),
-    .vc_state     (vc_state),
-    .m_ecomp_valid(m_ecomp_valid),
-    .ecc_valid    (ecc_valid),
-    .ecc_syndrome (ecc_syndrome),
-    .ram_wr_en    (ram_wr_en),
-    .d2_read      (d2_read_reg),
-    .hit_vec      (u_match.hit_vec),
-    .d3_valid     (d3_valid),
-    .d4_valid     (d4_valid),
-    .victim_taken (u_resolve.live & u_resolve.need_victim),
-    .victim_busy  (u_resolve.busy[u_resolve.way_select]),
-    .way_write    (u_resolve.way_write),
-    .have_way     (u_resolve.have_way | u_resolve.flush_go)
+    .clk              (clk),
+    .rst              (rst),
+    .init_done        (init_done),
+    .s_top_valid      (s_top_valid),
+    .s_top_ready      (s_top_ready),
+    .s_top_kind       (s_top_kind),
+    .s_top_trk        (s_top_trk),
+    .s_top_opcode     (s_top_opcode),
+    .s_top_line       (s_top_line),
+    .s_top_agent      (s_top_agent),
+    .s_top_txn        (s_top_txn),
+    .s_aop_valid      (s_aop_valid),
+    .s_aop_ready      (s_aop_ready),
+    .s_aop_kind       (s_aop_kind),
+    .s_aop_trk        (s_aop_trk),
+    .s_aop_opcode     (s_aop_opcode),
+    .s_aop_line       (s_aop_line),
+    .s_aop_agent      (s_aop_agent),
+    .s_aop_txn        (s_aop_txn),
+    .s_eop_valid      (s_eop_valid),
+    .s_eop_ready      (s_eop_ready),
+    .vic_free         (vic_free),
+    .m_djob_valid     (m_djob_valid),
+    .m_djob_mode      (m_djob_mode),
+    .m_djob_list      (m_djob_list),
+    .m_djob_excl_valid(m_djob_excl_valid),
+    .m_mrd_valid      (m_mrd_valid),
+    .res_valid        (res_valid),
+    .res_kind         (res_kind),
+    .res_bounce       (res_bounce),
+    .res_snoop        (res_snoop),
+    .res_mem_rd       (res_mem_rd),
+    .res_mem_wr       (res_mem_wr),
+    .res_way_valid    (res_way_valid),
+    .vc_valid         (vc_valid),
+    .vc_sel           (vc_sel),
+    .vc_state         (vc_state),
+    .m_ecomp_valid    (m_ecomp_valid),
+    .ecc_valid        (ecc_valid),
+    .ecc_syndrome     (ecc_syndrome),
+    .ram_wr_en        (ram_wr_en),
+    .d2_read          (d2_read_reg),
+    .hit_vec          (u_match.hit_vec),
+    .d3_valid         (d3_valid),
+    .d4_valid         (d4_valid),
+    .victim_taken     (u_resolve.live & u_resolve.need_victim),
+    .victim_busy      (u_resolve.busy[u_resolve.way_select]),
+    .way_write        (u_resolve.way_write),
+    .have_way         (u_resolve.have_way | u_resolve.flush_go),
+    .d3_kind          (d3_kind),
+    .d3_opcode        (d3_opcode),
+    .d3_agent         (d3_agent),
+    .live             (u_resolve.live),
+    .hit              (u_resolve.hit),
+    .hit_state        (u_resolve.hit_state),
+    .hit_shr          (u_resolve.hit_shr),
+    .new_entry        (u_resolve.new_entry),
+    .d3_code_row      (u_resolve.d3_code_row),
+    .ahead_written    (u_resolve.ahead_written),
+    .d4_entry         (u_resolve.d4_entry),
+    .ways_busy        (u_resolve.busy)
 );

@@ -144,6 +144,15 @@ module mkh_sharer_enc_sva #(
   a_targets_exclude_agent :
   assert property (@(posedge clk) disable iff (rst || !active) agent_valid |-> tgt_match == {NUM_PTRS{1'b0}});
 
+  // An offered entry lists nobody, so a remove leaves it and it has no snoop targets.
+  a_offer_remove :
+  assert property (@(posedge clk) disable iff (rst || !active) op_remove && state_in == DIR_STASH |->
+      state_out == DIR_STASH && shr_out == shr_in);
+
+  a_offer_no_targets :
+  assert property (@(posedge clk) disable iff (rst || !active) state_in == DIR_STASH |->
+      !member && tgt_list == {SHR_W{1'b0}} && !tgt_bcast);
+
   a_bcast_counted :
   assert property (@(posedge clk) disable iff (rst || !active) tgt_bcast == (state_in == DIR_CNT));
 

@@ -209,6 +209,8 @@ module tb_dir;
     int id;
     bit res;
     logic [DOP_W-1:0] kind;
+    logic [REQ_OP_W-1:0] opcode;
+    logic [LINE_W-1:0] line;
     logic [TRK_W-1:0] trk;
     bit bounce;
     logic [BNC_W-1:0] why;
@@ -252,6 +254,8 @@ module tb_dir;
   int reads = 0;
   int ecc_events = 0;
   int counted_seen = 0;
+  int stash_seen[3] = '{0, 0, 0};  // offers, confirms, frees
+  int stash_evicts = 0;  // Evicts that found an offered entry
 
   // MODEL STATE, one entry per set and way
   logic [STATE_W-1:0] m_state[NUM_SLOTS];
@@ -285,6 +289,18 @@ module tb_dir;
   } lock_t;
   lock_t locks[$];
   logic [NUM_WAYS-1:0] lock_mask[NUM_SETS];
+
+  // An offered line's way is held from the lookup's result to the pass's result. Until
+  // the pass is seen, stimulus sends only Evicts and scrubs to the line, as the stash
+  // tracker's line lock would.
+  localparam longint OFFER_HOLD = -2;
+  localparam int OFFER_LOOKUP = 1;  // lookup sent
+  localparam int OFFER_OPEN = 2;  // entry offered, a pass may be sent
+  localparam int OFFER_PASS = 3;  // pass sent
+  int offer_state[logic [LINE_W-1:0]];
+  logic [AGENT_W-1:0] offer_target[logic [LINE_W-1:0]];
+  int stash_rate = 6;
+  int atomic_rate = 3;
   assign bw_mask = lock_mask[bw_set];
 
   int lock_min = 4;
@@ -507,7 +523,8 @@ module tb_dir;
     bit need_victim;
     bit set_held;
     bit change;
-    bit is_rs, is_ru, is_up, is_wb, is_ro, is_wp;
+    bit is_rs, is_ru, is_up, is_wb, is_ro, is_wp, is_ws, is_at;
+    bit is_pass;
     bit member;
     logic [STATE_W-1:0] state;
     logic [SHR_W-1:0] shr;
@@ -521,6 +538,8 @@ module tb_dir;
     e.valid = 1'b1;
     e.id = op.id;
     e.kind = op.kind;
+    e.opcode = op.opcode;
+    e.line = op.line;
     e.trk = op.trk;
     e.d4_cycle = f.accepted + 4;
     job = 1'b0;
@@ -592,10 +611,18 @@ module tb_dir;
     is_wb = op.opcode == REQ_WRITE_BACK;
     is_ro = op.opcode == REQ_READ_ONCE;
     is_wp = op.opcode == REQ_WRITE_PARTIAL;
+    is_ws = op.opcode == REQ_WRITE_STASH;
+    is_at = op.opcode == REQ_ATOMIC_ALU || op.opcode == REQ_ATOMIC_CAS;
+    is_pass = op.kind == DOP_STASH_CONFIRM || op.kind == DOP_STASH_FREE;
     member = listed(state, shr, op.agent);
     targets = model_targets(state, shr, op.agent);
 
-    need_alloc = op.kind == DOP_LOOKUP && hit_way < 0 && (is_rs || is_ru || is_up);
+    need_alloc = op.kind == DOP_LOOKUP && hit_way < 0 && (is_rs || is_ru || is_up || is_ws || is_at);
+    if (state == DIR_STASH) begin
+      if (op.kind == DOP_LOOKUP || op.kind == DOP_REMOVE || op.kind == DOP_CLEAR)
+        fail($sformatf("bench sent op %0d of kind %0d to an offered line", op.id, op.kind));
+      if (op.kind == DOP_EVICT) stash_evicts++;
+    end
     need_victim = need_alloc && free_way < 0;
     way = (hit_way >= 0) ? hit_way : (free_way >= 0) ? free_way : plru_pick(m_plru[set], ~busy);
 
@@ -628,7 +655,41 @@ module tb_dir;
     e.reply   = RPL_NONE;
     e.grant   = LST_I;
     if (op.kind == DOP_LOOKUP && !e.bounce) begin
-      if (is_rs) begin
+      if (state == DIR_HOME && (is_rs || is_ru || is_up)) begin
+        // recall from the home buffer, the requester becomes owner
+        new_state = DIR_OWN;
+        new_shr = '0;
+        new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
+        e.reply = RPL_RECALL;
+        e.grant = is_rs ? LST_E : LST_M;
+      end else if (state == DIR_HOME && (is_ro || is_wp || is_ws)) begin
+        e.reply = RPL_RECALL;
+      end else if (state == DIR_HOME && is_at) begin
+        e.reply = RPL_AMO_HIT;
+      end else if (is_at) begin
+        new_state = DIR_HOME;
+        new_shr = '0;
+        e.reply = RPL_AMO_FILL;
+        job = (state == DIR_CNT) || targets != '0;
+        job_bcast = state == DIR_CNT;
+        job_list = targets;
+        if (state == DIR_OWN) begin
+          job_op = SNP_INV_DATA;
+          mrd = !job;
+        end else mrd = 1'b1;
+      end else if (is_ws) begin
+        // every holder is snooped, the target too, and the target is written as the
+        // owner to be; no memory access
+        targets = model_targets(state, shr, AGENT_W'(NUM_CA));
+        new_state = DIR_STASH;
+        new_shr = '0;
+        new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
+        e.reply = RPL_COMP;
+        job = (state == DIR_CNT) || targets != '0;
+        job_bcast = state == DIR_CNT;
+        job_list = targets;
+        if (state == DIR_OWN) job_op = SNP_INV_DATA;
+      end else if (is_rs) begin
         if (state == DIR_INV) begin
           new_state = DIR_OWN;
           new_shr = '0;
@@ -723,15 +784,25 @@ module tb_dir;
         new_state = DIR_INV;
         new_shr   = '0;
       end
+    end else if (is_pass && hit_way >= 0 && state == DIR_STASH) begin
+      if (op.kind == DOP_STASH_CONFIRM) begin
+        new_state = DIR_OWN;
+        new_shr = '0;
+        new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
+      end else begin
+        new_state = DIR_INV;
+        new_shr   = '0;
+      end
     end
     if (job_bcast) job_list = '0;
 
     // results
-    e.res = op.kind == DOP_LOOKUP || op.kind == DOP_REMOVE || op.kind == DOP_CLEAR;
+    e.res = op.kind == DOP_LOOKUP || op.kind == DOP_REMOVE || op.kind == DOP_CLEAR || is_pass;
     e.snoop = job;
     e.mem_rd = mrd;
     e.claim = op.kind == DOP_LOOKUP && !e.bounce && (hit_way >= 0 || need_alloc);
-    e.way_valid = e.claim || ((op.kind == DOP_REMOVE || op.kind == DOP_CLEAR) && hit_way >= 0);
+    e.way_valid = e.claim || ((op.kind == DOP_REMOVE || op.kind == DOP_CLEAR) && hit_way >= 0) ||
+        (is_pass && hit_way >= 0 && state == DIR_STASH);
     e.way = WAY_W'(way);
     e.ecomp = op.kind == DOP_EVICT;
     e.ecomp_tgt = op.agent;
@@ -779,6 +850,10 @@ module tb_dir;
   endtask
 
   // MONITOR AND TRACKER SIDE
+  logic [SNP_OP_W-1:0] seen_job_op[int];
+  bit seen_job_bcast[int];
+  logic [SHR_W-1:0] seen_job_list[int];
+  bit seen_job_excl[int];
   flight_t d3_flight;
   bit d3_have;
   expect_t e_now;
@@ -863,6 +938,12 @@ module tb_dir;
                           input bit job_bcast, input logic [SHR_W-1:0] job_list, input bit job_excl,
                           input bit mrd);
     checked++;
+    if (m_djob_valid === 1'b1) begin
+      seen_job_op[op.id] = m_djob_opcode;
+      seen_job_bcast[op.id] = m_djob_mode == SJOB_BCAST;
+      seen_job_list[op.id] = m_djob_list;
+      seen_job_excl[op.id] = m_djob_excl_valid;
+    end
     if (m_djob_valid !== job)
       fail($sformatf("op %0d: m_djob_valid %b, model %b", op.id, m_djob_valid, job));
     else if (job) begin
@@ -936,6 +1017,9 @@ module tb_dir;
         fail($sformatf(
              "op %0d: way %b/%0d, model %b/%0d", e.id, res_way_valid, res_way, e.way_valid, e.way));
       if (e.bounce) bounces[e.why]++;
+      if (e.kind == DOP_LOOKUP && e.opcode == REQ_WRITE_STASH && !e.bounce) stash_seen[0]++;
+      if (e.kind == DOP_STASH_CONFIRM && e.way_valid) stash_seen[1]++;
+      if (e.kind == DOP_STASH_FREE && e.way_valid) stash_seen[2]++;
     end
     if (vc_valid !== e.vc) fail($sformatf("op %0d: vc_valid %b, model %b", e.id, vc_valid, e.vc));
     else if (e.vc) begin
@@ -995,7 +1079,8 @@ module tb_dir;
   endtask
 
   task automatic drop_locks(input logic [SET_W-1:0] set);
-    for (int i = locks.size() - 1; i >= 0; i--) if (locks[i].set == set) locks.delete(i);
+    for (int i = locks.size() - 1; i >= 0; i--)
+      if (locks[i].set == set && locks[i].release_at != OFFER_HOLD) locks.delete(i);
     refresh_req.push_back(set);
   endtask
 
@@ -1012,9 +1097,29 @@ module tb_dir;
 
   task automatic apply_tracker_side(input expect_t e);
     int v;
+    bit offered;
+    offered = e.res && e.kind == DOP_LOOKUP && e.opcode == REQ_WRITE_STASH && !e.bounce &&
+        e.reply == RPL_COMP;
     if (e.res && e.kind == DOP_LOOKUP && e.way_valid) begin
-      locks.push_back('{e.set, e.way, cycle + longint'(lock_min) + longint'(rnd(lock_span))});
+      locks.push_back('{e.set, e.way,
+                      offered ? OFFER_HOLD : cycle + longint'(lock_min) + longint'(rnd(lock_span))
+                      });
       refresh_mask(e.set);
+    end
+    if (e.res && e.kind == DOP_LOOKUP && e.opcode == REQ_WRITE_STASH && offer_state.exists(
+            e.line
+        )) begin
+      if (offered) offer_state[e.line] = OFFER_OPEN;
+      else offer_state.delete(e.line);
+    end
+    if (e.res && (e.kind == DOP_STASH_CONFIRM || e.kind == DOP_STASH_FREE)) begin
+      if (e.way_valid) begin
+        for (int i = locks.size() - 1; i >= 0; i--)
+        if (locks[i].set == e.set && locks[i].way == e.way && locks[i].release_at == OFFER_HOLD)
+          locks.delete(i);
+        refresh_mask(e.set);
+      end
+      offer_state.delete(e.line);
     end
     if (e.vc) begin
       v = e.vc_sel[0] ? 0 : 1;
@@ -1503,9 +1608,349 @@ module tb_dir;
     if (ecc_events == 0) fail("no ECC event seen");
   endtask
 
+  // STASH TESTS
+  task automatic stash(input logic [LINE_W-1:0] line, input int target, input int gap,
+                       output int id);
+    issue(make_op(1'b1, DOP_LOOKUP, REQ_WRITE_STASH, line, target, rnd(NUM_TRK - 2)), gap, id);
+  endtask
+
+  task automatic stash_pass(input logic [DOP_W-1:0] kind, input logic [LINE_W-1:0] line,
+                            input int target, input int gap, output int id);
+    issue(make_op(1'b1, kind, REQ_WRITE_STASH, line, target, rnd(NUM_TRK - 2)), gap, id);
+  endtask
+
+  // result of a stash lookup that was not bounced
+  task automatic expect_stash(input int id, input logic [RPL_W-1:0] reply, input bit snoop,
+                              input string what);
+    expect_t e;
+    if (!outcome.exists(id)) begin
+      fail($sformatf("%s: stash %0d never finished", what, id));
+      return;
+    end
+    e = outcome[id];
+    if (e.bounce || e.reply !== reply || e.grant !== LST_I || e.snoop !== snoop || e.mem_rd ||
+        e.mem_wr || !e.way_valid)
+      fail($sformatf(
+           "%s: stash %0d bounce %b reply %0d grant %0d snoop %b rd %b wr %b way %b",
+           what,
+           id,
+           e.bounce,
+           e.reply,
+           e.grant,
+           e.snoop,
+           e.mem_rd,
+           e.mem_wr,
+           e.way_valid
+           ));
+  endtask
+
+  // snoop job of a stash lookup: the opcode, broadcast or list, and who is in the list
+  task automatic expect_stash_job(input int id, input logic [SNP_OP_W-1:0] job_op, input bit bcast,
+                                  input int with_agent, input int without_agent, input string what);
+    bit has;
+    if (!seen_job_op.exists(id)) begin
+      fail($sformatf("%s: stash %0d sent no snoop job", what, id));
+      return;
+    end
+    if (seen_job_op[id] !== job_op || seen_job_bcast[id] !== bcast || seen_job_excl[id])
+      fail($sformatf(
+           "%s: stash %0d job op %0d bcast %b excl %b",
+           what,
+           id,
+           seen_job_op[id],
+           seen_job_bcast[id],
+           seen_job_excl[id]
+           ));
+    if (!bcast) begin
+      for (int a = 0; a < 2; a++) begin
+        has = 1'b0;
+        for (int k = 0; k < NUM_PTRS; k++)
+        if (slot_used(
+                seen_job_list[id], k
+            ) && int'(slot_ptr(
+                seen_job_list[id], k
+            )) == (a == 0 ? with_agent : without_agent))
+          has = 1'b1;
+        if (a == 0 && with_agent >= 0 && !has)
+          fail($sformatf("%s: stash %0d job leaves out agent %0d", what, id, with_agent));
+        if (a == 1 && without_agent >= 0 && has)
+          fail($sformatf("%s: stash %0d job names agent %0d", what, id, without_agent));
+      end
+    end
+  endtask
+
+  // an entry of the line in the given state with the agent in slot 0
+  task automatic expect_slot0(input logic [LINE_W-1:0] line, input logic [STATE_W-1:0] state,
+                              input int agent, input string what);
+    logic [SET_W-1:0] set;
+    int idx;
+    expect_entry(line, state, 0, what);
+    set = line[LINE_SET_LSB+:SET_W];
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      idx = slot_index(set, w);
+      if (m_state[idx] == state && m_tag[idx] == line[LINE_TAG_LSB+:TAG_W] &&
+          m_shr[idx] !== {{(SHR_W - SLOT_W) {1'b0}}, 1'b1, PTR_W'(agent)})
+        fail($sformatf(
+             "%s: line %h sharers %h, wanted agent %0d alone", what, line, m_shr[idx], agent));
+    end
+  endtask
+
+  task automatic expect_pass(input int id, input bit found, input string what);
+    expect_t e;
+    if (!outcome.exists(id)) fail($sformatf("%s: pass %0d never finished", what, id));
+    else begin
+      e = outcome[id];
+      if (!e.res || e.bounce || e.reply !== RPL_NONE || e.snoop || e.mem_rd || e.mem_wr ||
+          e.vc || e.way_valid !== found)
+        fail($sformatf(
+             "%s: pass %0d res %b bounce %b way %b", what, id, e.res, e.bounce, e.way_valid));
+    end
+  endtask
+
+  // a stash lookup on every kind of entry, closed by a confirm or a free
+  task automatic test_stash();
+    int id;
+    int sid;
+    int pid;
+    int target;
+    int other;
+    int third;
+    bit confirm;
+    logic [DOP_W-1:0] pass_kind;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] old_line;
+    target = 1;
+    other = 2;
+    third = 3;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int round = 0; round < 16; round++) begin
+      set = set + 1'b1;
+      line = make_line(1100 + round, set);
+      confirm = round < 8;
+      pass_kind = confirm ? DOP_STASH_CONFIRM : DOP_STASH_FREE;
+      case (round % 8)
+        0: ;  // no entry
+        1: begin  // pointer mode without the target
+          lookup(REQ_READ_SHARED, line, other, 0, id);
+          lookup(REQ_READ_SHARED, line, third, 0, id);
+        end
+        2: begin  // pointer mode with the target
+          lookup(REQ_READ_SHARED, line, target, 0, id);
+          lookup(REQ_READ_SHARED, line, other, 0, id);
+        end
+        3: begin  // counted, the target among the readers
+          for (int a = 0; a <= NUM_PTRS; a++) lookup(REQ_READ_SHARED, line, a + 1, 0, id);
+        end
+        4: lookup(REQ_READ_SHARED, line, other, 0, id);  // owner granted E on a miss
+        5: lookup(REQ_READ_UNIQUE, line, other, 0, id);  // owner that may hold it dirty
+        6: lookup(REQ_READ_UNIQUE, line, target, 0, id);  // the target owns it
+        default: lookup(REQ_ATOMIC_ALU, line, NUM_CA, 0, id);  // home owned
+      endcase
+      drain();
+      case (round % 8)
+        1: expect_entry(line, NUM_PTRS >= 2 ? DIR_PTR : DIR_CNT, 2, "stash setup");
+        2: expect_entry(line, NUM_PTRS >= 2 ? DIR_PTR : DIR_CNT, 2, "stash setup");
+        3: expect_entry(line, DIR_CNT, NUM_PTRS + 1, "stash setup");
+        4, 5: expect_slot0(line, DIR_OWN, other, "stash setup");
+        6: expect_slot0(line, DIR_OWN, target, "stash setup");
+        7: expect_entry(line, DIR_HOME, 0, "stash setup");
+        default: expect_entry(line, DIR_INV, 0, "stash setup");
+      endcase
+      stash(line, target, 0, sid);
+      drain();
+      case (round % 8)
+        0: expect_stash(sid, RPL_COMP, 1'b0, "stash on no entry");
+        1: begin
+          expect_stash(sid, RPL_COMP, 1'b1, "stash on pointers");
+          expect_stash_job(sid, SNP_INV, NUM_PTRS < 2, other, target, "stash on pointers");
+          expect_stash_job(sid, SNP_INV, NUM_PTRS < 2, third, -1, "stash on pointers");
+        end
+        2: begin
+          expect_stash(sid, RPL_COMP, 1'b1, "stash on pointers with target");
+          expect_stash_job(sid, SNP_INV, NUM_PTRS < 2, target, -1, "stash on pointers with target");
+          expect_stash_job(sid, SNP_INV, NUM_PTRS < 2, other, -1, "stash on pointers with target");
+        end
+        3: begin
+          expect_stash(sid, RPL_COMP, 1'b1, "stash on counted");
+          expect_stash_job(sid, SNP_INV, 1'b1, -1, -1, "stash on counted");
+        end
+        4, 5: begin
+          expect_stash(sid, RPL_COMP, 1'b1, "stash on owner");
+          expect_stash_job(sid, SNP_INV_DATA, 1'b0, other, target, "stash on owner");
+        end
+        6: begin
+          expect_stash(sid, RPL_COMP, 1'b1, "stash on target owner");
+          expect_stash_job(sid, SNP_INV_DATA, 1'b0, target, -1, "stash on target owner");
+        end
+        default: expect_stash(sid, RPL_RECALL, 1'b0, "stash on home owned");
+      endcase
+      if (round % 8 == 7) begin
+        expect_entry(line, DIR_HOME, 0, "home owned after stash");
+        continue;
+      end
+      expect_slot0(line, DIR_STASH, target, "offered");
+      stash_pass(pass_kind, line, target, 0, pid);
+      drain();
+      expect_pass(pid, 1'b1, "pass");
+      if (confirm) expect_slot0(line, DIR_OWN, target, "confirmed");
+      else expect_entry(line, DIR_INV, 0, "freed");
+    end
+
+    // a miss on a full set replaces a line
+    set = set + 1'b1;
+    fill_set(set, 1200, NUM_WAYS);
+    line = make_line(1200 + NUM_WAYS, set);
+    stash(line, target, 0, sid);
+    drain();
+    expect_stash(sid, RPL_COMP, 1'b0, "stash replacing");
+    if (!outcome[sid].vc) fail("replacing stash made no victim");
+    expect_slot0(line, DIR_STASH, target, "offered after replacement");
+    // every other way held too, so the next miss finds no way
+    for (int w = 0; w < NUM_WAYS; w++) if (w != int'(outcome[sid].way)) hold_way(set, w);
+    @(posedge clk);
+    sync();
+    stash(make_line(1200 + NUM_WAYS + 1, set), other, 0, id);
+    drain();
+    expect_outcome(id, 1'b1, BNC_SET_BUSY, RPL_NONE, "stash on a busy set");
+    drop_locks(set);
+    @(posedge clk);
+    stash_pass(DOP_STASH_FREE, line, target, 0, pid);
+    drain();
+    expect_pass(pid, 1'b1, "free after replacement");
+
+    // no victim tracker
+    set = set + 1'b1;
+    fill_set(set, 1240, NUM_WAYS);
+    set_victims('0, '0, '0, 0);
+    stash(make_line(1240 + NUM_WAYS, set), target, 0, id);
+    drain();
+    expect_outcome(id, 1'b1, BNC_NO_VICTIM, RPL_NONE, "stash with no victim tracker");
+    set_victims('0, '1, '0, 0);
+
+    // the line of a live victim
+    set = set + 1'b1;
+    vic_auto = 1'b0;
+    fill_set(set, 1280, NUM_WAYS);
+    old_line = make_line(1280 + plru_pick(m_plru[set], '1), set);
+    lookup(REQ_READ_SHARED, make_line(1280 + NUM_WAYS, set), other, 0, id);
+    stash(old_line, target, 0, sid);
+    drain();
+    if (!outcome[id].vc) fail("replacing miss made no victim");
+    expect_outcome(sid, 1'b1, BNC_VICTIM_MATCH, RPL_NONE, "stash on a victim's line");
+    set_victims('0, '1, '0, 0);
+    vic_auto = 1'b1;
+    stash(old_line, target, 0, sid);
+    drain();
+    expect_stash(sid, RPL_COMP, 1'b0, "stash after the victim");
+    stash_pass(DOP_STASH_CONFIRM, old_line, target, 0, pid);
+    drain();
+    expect_slot0(old_line, DIR_OWN, target, "confirmed after the victim");
+  endtask
+
+  // Evicts and passes right behind a stash lookup on one set, at each distance
+  task automatic test_stash_evict();
+    int id;
+    int sid;
+    int eid;
+    int pid;
+    int target;
+    int other;
+    int distance;
+    bit [7:0] distances;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] line;
+    target = 1;
+    other = 2;
+    distances = '0;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int gap = 0; gap < 6; gap++) begin
+      // the target's stale Evict after the lookup changes nothing
+      set  = set + 1'b1;
+      line = make_line(1400 + gap, set);
+      lookup(REQ_READ_SHARED, line, target, 0, id);
+      lookup(REQ_READ_SHARED, line, other, 0, id);
+      drain();
+      stash(line, target, 0, sid);
+      evict(line, target, gap, eid);
+      evict(line, other, 0, id);
+      drain();
+      expect_stash(sid, RPL_COMP, 1'b1, "stash before Evict");
+      expect_stash_job(sid, SNP_INV, NUM_PTRS < 2, target, -1, "stash before Evict");
+      if (!outcome[eid].ecomp) fail("Evict on an offer got no Comp");
+      distance = int'(outcome[eid].d4_cycle - outcome[sid].d4_cycle);
+      if (distance < 8) distances[distance] = 1'b1;
+      expect_slot0(line, DIR_STASH, target, "offer after Evict");
+      stash_pass(DOP_STASH_CONFIRM, line, target, 0, pid);
+      drain();
+      expect_slot0(line, DIR_OWN, target, "confirmed after Evict");
+
+      // an Evict just ahead of the lookup acts on the old entry
+      line = make_line(1410 + gap, set);
+      lookup(REQ_READ_SHARED, line, target, 0, id);
+      lookup(REQ_READ_SHARED, line, other, 0, id);
+      drain();
+      evict(line, target, 0, eid);
+      stash(line, target, gap, sid);
+      drain();
+      expect_stash(sid, RPL_COMP, 1'b1, "stash after Evict");
+      if (NUM_PTRS >= 2) expect_stash_job(sid, SNP_INV, 1'b0, other, target, "stash after Evict");
+      expect_slot0(line, DIR_STASH, target, "offer behind Evict");
+      stash_pass(DOP_STASH_FREE, line, target, 0, pid);
+      drain();
+      expect_entry(line, DIR_INV, 0, "freed behind Evict");
+
+      // a pass right behind its lookup sees the offer through the window
+      line = make_line(1420 + gap, set);
+      lookup(REQ_READ_UNIQUE, line, other, 0, id);
+      drain();
+      stash(line, target, 0, sid);
+      stash_pass(gap % 2 ? DOP_STASH_FREE : DOP_STASH_CONFIRM, line, target, gap, pid);
+      evict(line, other, 0, eid);
+      drain();
+      expect_pass(pid, 1'b1, "pass behind lookup");
+      if (gap % 2) expect_entry(line, DIR_INV, 0, "freed behind lookup");
+      else expect_slot0(line, DIR_OWN, target, "confirmed behind lookup");
+    end
+    for (int d = 1; d <= 4; d++)
+      if (!distances[d]) fail($sformatf("no Evict reached D3 %0d cycles after its lookup", d));
+    if (stash_evicts < 6) fail($sformatf("only %0d Evicts met an offer", stash_evicts));
+  endtask
+
+  function automatic bit line_in_use(input logic [LINE_W-1:0] line);
+    line_in_use = 1'b0;
+    foreach (top_q[i]) if (top_q[i].line == line) line_in_use = 1'b1;
+    foreach (aop_q[i]) if (aop_q[i].line == line) line_in_use = 1'b1;
+    foreach (flight[i]) if (flight[i].op.line == line) line_in_use = 1'b1;
+  endfunction
+
+  // a pass for every open offer, so that no way stays held
+  task automatic close_offers();
+    int id;
+    logic [LINE_W-1:0] open_lines[$];
+    foreach (offer_state[line]) if (offer_state[line] == OFFER_OPEN) open_lines.push_back(line);
+    foreach (open_lines[i]) begin
+      offer_state[open_lines[i]] = OFFER_PASS;
+      issue(make_op(
+            1'b1,
+            rnd(
+                2
+            ) ? DOP_STASH_CONFIRM : DOP_STASH_FREE,
+            REQ_WRITE_STASH,
+            open_lines[i],
+            offer_target[open_lines[i]],
+            rnd(
+                NUM_TRK - 2)
+            ), -1, id);
+    end
+    drain();
+    if (offer_state.size() != 0) fail($sformatf("%0d offers left open", offer_state.size()));
+  endtask
+
   task automatic random_op(input bit top);
     int id;
     int pick;
+    int new_pick;
     int agent;
     logic [LINE_W-1:0] line;
     logic [REQ_OP_W-1:0] opcode;
@@ -1516,7 +1961,12 @@ module tb_dir;
     pick = rnd(100);
     kind = DOP_LOOKUP;
     if (read_heavy && pick < 70) pick = 0;
-    if (pick < 30) opcode = REQ_READ_SHARED;
+    new_pick = rnd(100);
+    if (new_pick < stash_rate) begin
+      opcode = REQ_WRITE_STASH;
+    end else if (new_pick < stash_rate + atomic_rate) begin
+      opcode = rnd(2) ? REQ_ATOMIC_ALU : REQ_ATOMIC_CAS;
+    end else if (pick < 30) opcode = REQ_READ_SHARED;
     else if (pick < 42) opcode = REQ_READ_UNIQUE;
     else if (pick < 50) opcode = REQ_UPGRADE;
     else if (pick < 58) opcode = REQ_WRITE_BACK;
@@ -1536,6 +1986,30 @@ module tb_dir;
       opcode = REQ_EVICT;
     end
     if (opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL) agent = NUM_CA + rnd(NUM_IO);
+    if (opcode == REQ_ATOMIC_ALU || opcode == REQ_ATOMIC_CAS)
+      agent = rnd(2) ? NUM_CA + rnd(NUM_IO) : rnd(num_agents);
+    if (opcode == REQ_WRITE_STASH) agent = rnd((num_agents < NUM_CA) ? num_agents : NUM_CA);
+    // the stash tracker's line lock
+    if (offer_state.exists(line)) begin
+      if (offer_state[line] == OFFER_OPEN && rnd(3) == 0) begin
+        kind = rnd(2) ? DOP_STASH_CONFIRM : DOP_STASH_FREE;
+        opcode = REQ_WRITE_STASH;
+        agent = offer_target[line];
+        top = 1'b1;
+        offer_state[line] = OFFER_PASS;
+      end else if (kind != DOP_SCRUB) begin
+        kind   = DOP_EVICT;
+        opcode = REQ_EVICT;
+        if (rnd(2) == 0) agent = offer_target[line];
+      end
+    end else if (opcode == REQ_WRITE_STASH) begin
+      // an op of the line still queued or in flight could reach the offer
+      if (line_in_use(line)) opcode = REQ_READ_SHARED;
+      else begin
+        offer_state[line]  = OFFER_LOOKUP;
+        offer_target[line] = AGENT_W'(agent);
+      end
+    end
     if (!top && (kind == DOP_REMOVE || kind == DOP_CLEAR)) top = 1'b1;
     issue(make_op(top, kind, opcode, line, agent, rnd(NUM_TRK - 2)), -1, id);
   endtask
@@ -1568,7 +2042,10 @@ module tb_dir;
         end
       end
       drain();
+      close_offers();
     end
+    if (stash_seen[0] == 0 || stash_seen[1] == 0 || stash_seen[2] == 0)
+      fail($sformatf("stash ops seen %0d/%0d/%0d", stash_seen[0], stash_seen[1], stash_seen[2]));
   endtask
 
   // RUN
@@ -1612,6 +2089,8 @@ module tb_dir;
       "dir_dr4_busy_way": test_dr4_busy_way();
       "dir_ecc": test_ecc();
       "dir_random": test_random();
+      "dir_stash": test_stash();
+      "dir_stash_evict": test_stash_evict();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -1619,9 +2098,9 @@ module tb_dir;
 
     if (checked < 20) fail($sformatf("only %0d checks made", checked));
     $display(
-        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries",
-        test_name, seed, next_id, checked, jobs, reads, victims, bounces[0], bounces[1],
-        bounces[2], ecc_events, counted_seen);
+        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, stash %0d/%0d/%0d, %0d Evicts on offers",
+        test_name, seed, next_id, checked, jobs, reads, victims, bounces[0], bounces[1], bounces[2],
+        ecc_events, counted_seen, stash_seen[0], stash_seen[1], stash_seen[2], stash_evicts);
     if (errors != 0) begin
       $display("TEST %s FAILED (%0d errors)", test_name, errors);
       $fatal(1, "%s: %0d errors", test_name, errors);
