@@ -16,6 +16,7 @@ module mkh_admit #(
     init_done,
     cfg_low_weight,
     cfg_high_reserve,
+    cfg_stash_en,
     hold,
     s_areq_valid,
     s_areq_ready,
@@ -27,6 +28,7 @@ module mkh_admit #(
     s_areq_granted,
     s_areq_amo_op,
     s_areq_amo_size,
+    s_areq_stash_tgt,
     probe_line,
     probe_hit,
     probe_tail,
@@ -43,6 +45,7 @@ module mkh_admit #(
     alloc_res,
     alloc_amo_op,
     alloc_amo_size,
+    alloc_stash_tgt,
     alloc_pred_valid,
     alloc_pred,
     m_aop_valid,
@@ -78,6 +81,7 @@ module mkh_admit #(
   // configuration
   input wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   input wire [TRK_W-1:0] cfg_high_reserve;
+  input wire cfg_stash_en;
 
   // flush: every request but an Evict is retried and no grant is sent
   input wire hold;
@@ -93,6 +97,7 @@ module mkh_admit #(
   input wire s_areq_granted;
   input wire [AMO_OP_W-1:0] s_areq_amo_op;
   input wire [AMO_SIZE_W-1:0] s_areq_amo_size;
+  input wire [AGENT_W-1:0] s_areq_stash_tgt;
 
   // tracker CAM probe
   output wire [LINE_W-1:0] probe_line;
@@ -116,6 +121,7 @@ module mkh_admit #(
   output wire alloc_res;
   output wire [AMO_OP_W-1:0] alloc_amo_op;
   output wire [AMO_SIZE_W-1:0] alloc_amo_size;
+  output wire [AGENT_W-1:0] alloc_stash_tgt;  // zero unless the request goes on as a WriteStash
   output wire alloc_pred_valid;
   output wire [TRK_W-1:0] alloc_pred;
 
@@ -180,9 +186,12 @@ module mkh_admit #(
                          (s_areq_opcode == REQ_WRITE_BACK) ||
                          op_evict;
   wire op_io_only = (s_areq_opcode == REQ_READ_ONCE) || (s_areq_opcode == REQ_WRITE_PARTIAL);
+  wire op_stash = s_areq_opcode == REQ_WRITE_STASH;
+  wire stash_tgt_caching = {1'b0, s_areq_stash_tgt} < CA_LIMIT;
 
   // ERROR CHECKS
-  // Source and opcode first, then the slice, then the atomic operation, size and alignment.
+  // Source and opcode first, then the WriteStash source and target, then the slice, then the
+  // atomic operation, size and alignment.
   wire op_cas = s_areq_opcode == REQ_ATOMIC_CAS;
   wire amo_size_ok = op_cas ? (s_areq_amo_size != 2'd3) :
       ((s_areq_amo_size == AMO_SIZE_32) || (s_areq_amo_size == AMO_SIZE_64));
@@ -191,10 +200,20 @@ module mkh_admit #(
   wire amo_aligned = (s_areq_amo_size == AMO_SIZE_32) ? (amo_low[1:0] == 2'b00) :
       (s_areq_amo_size == AMO_SIZE_64) ? (amo_low[2:0] == 3'b000) : (amo_low == 4'b0000);
   wire amo_ok = amo_op_ok && amo_size_ok && amo_aligned;
-  wire opcode_ok = src_known && (op_atomic || (src_caching ? op_caching_only : op_io_only));
+  wire opcode_ok = src_known && (op_atomic || op_stash ||
+      (src_caching ? op_caching_only : op_io_only));
+  wire stash_ok = !op_stash || (!src_caching && stash_tgt_caching);
   wire slice_ok = req_line[LINE_SLICE_LSB+:SLICE_W] == slice_id;
-  wire req_error = !opcode_ok || !slice_ok || (op_atomic && !amo_ok);
-  wire [AERR_W-1:0] error_code = !opcode_ok ? AERR_OPCODE : !slice_ok ? AERR_ADDR : AERR_ATOMIC;
+  wire req_error = !opcode_ok || !stash_ok || !slice_ok || (op_atomic && !amo_ok);
+  wire [AERR_W-1:0] error_code = !opcode_ok ? AERR_OPCODE : !stash_ok ? AERR_STASH :
+      !slice_ok ? AERR_ADDR : AERR_ATOMIC;
+
+  // STASH ENABLE
+  // With stashing off, a WriteStash goes on as a WritePartial from admission onwards.
+  wire stash_served = op_stash && cfg_stash_en;
+  wire [REQ_OP_W-1:0] served_opcode = (op_stash && !cfg_stash_en) ? REQ_WRITE_PARTIAL :
+      s_areq_opcode;
+  wire [AGENT_W-1:0] served_stash_tgt = stash_served ? s_areq_stash_tgt : {AGENT_W{1'b0}};
 
   // STATE
   reg aop_valid_reg;
@@ -300,7 +319,7 @@ module mkh_admit #(
   assign probe_line = req_line;
   assign alloc_valid = take_alloc;
   assign alloc_trk = new_trk;
-  assign alloc_opcode = s_areq_opcode;
+  assign alloc_opcode = served_opcode;
   assign alloc_src = s_areq_src;
   assign alloc_txn = s_areq_txn;
   assign alloc_addr = s_areq_addr;
@@ -308,6 +327,7 @@ module mkh_admit #(
   assign alloc_res = take_res;
   assign alloc_amo_op = s_areq_amo_op;
   assign alloc_amo_size = s_areq_amo_size;
+  assign alloc_stash_tgt = served_stash_tgt;
   assign alloc_pred_valid = take_alloc && probe_hit;
   assign alloc_pred = probe_tail;
 
@@ -326,9 +346,9 @@ module mkh_admit #(
     if (take_evict || take_lookup) begin
       aop_kind_reg   <= take_evict ? DOP_EVICT : DOP_LOOKUP;
       aop_trk_reg    <= take_evict ? {TRK_W{1'b0}} : new_trk;
-      aop_opcode_reg <= s_areq_opcode;
+      aop_opcode_reg <= served_opcode;
       aop_line_reg   <= req_line;
-      aop_agent_reg  <= s_areq_src;
+      aop_agent_reg  <= stash_served ? s_areq_stash_tgt : s_areq_src;
       aop_txn_reg    <= s_areq_txn;
     end
   end

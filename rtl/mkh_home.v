@@ -154,6 +154,7 @@ module mkh_home #(
   // INTERNAL NETS
   wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   wire [TRK_W-1:0] cfg_high_reserve;
+  wire cfg_stash_en;
   wire admit_hold;
   wire rop_valid;
   wire rop_ready;
@@ -178,6 +179,7 @@ module mkh_home #(
   wire areq_granted;
   wire [AMO_OP_W-1:0] areq_amo_op;
   wire [AMO_SIZE_W-1:0] areq_amo_size;
+  wire [AGENT_W-1:0] areq_stash_tgt;
   wire rspi_valid;
   wire [RSPI_OP_W-1:0] rspi_opcode;
   wire [AGENT_W-1:0] rspi_src;
@@ -185,6 +187,11 @@ module mkh_home #(
   wire [LST_W-1:0] rspi_state;
   wire rspi_fwd;
   wire rspi_evicting;
+  // The stash accept txn and the allocation's stash target wait for the trackers.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TXN_W-1:0] rspi_txn;
+  wire [AGENT_W-1:0] alloc_stash_tgt;
+  // verilator lint_on UNUSEDSIGNAL
   wire dati_valid;
   wire [DATI_OP_W-1:0] dati_opcode;
   wire [AGENT_W-1:0] dati_src;
@@ -445,6 +452,7 @@ module mkh_home #(
       .m_areq_granted(areq_granted),
       .m_areq_amo_op(areq_amo_op),
       .m_areq_amo_size(areq_amo_size),
+      .m_areq_stash_tgt(areq_stash_tgt),
       .m_rspi_valid(rspi_valid),
       .m_rspi_opcode(rspi_opcode),
       .m_rspi_src(rspi_src),
@@ -452,6 +460,7 @@ module mkh_home #(
       .m_rspi_state(rspi_state),
       .m_rspi_fwd(rspi_fwd),
       .m_rspi_evicting(rspi_evicting),
+      .m_rspi_txn(rspi_txn),
       .m_dati_valid(dati_valid),
       .m_dati_opcode(dati_opcode),
       .m_dati_src(dati_src),
@@ -516,6 +525,7 @@ module mkh_home #(
       .init_done(init_done),
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
+      .cfg_stash_en(cfg_stash_en),
       .hold(admit_hold),
       .s_areq_valid(areq_valid),
       .s_areq_ready(areq_ready),
@@ -527,6 +537,7 @@ module mkh_home #(
       .s_areq_granted(areq_granted),
       .s_areq_amo_op(areq_amo_op),
       .s_areq_amo_size(areq_amo_size),
+      .s_areq_stash_tgt(areq_stash_tgt),
       .probe_line(probe_line),
       .probe_hit(probe_hit),
       .probe_tail(probe_tail),
@@ -543,6 +554,7 @@ module mkh_home #(
       .alloc_res(alloc_res),
       .alloc_amo_op(alloc_amo_op),
       .alloc_amo_size(alloc_amo_size),
+      .alloc_stash_tgt(alloc_stash_tgt),
       .alloc_pred_valid(alloc_pred_valid),
       .alloc_pred(alloc_pred),
       .m_aop_valid(aop_valid),
@@ -1092,6 +1104,7 @@ module mkh_home #(
       .irq(irq),
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
+      .cfg_stash_en(cfg_stash_en),
       .admit_hold(admit_hold),
       .trk_free(trk_free),
       .vic_free(vic_free),

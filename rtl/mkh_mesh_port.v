@@ -41,6 +41,7 @@ module mkh_mesh_port #(
     m_areq_granted,
     m_areq_amo_op,
     m_areq_amo_size,
+    m_areq_stash_tgt,
     m_rspi_valid,
     m_rspi_opcode,
     m_rspi_src,
@@ -48,6 +49,7 @@ module mkh_mesh_port #(
     m_rspi_state,
     m_rspi_fwd,
     m_rspi_evicting,
+    m_rspi_txn,
     m_dati_valid,
     m_dati_opcode,
     m_dati_src,
@@ -144,6 +146,7 @@ module mkh_mesh_port #(
   output wire m_areq_granted;
   output wire [AMO_OP_W-1:0] m_areq_amo_op;
   output wire [AMO_SIZE_W-1:0] m_areq_amo_size;
+  output wire [AGENT_W-1:0] m_areq_stash_tgt;
 
   // responses in, always sunk
   output wire m_rspi_valid;
@@ -153,6 +156,7 @@ module mkh_mesh_port #(
   output wire [LST_W-1:0] m_rspi_state;
   output wire m_rspi_fwd;
   output wire m_rspi_evicting;
+  output wire [TXN_W-1:0] m_rspi_txn;  // target's txn in an accepting SnpResp to SnpStash
 
   // data in, always sunk
   output wire m_dati_valid;
@@ -260,16 +264,17 @@ module mkh_mesh_port #(
       .count  (req_fifo_count)
   );
 
-  assign req_pop         = m_areq_valid && m_areq_ready;
+  assign req_pop          = m_areq_valid && m_areq_ready;
 
-  assign m_areq_opcode   = req_head[REQ_OP_LSB+:REQ_OP_W];
-  assign m_areq_src      = req_head[REQ_SRC_LSB+:AGENT_W];
-  assign m_areq_txn      = req_head[REQ_TXN_LSB+:TXN_W];
-  assign m_areq_addr     = req_head[REQ_ADDR_LSB+:ADDR_W];
-  assign m_areq_qos      = req_head[REQ_QOS_LSB];
-  assign m_areq_granted  = req_head[REQ_GRANTED_LSB];
-  assign m_areq_amo_op   = req_head[REQ_AMO_OP_LSB+:AMO_OP_W];
-  assign m_areq_amo_size = req_head[REQ_AMO_SIZE_LSB+:AMO_SIZE_W];
+  assign m_areq_opcode    = req_head[REQ_OP_LSB+:REQ_OP_W];
+  assign m_areq_src       = req_head[REQ_SRC_LSB+:AGENT_W];
+  assign m_areq_txn       = req_head[REQ_TXN_LSB+:TXN_W];
+  assign m_areq_addr      = req_head[REQ_ADDR_LSB+:ADDR_W];
+  assign m_areq_qos       = req_head[REQ_QOS_LSB];
+  assign m_areq_granted   = req_head[REQ_GRANTED_LSB];
+  assign m_areq_amo_op    = req_head[REQ_AMO_OP_LSB+:AMO_OP_W];
+  assign m_areq_amo_size  = req_head[REQ_AMO_SIZE_LSB+:AMO_SIZE_W];
+  assign m_areq_stash_tgt = req_head[REQ_STASH_TGT_LSB+:AGENT_W];
 
   // RESPONSE AND DATA IN
   // Both channels drain every cycle without a stall, so a single input
@@ -306,6 +311,7 @@ module mkh_mesh_port #(
   assign m_rspi_state    = rsp_flit_reg[RSPI_STATE_LSB+:LST_W];
   assign m_rspi_fwd      = rsp_flit_reg[RSPI_FWD_LSB];
   assign m_rspi_evicting = rsp_flit_reg[RSPI_EVICTING_LSB];
+  assign m_rspi_txn      = rsp_flit_reg[RSPI_TXN_LSB+:TXN_W];
 
   assign m_dati_valid    = dat_valid_reg;
   assign m_dati_opcode   = dat_flit_reg[DATI_OP_LSB+:DATI_OP_W];

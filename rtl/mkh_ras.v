@@ -24,6 +24,7 @@ module mkh_ras #(
     irq,
     cfg_low_weight,
     cfg_high_reserve,
+    cfg_stash_en,
     admit_hold,
     trk_free,
     vic_free,
@@ -81,6 +82,7 @@ module mkh_ras #(
   // admission
   output wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   output wire [TRK_W-1:0] cfg_high_reserve;
+  output wire cfg_stash_en;
   output wire admit_hold;
   input wire [NUM_TRK-1:0] trk_free;
   input wire [NUM_VIC-1:0] vic_free;
@@ -132,6 +134,7 @@ module mkh_ras #(
   localparam [WORD_W-1:0] R_PARAM1 = 10'h002;
   localparam [WORD_W-1:0] R_STATUS = 10'h003;
   localparam [WORD_W-1:0] R_QOS = 10'h004;
+  localparam [WORD_W-1:0] R_FEATURE_CTRL = 10'h005;
   localparam [WORD_W-1:0] R_SCRUB_CTRL = 10'h008;
   localparam [WORD_W-1:0] R_SCRUB_STATUS = 10'h009;
   localparam [WORD_W-1:0] R_FLUSH_CTRL = 10'h00C;
@@ -200,16 +203,18 @@ module mkh_ras #(
   reg mapped;
   always @* begin
     case (word)
-      R_ID, R_PARAM0, R_PARAM1, R_STATUS, R_QOS, R_SCRUB_CTRL, R_SCRUB_STATUS, R_FLUSH_CTRL,
-      R_FLUSH_STATUS, R_ECC_COUNT, R_ECC_CE_LOG, R_ECC_UE_LOG, R_ECC_FIRST_LOG, R_AXI_ERR_LOG,
-      R_AXI_ERR_ADDR_LO, R_AXI_ERR_ADDR_HI, R_AXI_ERR_COUNT, R_REQ_ERR_LOG, R_REQ_ERR_ADDR_LO,
-      R_REQ_ERR_ADDR_HI, R_REQ_ERR_COUNT, R_ERR_INJECT, R_IRQ_STATUS, R_IRQ_ENABLE:
+      R_ID, R_PARAM0, R_PARAM1, R_STATUS, R_QOS, R_FEATURE_CTRL, R_SCRUB_CTRL, R_SCRUB_STATUS,
+      R_FLUSH_CTRL, R_FLUSH_STATUS, R_ECC_COUNT, R_ECC_CE_LOG, R_ECC_UE_LOG, R_ECC_FIRST_LOG,
+      R_AXI_ERR_LOG, R_AXI_ERR_ADDR_LO, R_AXI_ERR_ADDR_HI, R_AXI_ERR_COUNT, R_REQ_ERR_LOG,
+      R_REQ_ERR_ADDR_LO, R_REQ_ERR_ADDR_HI, R_REQ_ERR_COUNT, R_ERR_INJECT, R_IRQ_STATUS,
+      R_IRQ_ENABLE:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
   end
 
   wire wr_qos = write & (word == R_QOS);
+  wire wr_feature_ctrl = write & (word == R_FEATURE_CTRL);
   wire wr_scrub_ctrl = write & (word == R_SCRUB_CTRL);
   wire wr_flush_ctrl = write & (word == R_FLUSH_CTRL);
   wire wr_flush_status = write & (word == R_FLUSH_STATUS);
@@ -228,6 +233,7 @@ module mkh_ras #(
   // CONFIGURATION
   reg [QOS_WEIGHT_W-1:0] low_weight_reg;
   reg [TRK_W-1:0] high_reserve_reg;
+  reg stash_enable_reg;
   reg scrub_enable_reg;
   reg [SCRUB_INTERVAL_W-1:0] scrub_interval_reg;
 
@@ -235,12 +241,16 @@ module mkh_ras #(
     if (rst) begin
       low_weight_reg <= WEIGHT_RESET;
       high_reserve_reg <= RESERVE_RESET;
+      stash_enable_reg <= STASH_EN_RESET;
       scrub_enable_reg <= 1'b0;
       scrub_interval_reg <= INTERVAL_RESET;
     end else begin
       if (wr_qos) begin
         low_weight_reg   <= wdata[0+:QOS_WEIGHT_W];
         high_reserve_reg <= wdata[16+:TRK_W];
+      end
+      if (wr_feature_ctrl) begin
+        stash_enable_reg <= wdata[0];
       end
       if (wr_scrub_ctrl) begin
         scrub_enable_reg   <= wdata[0];
@@ -251,6 +261,7 @@ module mkh_ras #(
 
   assign cfg_low_weight   = low_weight_reg;
   assign cfg_high_reserve = high_reserve_reg;
+  assign cfg_stash_en     = stash_enable_reg;
 
   // SEQUENCERS
   wire flush_busy;
@@ -579,6 +590,7 @@ module mkh_ras #(
         read_value[0+:QOS_WEIGHT_W] = low_weight_reg;
         read_value[16+:TRK_W] = high_reserve_reg;
       end
+      R_FEATURE_CTRL: read_value[0] = stash_enable_reg;
       R_SCRUB_CTRL: begin
         read_value[0] = scrub_enable_reg;
         read_value[8+:SCRUB_INTERVAL_W] = scrub_interval_reg;

@@ -12,6 +12,7 @@ module mkh_admit_sva #(
     init_done,
     cfg_low_weight,
     cfg_high_reserve,
+    cfg_stash_en,
     s_areq_valid,
     s_areq_ready,
     s_areq_opcode,
@@ -20,10 +21,13 @@ module mkh_admit_sva #(
     s_areq_addr,
     s_areq_qos,
     s_areq_granted,
+    s_areq_stash_tgt,
     probe_hit,
     trk_free,
     alloc_valid,
     alloc_trk,
+    alloc_opcode,
+    alloc_stash_tgt,
     alloc_pred_valid,
     m_aop_valid,
     m_aop_ready,
@@ -42,6 +46,7 @@ module mkh_admit_sva #(
     m_arsp_status,
     m_arsp_qos,
     aerr_valid,
+    aerr_code,
     req_fire,
     take_error,
     take_evict,
@@ -70,6 +75,7 @@ module mkh_admit_sva #(
   input wire init_done;
   input wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   input wire [TRK_W-1:0] cfg_high_reserve;
+  input wire cfg_stash_en;
   input wire s_areq_valid;
   input wire s_areq_ready;
   input wire [REQ_OP_W-1:0] s_areq_opcode;
@@ -78,10 +84,13 @@ module mkh_admit_sva #(
   input wire [ADDR_W-1:0] s_areq_addr;
   input wire s_areq_qos;
   input wire s_areq_granted;
+  input wire [AGENT_W-1:0] s_areq_stash_tgt;
   input wire probe_hit;
   input wire [NUM_TRK-1:0] trk_free;
   input wire alloc_valid;
   input wire [TRK_W-1:0] alloc_trk;
+  input wire [REQ_OP_W-1:0] alloc_opcode;
+  input wire [AGENT_W-1:0] alloc_stash_tgt;
   input wire alloc_pred_valid;
   input wire m_aop_valid;
   input wire m_aop_ready;
@@ -100,6 +109,7 @@ module mkh_admit_sva #(
   input wire [STS_W-1:0] m_arsp_status;
   input wire m_arsp_qos;
   input wire aerr_valid;
+  input wire [AERR_W-1:0] aerr_code;
   input wire req_fire;
   input wire take_error;
   input wire take_evict;
@@ -120,6 +130,14 @@ module mkh_admit_sva #(
   input wire force_low;
   input wire arsp_push_valid;
   input wire arsp_push_ready;
+
+  // WRITESTASH CASES
+  // Decoded here from the request as received, independently of the unit.
+  wire stash_op = s_areq_opcode == REQ_WRITE_STASH;
+  wire stash_src_known = s_areq_src < NUM_CA + NUM_IO;
+  wire stash_refused = stash_op && stash_src_known &&
+      ((s_areq_src < NUM_CA) || (s_areq_stash_tgt >= NUM_CA));
+  wire stash_kept = stash_op && cfg_stash_en;
 
   // HANDSHAKES
   a_ready_after_init :
@@ -160,6 +178,31 @@ module mkh_admit_sva #(
 
   a_error_answered :
   assert property (@(posedge clk) disable iff (rst) (take_error || take_retry) |-> arsp_push_valid);
+
+  // WRITESTASH
+  a_stash_refused :
+  assert property (@(posedge clk) disable iff (rst) req_fire && stash_refused |-> take_error);
+
+  a_stash_code_exact :
+  assert property (@(posedge clk) disable iff (rst)
+      take_error |=> aerr_valid && ((aerr_code == AERR_STASH) == $past(
+      stash_refused
+  )));
+
+  a_stash_opcode :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid |-> alloc_opcode == (stash_op && !cfg_stash_en ? REQ_WRITE_PARTIAL : s_areq_opcode));
+
+  a_stash_target_passed :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid |-> alloc_stash_tgt == (stash_kept ? s_areq_stash_tgt : {AGENT_W{1'b0}}));
+
+  a_stash_lookup :
+  assert property (@(posedge clk) disable iff (rst) take_lookup |=> (m_aop_opcode == $past(
+      alloc_opcode
+  )) && (m_aop_agent == $past(
+      stash_kept ? s_areq_stash_tgt : s_areq_src
+  )));
 
   // ALLOCATION
   a_alloc_free :
@@ -222,6 +265,16 @@ module mkh_admit_sva #(
   // Software may write any HIGH_RESERVE. One at or above the request trackers stops the low class.
   a_reserve_stops_low :
   assert property (@(posedge clk) disable iff (rst) cfg_high_reserve >= NUM_REQ_TRK |-> !commit_low);
+
+  // COVER
+  c_stash_refused :
+  cover property (@(posedge clk) disable iff (rst) req_fire && stash_refused);
+
+  c_stash_kept :
+  cover property (@(posedge clk) disable iff (rst) alloc_valid && stash_kept);
+
+  c_stash_as_partial :
+  cover property (@(posedge clk) disable iff (rst) alloc_valid && stash_op && !cfg_stash_en);
 
 endmodule
 

@@ -11,11 +11,13 @@ module mkh_mesh_port_sva #(
     rst,
     init_done,
     s_req_valid,
+    s_req_flit,
     s_req_credit,
     m_snp_valid,
     m_snp_flit,
     m_snp_credit,
     s_rsp_valid,
+    s_rsp_flit,
     s_rsp_credit,
     m_rsp_valid,
     m_rsp_flit,
@@ -31,7 +33,10 @@ module mkh_mesh_port_sva #(
     m_areq_src,
     m_areq_txn,
     m_areq_addr,
+    m_areq_stash_tgt,
     m_rspi_valid,
+    m_rspi_htxn,
+    m_rspi_txn,
     m_dati_valid,
     s_snpo_valid,
     s_snpo_ready,
@@ -87,6 +92,7 @@ module mkh_mesh_port_sva #(
   localparam RSP_OWED_W = $clog2(RSP_DEPTH + 1);
   localparam DAT_OWED_W = $clog2(DAT_DEPTH + 1);
   localparam HELD_W = 8;
+  localparam SHADOW_PTR_W = $clog2(REQ_DEPTH);
   localparam RSP_SOURCES = 3;
   localparam SRC_ECOMP = 1;
   localparam [CRD_W-1:0] CRD_MAX = {CRD_W{1'b1}};
@@ -95,11 +101,13 @@ module mkh_mesh_port_sva #(
   input wire rst;
   input wire init_done;
   input wire s_req_valid;
+  input wire [REQ_FLIT_W-1:0] s_req_flit;
   input wire s_req_credit;
   input wire m_snp_valid;
   input wire [SNP_FLIT_W-1:0] m_snp_flit;
   input wire m_snp_credit;
   input wire s_rsp_valid;
+  input wire [RSPI_FLIT_W-1:0] s_rsp_flit;
   input wire s_rsp_credit;
   input wire m_rsp_valid;
   input wire [RSPO_FLIT_W-1:0] m_rsp_flit;
@@ -115,7 +123,10 @@ module mkh_mesh_port_sva #(
   input wire [AGENT_W-1:0] m_areq_src;
   input wire [TXN_W-1:0] m_areq_txn;
   input wire [ADDR_W-1:0] m_areq_addr;
+  input wire [AGENT_W-1:0] m_areq_stash_tgt;
   input wire m_rspi_valid;
+  input wire [TRK_W-1:0] m_rspi_htxn;
+  input wire [TXN_W-1:0] m_rspi_txn;
   input wire m_dati_valid;
   input wire s_snpo_valid;
   input wire s_snpo_ready;
@@ -229,7 +240,44 @@ module mkh_mesh_port_sva #(
   assert property (@(posedge clk) disable iff (rst)
       m_areq_valid && !m_areq_ready |=> m_areq_valid
       && $stable(
-      {m_areq_opcode, m_areq_src, m_areq_txn, m_areq_addr}
+      {m_areq_opcode, m_areq_src, m_areq_txn, m_areq_addr, m_areq_stash_tgt}
+  ));
+
+  // Flits received, in order, against the fields admission sees.
+  reg [REQ_FLIT_W-1:0] req_shadow[REQ_DEPTH];
+  reg [SHADOW_PTR_W-1:0] shadow_wr_reg;
+  reg [SHADOW_PTR_W-1:0] shadow_rd_reg;
+  wire [REQ_FLIT_W-1:0] shadow_head = req_shadow[shadow_rd_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      shadow_wr_reg <= {SHADOW_PTR_W{1'b0}};
+      shadow_rd_reg <= {SHADOW_PTR_W{1'b0}};
+    end else begin
+      if (s_req_valid) begin
+        req_shadow[shadow_wr_reg] <= s_req_flit;
+        shadow_wr_reg <= (shadow_wr_reg == REQ_DEPTH - 1) ? '0 : shadow_wr_reg + 1'b1;
+      end
+      if (m_areq_valid && m_areq_ready) begin
+        shadow_rd_reg <= (shadow_rd_reg == REQ_DEPTH - 1) ? '0 : shadow_rd_reg + 1'b1;
+      end
+    end
+  end
+
+  a_areq_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      m_areq_valid |-> m_areq_opcode == shadow_head[REQ_OP_LSB+:REQ_OP_W] &&
+      m_areq_src == shadow_head[REQ_SRC_LSB+:AGENT_W] &&
+      m_areq_txn == shadow_head[REQ_TXN_LSB+:TXN_W] &&
+      m_areq_stash_tgt == shadow_head[REQ_STASH_TGT_LSB+:AGENT_W]);
+
+  // RESPONSES IN
+  a_rspi_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rsp_valid |=> m_rspi_valid && m_rspi_htxn == $past(
+      s_rsp_flit[RSPI_HTXN_LSB+:TRK_W]
+  ) && m_rspi_txn == $past(
+      s_rsp_flit[RSPI_TXN_LSB+:TXN_W]
   ));
 
   // OUTPUT CREDITS
@@ -407,11 +455,13 @@ bind mkh_mesh_port mkh_mesh_port_sva #(
     .rst                (rst),
     .init_done          (init_done),
     .s_req_valid        (s_req_valid),
+    .s_req_flit         (s_req_flit),
     .s_req_credit       (s_req_credit),
     .m_snp_valid        (m_snp_valid),
     .m_snp_flit         (m_snp_flit),
     .m_snp_credit       (m_snp_credit),
     .s_rsp_valid        (s_rsp_valid),
+    .s_rsp_flit         (s_rsp_flit),
     .s_rsp_credit       (s_rsp_credit),
     .m_rsp_valid        (m_rsp_valid),
     .m_rsp_flit         (m_rsp_flit),
@@ -427,7 +477,10 @@ bind mkh_mesh_port mkh_mesh_port_sva #(
     .m_areq_src         (m_areq_src),
     .m_areq_txn         (m_areq_txn),
     .m_areq_addr        (m_areq_addr),
+    .m_areq_stash_tgt   (m_areq_stash_tgt),
     .m_rspi_valid       (m_rspi_valid),
+    .m_rspi_htxn        (m_rspi_htxn),
+    .m_rspi_txn         (m_rspi_txn),
     .m_dati_valid       (m_dati_valid),
     .s_snpo_valid       (s_snpo_valid),
     .s_snpo_ready       (s_snpo_ready),

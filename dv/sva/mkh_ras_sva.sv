@@ -12,12 +12,19 @@ module mkh_ras_sva #(
     s_apb_psel,
     s_apb_penable,
     s_apb_pwrite,
+    s_apb_pwdata,
     s_apb_prdata,
     s_apb_pready,
     s_apb_pslverr,
     irq,
     irq_status_reg,
     irq_enable_reg,
+    cfg_stash_en,
+    word,
+    wr_feature_ctrl,
+    aerr_valid,
+    aerr_code,
+    req_log_code_reg,
     admit_hold,
     trk_free,
     vic_free,
@@ -41,12 +48,19 @@ module mkh_ras_sva #(
   input wire s_apb_psel;
   input wire s_apb_penable;
   input wire s_apb_pwrite;
+  input wire [APB_DATA_W-1:0] s_apb_pwdata;
   input wire [APB_DATA_W-1:0] s_apb_prdata;
   input wire s_apb_pready;
   input wire s_apb_pslverr;
   input wire irq;
   input wire [NUM_IRQ-1:0] irq_status_reg;
   input wire [NUM_IRQ-1:0] irq_enable_reg;
+  input wire cfg_stash_en;
+  input wire [APB_ADDR_W-3:0] word;
+  input wire wr_feature_ctrl;
+  input wire aerr_valid;
+  input wire [AERR_W-1:0] aerr_code;
+  input wire [AERR_W-1:0] req_log_code_reg;
   input wire admit_hold;
   input wire [NUM_TRK-1:0] trk_free;
   input wire [NUM_VIC-1:0] vic_free;
@@ -63,7 +77,10 @@ module mkh_ras_sva #(
   input wire flush_start;
   input wire [SET_W-1:0] scrub_next_set;
 
+  localparam [APB_ADDR_W-3:0] FEATURE_CTRL_WORD = 5;
+
   wire access = s_apb_psel && s_apb_penable;
+  wire first_cycle = access && !s_apb_pready;
   wire requests_drained = &trk_free[NUM_REQ_TRK-1:0];
 
   // RESET
@@ -90,6 +107,35 @@ module mkh_ras_sva #(
   // APB master rules the slave relies on
   a_master_holds_select :
   assert property (@(posedge clk) disable iff (rst) access && !s_apb_pready |=> access);
+
+  // FEATURE CONTROL
+  a_stash_en_reset :
+  assert property (@(posedge clk) rst |=> cfg_stash_en == STASH_EN_RESET);
+
+  a_stash_en_written :
+  assert property (@(posedge clk) disable iff (rst) wr_feature_ctrl |=> cfg_stash_en == $past(
+      s_apb_pwdata[0]
+  ));
+
+  a_stash_en_kept :
+  assert property (@(posedge clk) disable iff (rst) !wr_feature_ctrl |=> $stable(cfg_stash_en));
+
+  a_feature_ctrl_write :
+  assert property (@(posedge clk) disable iff (rst)
+      wr_feature_ctrl |-> first_cycle && s_apb_pwrite && word == FEATURE_CTRL_WORD);
+
+  a_feature_ctrl_read :
+  assert property (@(posedge clk) disable iff (rst)
+      first_cycle && !s_apb_pwrite && word == FEATURE_CTRL_WORD |=> !s_apb_pslverr &&
+      s_apb_prdata == {{(APB_DATA_W - 1) {1'b0}}, $past(
+      cfg_stash_en
+  )});
+
+  // REQUEST ERROR LOG
+  a_req_log_code :
+  assert property (@(posedge clk) disable iff (rst) aerr_valid |=> req_log_code_reg == $past(
+      aerr_code
+  ));
 
   // INTERRUPT
   a_irq_level :
@@ -157,6 +203,12 @@ module mkh_ras_sva #(
   c_error_response :
   cover property (@(posedge clk) disable iff (rst) s_apb_pslverr);
 
+  c_stash_code_logged :
+  cover property (@(posedge clk) disable iff (rst) aerr_valid && aerr_code == AERR_STASH);
+
+  c_stash_disabled :
+  cover property (@(posedge clk) disable iff (rst) wr_feature_ctrl && !s_apb_pwdata[0]);
+
 endmodule
 
 bind mkh_ras mkh_ras_sva #(
@@ -168,30 +220,37 @@ bind mkh_ras mkh_ras_sva #(
     .NUM_WAYS(NUM_WAYS),
     .MAX_RD  (MAX_RD)
 ) u_mkh_ras_sva (
-    .clk           (clk),
-    .rst           (rst),
-    .s_apb_psel    (s_apb_psel),
-    .s_apb_penable (s_apb_penable),
-    .s_apb_pwrite  (s_apb_pwrite),
-    .s_apb_prdata  (s_apb_prdata),
-    .s_apb_pready  (s_apb_pready),
-    .s_apb_pslverr (s_apb_pslverr),
-    .irq           (irq),
-    .irq_status_reg(irq_status_reg),
-    .irq_enable_reg(irq_enable_reg),
-    .admit_hold    (admit_hold),
-    .trk_free      (trk_free),
-    .vic_free      (vic_free),
-    .inj_valid     (inj_valid),
-    .inj_taken     (inj_taken),
-    .wr_err_inject (wr_err_inject),
-    .m_rop_valid   (m_rop_valid),
-    .m_rop_ready   (m_rop_ready),
-    .m_rop_kind    (m_rop_kind),
-    .rres_valid    (rres_valid),
-    .amo_flush_req (amo_flush_req),
-    .flush_busy    (flush_busy),
-    .flush_finish  (flush_finish),
-    .flush_start   (flush_start),
-    .scrub_next_set(scrub_next_set)
+    .clk             (clk),
+    .rst             (rst),
+    .s_apb_psel      (s_apb_psel),
+    .s_apb_penable   (s_apb_penable),
+    .s_apb_pwrite    (s_apb_pwrite),
+    .s_apb_pwdata    (s_apb_pwdata),
+    .s_apb_prdata    (s_apb_prdata),
+    .s_apb_pready    (s_apb_pready),
+    .s_apb_pslverr   (s_apb_pslverr),
+    .irq             (irq),
+    .irq_status_reg  (irq_status_reg),
+    .irq_enable_reg  (irq_enable_reg),
+    .cfg_stash_en    (cfg_stash_en),
+    .word            (word),
+    .wr_feature_ctrl (wr_feature_ctrl),
+    .aerr_valid      (aerr_valid),
+    .aerr_code       (aerr_code),
+    .req_log_code_reg(req_log_code_reg),
+    .admit_hold      (admit_hold),
+    .trk_free        (trk_free),
+    .vic_free        (vic_free),
+    .inj_valid       (inj_valid),
+    .inj_taken       (inj_taken),
+    .wr_err_inject   (wr_err_inject),
+    .m_rop_valid     (m_rop_valid),
+    .m_rop_ready     (m_rop_ready),
+    .m_rop_kind      (m_rop_kind),
+    .rres_valid      (rres_valid),
+    .amo_flush_req   (amo_flush_req),
+    .flush_busy      (flush_busy),
+    .flush_finish    (flush_finish),
+    .flush_start     (flush_start),
+    .scrub_next_set  (scrub_next_set)
 );
