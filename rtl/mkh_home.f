@@ -13,6 +13,7 @@ rtl/mkh_find_first_tree.v
 rtl/mkh_find_first.v
 rtl/mkh_admit.v
 rtl/mkh_amo_flow.v
+rtl/mkh_trk_stash.v
 rtl/mkh_trk_entry.v
 rtl/mkh_trk_oarb.v
 rtl/mkh_victim_eng.v

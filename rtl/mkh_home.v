@@ -187,11 +187,8 @@ module mkh_home #(
   wire [LST_W-1:0] rspi_state;
   wire rspi_fwd;
   wire rspi_evicting;
-  // The stash accept txn and the allocation's stash target wait for the trackers.
-  // verilator lint_off UNUSEDSIGNAL
   wire [TXN_W-1:0] rspi_txn;
   wire [AGENT_W-1:0] alloc_stash_tgt;
-  // verilator lint_on UNUSEDSIGNAL
   wire dati_valid;
   wire [DATI_OP_W-1:0] dati_opcode;
   wire [AGENT_W-1:0] dati_src;
@@ -609,6 +606,7 @@ module mkh_home #(
       .alloc_amo_size(alloc_amo_size),
       .alloc_pred_valid(alloc_pred_valid),
       .alloc_pred(alloc_pred),
+      .alloc_stash_tgt(alloc_stash_tgt),
       .m_top_valid(top_valid),
       .m_top_ready(top_ready),
       .m_top_kind(top_kind),
@@ -650,11 +648,14 @@ module mkh_home #(
       .s_rspi_opcode(rspi_opcode),
       .s_rspi_src(rspi_src),
       .s_rspi_htxn(rspi_htxn),
+      .s_rspi_state(rspi_state),
+      .s_rspi_txn(rspi_txn),
       .s_dati_valid(dati_valid),
       .s_dati_src(dati_src),
       .s_dati_opcode(dati_opcode),
       .s_dati_htxn(dati_htxn),
       .s_dati_beat(dati_beat),
+      .s_dati_be(dati_be),
       .m_tjob_valid(tjob_valid),
       .m_tjob_ready(tjob_ready),
       .m_tjob_trk(tjob_trk),

@@ -76,7 +76,7 @@ module mkh_snoop_eng #(
   input wire [AGENT_W-1:0] s_djob_fwd_id;
   input wire [TXN_W-1:0] s_djob_fwd_txn;
 
-  // jobs from victim trackers
+  // jobs from victim trackers, and single-target stash offers from request trackers
   input wire s_tjob_valid;
   output wire s_tjob_ready;
   input wire [TRK_W-1:0] s_tjob_trk;
@@ -207,6 +207,7 @@ module mkh_snoop_eng #(
   reg [SLOT_IDX_W-1:0] issue_slot_reg;
   reg [PTR_W-1:0] issue_agent_reg;
   reg [JOB_W-1:0] vic_job_reg[0:NUM_VIC-1];
+  reg issue_req_tjob_reg;  // the issued job came from a request tracker's job input
 
   // PER-TRACKER VIEWS
   // Read only by the bound checker.
@@ -219,6 +220,7 @@ module mkh_snoop_eng #(
   wire [NUM_TRK*PTR_W-1:0] cursor;
   wire [NUM_TRK-1:0] skip_valid;
   wire [NUM_TRK*PTR_W-1:0] skip_prev;
+  wire [NUM_TRK-1:0] req_tjob;
 
   // PASS-THROUGH FROM D3
   wire engine_idle = !hold_valid_reg && !issue_valid_reg && !(|list_pend) && !(|bcast_pend);
@@ -308,6 +310,35 @@ module mkh_snoop_eng #(
 
   // VICTIM TRACKERS' JOBS
   wire tjob_fire = s_tjob_valid && tjob_ready_reg;
+  wire tjob_vic = s_tjob_trk >= VIC_FIRST;
+
+  // REQUEST TRACKERS' JOBS
+  // A request tracker sends a single-target job after its lookup's job has
+  // finished. It is kept apart from the RAM of D3 jobs, whose write port
+  // belongs to D3, and is read beside it.
+  localparam RJOB_W = SNP_OP_W + LINE_W + PTR_W;
+  wire [PTR_W-1:0] tjob_first_ptr = s_tjob_list[PTR_W-1:0];
+  wire [RJOB_W-1:0] rjob_ram;
+
+  mkh_ram_1r1w #(
+      .DEPTH(NUM_TRK),
+      .WIDTH(RJOB_W)
+  ) u_rjob_ram (
+      .clk    (clk),
+      .rd_en  (issue || (issue_valid_reg && !m_snpo_ready)),
+      .rd_addr(issue ? serve_trk : issue_trk_reg),
+      .rd_data(rjob_ram),
+      .wr_en  (tjob_fire && !tjob_vic),
+      .wr_addr(s_tjob_trk),
+      .wr_data({s_tjob_opcode, s_tjob_line, tjob_first_ptr}),
+      .wr_mask({RJOB_W{1'b1}})
+  );
+
+  wire [SNP_OP_W-1:0] rjob_opcode = rjob_ram[RJOB_W-1-:SNP_OP_W];
+  wire [LINE_W-1:0] rjob_line = rjob_ram[PTR_W+:LINE_W];
+  wire [PTR_W-1:0] rjob_ptr = rjob_ram[PTR_W-1:0];
+  wire [SHR_W-1:0] rjob_list = {{(SHR_W - SLOT_W) {1'b0}}, 1'b1, rjob_ptr};
+  wire [JOB_W-1:0] rjob = {rjob_opcode, rjob_line, {AGENT_W{1'b0}}, {TXN_W{1'b0}}, rjob_list};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -345,11 +376,13 @@ module mkh_snoop_eng #(
       issue_list_reg  <= serve_list;
       issue_slot_reg  <= list_slot;
       issue_agent_reg <= bcast_agent;
+      issue_req_tjob_reg <= serve_list && req_tjob[list_sel];
     end
   end
 
   wire issue_vic = issue_trk_reg >= VIC_FIRST;
-  wire [JOB_W-1:0] issue_job = !issue_vic ? ram_job : vic_job_reg[issue_trk_reg==LAST_TRK];
+  wire [JOB_W-1:0] issue_job = issue_vic ? vic_job_reg[issue_trk_reg==LAST_TRK] :
+      issue_req_tjob_reg ? rjob : ram_job;
   wire [PTR_W-1:0] issue_slot_ptr = issue_job[JOB_LIST_LSB+issue_slot_reg*SLOT_W+:PTR_W];
   wire [PTR_W-1:0] issue_tgt = issue_list_reg ? issue_slot_ptr : issue_agent_reg;
 
@@ -452,6 +485,7 @@ module mkh_snoop_eng #(
       reg [PTR_W-1:0] cursor_reg;
       reg skip_valid_reg;
       reg [PTR_W-1:0] skip_prev_reg;
+      reg tjob_reg;  // the current job came from the job input
 
       wire dstart = s_djob_valid && (s_djob_trk == t);
       wire dload = dload_valid_reg && (dload_trk_reg == t);
@@ -534,6 +568,15 @@ module mkh_snoop_eng #(
       assign cursor[t*PTR_W+:PTR_W] = cursor_reg;
       assign skip_valid[t] = skip_valid_reg;
       assign skip_prev[t*PTR_W+:PTR_W] = skip_prev_reg;
+      assign req_tjob[t] = tjob_reg;
+
+      always @(posedge clk) begin
+        if (rst || dstart) begin
+          tjob_reg <= 1'b0;
+        end else if (tstart) begin
+          tjob_reg <= 1'b1;
+        end
+      end
       assign snp_done[t] = done_reg;
       assign snp_sum[t*SUM_W+:SUM_W] = sum_reg;
     end

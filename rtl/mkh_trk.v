@@ -30,6 +30,7 @@ module mkh_trk #(
     alloc_amo_size,
     alloc_pred_valid,
     alloc_pred,
+    alloc_stash_tgt,
     m_top_valid,
     m_top_ready,
     m_top_kind,
@@ -71,11 +72,14 @@ module mkh_trk #(
     s_rspi_opcode,
     s_rspi_src,
     s_rspi_htxn,
+    s_rspi_state,
+    s_rspi_txn,
     s_dati_valid,
     s_dati_opcode,
     s_dati_src,
     s_dati_htxn,
     s_dati_beat,
+    s_dati_be,
     m_tjob_valid,
     m_tjob_ready,
     m_tjob_trk,
@@ -151,6 +155,7 @@ module mkh_trk #(
   input wire [AMO_SIZE_W-1:0] alloc_amo_size;
   input wire alloc_pred_valid;
   input wire [TRK_W-1:0] alloc_pred;
+  input wire [AGENT_W-1:0] alloc_stash_tgt;
 
   // directory ops: replays, woken chain heads, fix-up and clear passes
   output wire m_top_valid;
@@ -206,13 +211,16 @@ module mkh_trk #(
   input wire [RSPI_OP_W-1:0] s_rspi_opcode;
   input wire [AGENT_W-1:0] s_rspi_src;
   input wire [TRK_W-1:0] s_rspi_htxn;
+  input wire [LST_W-1:0] s_rspi_state;
+  input wire [TXN_W-1:0] s_rspi_txn;
   input wire s_dati_valid;
   input wire [DATI_OP_W-1:0] s_dati_opcode;
   input wire [AGENT_W-1:0] s_dati_src;
   input wire [TRK_W-1:0] s_dati_htxn;
   input wire s_dati_beat;
+  input wire [BE_W-1:0] s_dati_be;
 
-  // snoop jobs of victims
+  // snoop jobs of victims and stash offers
   output wire m_tjob_valid;
   input wire m_tjob_ready;
   output wire [TRK_W-1:0] m_tjob_trk;
@@ -273,8 +281,9 @@ module mkh_trk #(
   input wire [NUM_TRK-1:0] amo_job_done;
   input wire [NUM_TRK-1:0] amo_drop;
 
-  localparam TOP_W = 1 + AGENT_W + REQ_OP_W + LINE_W + TXN_W;
+  localparam TOP_W = DOP_W + AGENT_W + REQ_OP_W + LINE_W + TXN_W;
   localparam TRSP_W = RSPO_OP_W + AGENT_W + TXN_W + LST_W;
+  localparam SJOB_W = PTR_W + LINE_W;
   localparam CD_W = AGENT_W + TXN_W + LST_W + STS_W;
   localparam MREQ_W = 2 + LINE_W;
   localparam [TRK_W-1:0] VIC0_TRK = NUM_REQ_TRK[TRK_W-1:0];
@@ -292,6 +301,7 @@ module mkh_trk #(
   // verilator lint_on UNUSEDSIGNAL
 
   wire [LINE_W-1:0] alloc_line = alloc_addr[ADDR_W-1:OFFSET_W];
+  wire dati_be_full = &s_dati_be;
   wire [TRK_W-1:0] vc_trk = vc_sel[1] ? VIC1_TRK : VIC0_TRK;
 
   // EVENT DECODE
@@ -356,16 +366,21 @@ module mkh_trk #(
   wire [NUM_TRK-1:0] top_fix_req;
   wire [NUM_TRK-1:0] top_lkp_req;
   wire [NUM_TRK*AGENT_W-1:0] top_agent;
-  wire [NUM_TRK-1:0] top_clear;
+  wire [NUM_TRK*DOP_W-1:0] top_kind;
   wire [NUM_TRK-1:0] amo_res_mode;
   wire [NUM_TRK-1:0] trsp_req;
   wire [NUM_TRK*RSPO_OP_W-1:0] trsp_opcode;
   wire [NUM_TRK-1:0] cd_req;
+  wire [NUM_TRK*AGENT_W-1:0] cd_tgt;
+  wire [NUM_TRK*TXN_W-1:0] cd_txn;
+  wire [NUM_TRK*LST_W-1:0] cd_state;
   wire [NUM_TRK*STS_W-1:0] cd_status;
   wire [NUM_TRK-1:0] mreq_req;
   wire [NUM_TRK-1:0] mreq_write;
   wire [NUM_TRK-1:0] mreq_partial;
   wire [NUM_TRK-1:0] rel_req;
+  wire [NUM_TRK-1:0] sjob_req;
+  wire [NUM_TRK*AGENT_W-1:0] stash_tgt;
 
   wire [NUM_TRK-1:0] top_grant;
   wire [NUM_TRK-1:0] top_held;
@@ -377,6 +392,8 @@ module mkh_trk #(
   wire [NUM_TRK-1:0] mreq_held;
   wire [NUM_TRK-1:0] rel_grant;
   wire [NUM_TRK-1:0] rel_held;
+  wire [NUM_TRK-1:0] sjob_grant;
+  wire [NUM_TRK-1:0] sjob_held;
   wire [NUM_REQ_TRK-1:0] resv_ready;
 
   wire rel_valid;
@@ -408,6 +425,7 @@ module mkh_trk #(
           .alloc_line      (alloc_line),
           .alloc_pred_valid(alloc_pred_valid),
           .alloc_pred      (alloc_pred),
+          .alloc_stash_tgt (alloc_stash_tgt),
           .live_all        (live),
           .probe_line      (probe_line),
           .probe_match     (probe_match[g]),
@@ -448,10 +466,13 @@ module mkh_trk #(
           .ack_me          (ack_me[g]),
           .rspi_snp_me     (rspi_snp_me[g]),
           .rspi_src        (s_rspi_src),
+          .rspi_state      (s_rspi_state),
+          .rspi_txn        (s_rspi_txn),
           .dati_wr_me      (dati_wr_me[g]),
           .dati_snp_me     (dati_snp_me[g]),
           .dati_src        (s_dati_src),
           .dati_beat       (s_dati_beat),
+          .dati_be_full    (dati_be_full),
           .rd_done_me      (rd_done_me[g]),
           .rd_err          (mrd_done_err),
           .wr_done_me      (wr_done_me[g]),
@@ -468,13 +489,16 @@ module mkh_trk #(
           .top_fix_req     (top_fix_req[g]),
           .top_lkp_req     (top_lkp_req[g]),
           .top_agent       (top_agent[g*AGENT_W+:AGENT_W]),
-          .top_clear       (top_clear[g]),
+          .top_kind        (top_kind[g*DOP_W+:DOP_W]),
           .top_grant       (top_grant[g]),
           .trsp_req        (trsp_req[g]),
           .trsp_opcode     (trsp_opcode[g*RSPO_OP_W+:RSPO_OP_W]),
           .trsp_grant      (trsp_grant[g]),
           .trsp_held       (trsp_held[g]),
           .cd_req          (cd_req[g]),
+          .cd_tgt          (cd_tgt[g*AGENT_W+:AGENT_W]),
+          .cd_txn          (cd_txn[g*TXN_W+:TXN_W]),
+          .cd_state        (cd_state[g*LST_W+:LST_W]),
           .cd_status       (cd_status[g*STS_W+:STS_W]),
           .cd_grant        (cd_grant[g]),
           .cd_held         (cd_held[g]),
@@ -486,6 +510,9 @@ module mkh_trk #(
           .mreq_held       (mreq_held[g]),
           .rel_req         (rel_req[g]),
           .rel_grant       (rel_grant[g]),
+          .sjob_req        (sjob_req[g]),
+          .sjob_grant      (sjob_grant[g]),
+          .stash_tgt       (stash_tgt[g*AGENT_W+:AGENT_W]),
           .busy            (busy[g]),
           .live            (live[g]),
           .chained         (chained[g]),
@@ -505,6 +532,17 @@ module mkh_trk #(
   wire [NUM_VIC-1:0] vic_has_succ;
   wire [NUM_VIC-1:0] vic_probe_match;
   wire vc_link = |vc_head;
+  wire vjob_valid;
+  wire vjob_ready;
+  wire [TRK_W-1:0] vjob_trk;
+  wire [SNP_OP_W-1:0] vjob_opcode;
+  wire [LINE_W-1:0] vjob_line;
+  wire vjob_mode;
+  wire [SHR_W-1:0] vjob_list;
+  wire vjob_excl_valid;
+  wire [AGENT_W-1:0] vjob_excl;
+  wire [AGENT_W-1:0] vjob_fwd_id;
+  wire [TXN_W-1:0] vjob_fwd_txn;
 
   mkh_victim_eng #(
       .NUM_CA  (NUM_CA),
@@ -532,17 +570,17 @@ module mkh_trk #(
       .dbuf_busy        (dbuf_busy[NUM_TRK-1:NUM_REQ_TRK]),
       .amo_job_req      (amo_job_req[NUM_TRK-1:NUM_REQ_TRK]),
       .amo_job_done     (amo_job_done[NUM_TRK-1:NUM_REQ_TRK]),
-      .m_tjob_valid     (m_tjob_valid),
-      .m_tjob_ready     (m_tjob_ready),
-      .m_tjob_trk       (m_tjob_trk),
-      .m_tjob_opcode    (m_tjob_opcode),
-      .m_tjob_line      (m_tjob_line),
-      .m_tjob_mode      (m_tjob_mode),
-      .m_tjob_list      (m_tjob_list),
-      .m_tjob_excl_valid(m_tjob_excl_valid),
-      .m_tjob_excl      (m_tjob_excl),
-      .m_tjob_fwd_id    (m_tjob_fwd_id),
-      .m_tjob_fwd_txn   (m_tjob_fwd_txn),
+      .m_tjob_valid     (vjob_valid),
+      .m_tjob_ready     (vjob_ready),
+      .m_tjob_trk       (vjob_trk),
+      .m_tjob_opcode    (vjob_opcode),
+      .m_tjob_line      (vjob_line),
+      .m_tjob_mode      (vjob_mode),
+      .m_tjob_list      (vjob_list),
+      .m_tjob_excl_valid(vjob_excl_valid),
+      .m_tjob_excl      (vjob_excl),
+      .m_tjob_fwd_id    (vjob_fwd_id),
+      .m_tjob_fwd_txn   (vjob_fwd_txn),
       .mreq_req         (vic_mreq_req),
       .mreq_grant       (mreq_grant[NUM_TRK-1:NUM_REQ_TRK]),
       .mreq_held        (mreq_held[NUM_TRK-1:NUM_REQ_TRK]),
@@ -570,7 +608,7 @@ module mkh_trk #(
   assign top_fix_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_lkp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign top_agent[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
-  assign top_clear[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign top_kind[NUM_TRK*DOP_W-1:NUM_REQ_TRK*DOP_W] = {NUM_VIC{DOP_REMOVE}};
   assign amo_res_mode[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign amo_iss_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign amo_iss_err[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
@@ -578,11 +616,16 @@ module mkh_trk #(
   assign trsp_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign trsp_opcode[NUM_TRK*RSPO_OP_W-1:NUM_REQ_TRK*RSPO_OP_W] = {(NUM_VIC * RSPO_OP_W) {1'b0}};
   assign cd_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign cd_tgt[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
+  assign cd_txn[NUM_TRK*TXN_W-1:NUM_REQ_TRK*TXN_W] = {(NUM_VIC * TXN_W) {1'b0}};
+  assign cd_state[NUM_TRK*LST_W-1:NUM_REQ_TRK*LST_W] = {(NUM_VIC * LST_W) {1'b0}};
   assign cd_status[NUM_TRK*STS_W-1:NUM_REQ_TRK*STS_W] = {(NUM_VIC * STS_W) {1'b0}};
   assign mreq_req[NUM_TRK-1:NUM_REQ_TRK] = vic_mreq_req;
   assign mreq_write[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b1}};
   assign mreq_partial[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
   assign rel_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign sjob_req[NUM_TRK-1:NUM_REQ_TRK] = {NUM_VIC{1'b0}};
+  assign stash_tgt[NUM_TRK*AGENT_W-1:NUM_REQ_TRK*AGENT_W] = {(NUM_VIC * AGENT_W) {1'b0}};
 
   // ADDRESS CAM
   // A victim created this cycle on a line nobody holds becomes the tail.
@@ -810,12 +853,12 @@ module mkh_trk #(
   // DIRECTORY OPS
   reg [NUM_TRK*TOP_W-1:0] top_payload;
   wire top_hi;
-  wire top_clear_out;
+  wire [DOP_W-1:0] top_kind_out;
 
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
       top_payload[t*TOP_W+:TOP_W] = {
-        top_clear[t],
+        top_kind[t*DOP_W+:DOP_W],
         top_agent[t*AGENT_W+:AGENT_W],
         opcode[t*REQ_OP_W+:REQ_OP_W],
         line[t*LINE_W+:LINE_W],
@@ -841,10 +884,10 @@ module mkh_trk #(
       .m_ready(m_top_ready),
       .m_hi   (top_hi),
       .m_idx  (m_top_trk),
-      .m_data ({top_clear_out, m_top_agent, m_top_opcode, m_top_line, m_top_txn})
+      .m_data ({top_kind_out, m_top_agent, m_top_opcode, m_top_line, m_top_txn})
   );
 
-  assign m_top_kind = !top_hi ? DOP_LOOKUP : top_clear_out ? DOP_CLEAR : DOP_REMOVE;
+  assign m_top_kind = top_hi ? top_kind_out : DOP_LOOKUP;
 
   // RESPONSES
   reg [NUM_TRK*TRSP_W-1:0] trsp_payload;
@@ -897,9 +940,9 @@ module mkh_trk #(
   always @(*) begin
     for (t = 0; t < NUM_TRK; t = t + 1) begin
       cd_payload[t*CD_W+:CD_W] = {
-        src[t*AGENT_W+:AGENT_W],
-        txn[t*TXN_W+:TXN_W],
-        grant[t*LST_W+:LST_W],
+        cd_tgt[t*AGENT_W+:AGENT_W],
+        cd_txn[t*TXN_W+:TXN_W],
+        cd_state[t*LST_W+:LST_W],
         cd_status[t*STS_W+:STS_W]
       };
     end
@@ -927,6 +970,80 @@ module mkh_trk #(
 
   // read error grants I
   assign m_cdreq_state = (m_cdreq_status == STS_DATA_ERR) ? LST_I : cd_grant_state;
+
+  // STASH OFFERS
+  reg [NUM_TRK*SJOB_W-1:0] sjob_payload;
+  wire sjob_valid;
+  wire sjob_ready;
+  wire sjob_hi;
+  wire [TRK_W-1:0] sjob_trk;
+  wire [PTR_W-1:0] sjob_tgt;
+  wire [LINE_W-1:0] sjob_line;
+
+  always @(*) begin
+    for (t = 0; t < NUM_TRK; t = t + 1) begin
+      sjob_payload[t*SJOB_W+:SJOB_W] = {stash_tgt[t*AGENT_W+:PTR_W], line[t*LINE_W+:LINE_W]};
+    end
+  end
+
+  mkh_trk_oarb #(
+      .N(NUM_TRK),
+      .W(SJOB_W),
+      .TWO_CLASS(0),
+      .PICK_STAGE(1)
+  ) u_sjob (
+      .clk    (clk),
+      .rst    (rst),
+      .req_hi ({NUM_TRK{1'b0}}),
+      .req_lo (sjob_req),
+      .payload(sjob_payload),
+      .grant  (sjob_grant),
+      .held   (sjob_held),
+      .m_valid(sjob_valid),
+      .m_ready(sjob_ready),
+      .m_hi   (sjob_hi),
+      .m_idx  (sjob_trk),
+      .m_data ({sjob_tgt, sjob_line})
+  );
+
+  // TRACKER SNOOP JOBS
+  // Stash offers and victim jobs take turns when both wait, so a stream of
+  // either cannot hold the other off the snoop engine's job input.
+  localparam JOB_STASH = 0;
+  localparam JOB_VICTIM = 1;
+  wire [1:0] job_req = {vjob_valid, sjob_valid};
+  wire [1:0] job_grant;
+  // verilator lint_off UNUSEDSIGNAL
+  wire job_grant_idx;
+  // verilator lint_on UNUSEDSIGNAL
+  wire job_take = m_tjob_valid && m_tjob_ready;
+  wire job_stash = job_grant[JOB_STASH];
+
+  mkh_rr_arb #(
+      .N(2)
+  ) u_job_turn (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (job_req),
+      .advance  (job_take),
+      .grant    (job_grant),
+      .grant_idx(job_grant_idx)
+  );
+
+  wire [SHR_W-1:0] sjob_list = {{(SHR_W - SLOT_W) {1'b0}}, 1'b1, sjob_tgt};
+
+  assign sjob_ready = m_tjob_ready && job_stash;
+  assign vjob_ready = m_tjob_ready && job_grant[JOB_VICTIM];
+  assign m_tjob_valid = |job_req;
+  assign m_tjob_trk = job_stash ? sjob_trk : vjob_trk;
+  assign m_tjob_opcode = job_stash ? SNP_STASH : vjob_opcode;
+  assign m_tjob_line = job_stash ? sjob_line : vjob_line;
+  assign m_tjob_mode = job_stash ? SJOB_LIST : vjob_mode;
+  assign m_tjob_list = job_stash ? sjob_list : vjob_list;
+  assign m_tjob_excl_valid = job_stash ? 1'b0 : vjob_excl_valid;
+  assign m_tjob_excl = job_stash ? {AGENT_W{1'b0}} : vjob_excl;
+  assign m_tjob_fwd_id = job_stash ? {AGENT_W{1'b0}} : vjob_fwd_id;
+  assign m_tjob_fwd_txn = job_stash ? {TXN_W{1'b0}} : vjob_fwd_txn;
 
   // MEMORY REQUESTS
   reg [NUM_TRK*MREQ_W-1:0] mreq_payload;
@@ -968,7 +1085,8 @@ module mkh_trk #(
       ^ (^cd_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^cd_held[NUM_TRK-1:NUM_REQ_TRK])
       ^ (^rel_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^amo_res_mode)
       ^ (^amo_iss_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^amo_res_sent[NUM_TRK-1:NUM_REQ_TRK])
-      ^ (^amo_drop[NUM_TRK-1:NUM_REQ_TRK]);
+      ^ (^amo_drop[NUM_TRK-1:NUM_REQ_TRK]) ^ sjob_hi ^ (^sjob_held)
+      ^ (^sjob_grant[NUM_TRK-1:NUM_REQ_TRK]) ^ (^stash_tgt);
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -21,6 +21,7 @@ module mkh_trk_entry #(
     alloc_line,
     alloc_pred_valid,
     alloc_pred,
+    alloc_stash_tgt,
     live_all,
     probe_line,
     probe_match,
@@ -61,10 +62,13 @@ module mkh_trk_entry #(
     ack_me,
     rspi_snp_me,
     rspi_src,
+    rspi_state,
+    rspi_txn,
     dati_wr_me,
     dati_snp_me,
     dati_src,
     dati_beat,
+    dati_be_full,
     rd_done_me,
     rd_err,
     wr_done_me,
@@ -81,13 +85,16 @@ module mkh_trk_entry #(
     top_fix_req,
     top_lkp_req,
     top_agent,
-    top_clear,
+    top_kind,
     top_grant,
     trsp_req,
     trsp_opcode,
     trsp_grant,
     trsp_held,
     cd_req,
+    cd_tgt,
+    cd_txn,
+    cd_state,
     cd_status,
     cd_grant,
     cd_held,
@@ -99,6 +106,9 @@ module mkh_trk_entry #(
     mreq_held,
     rel_req,
     rel_grant,
+    sjob_req,
+    sjob_grant,
+    stash_tgt,
     busy,
     live,
     chained,
@@ -126,6 +136,7 @@ module mkh_trk_entry #(
   input wire [LINE_W-1:0] alloc_line;
   input wire alloc_pred_valid;
   input wire [TRK_W-1:0] alloc_pred;
+  input wire [AGENT_W-1:0] alloc_stash_tgt;
 
   // chain and CAM
   input wire [NUM_TRK-1:0] live_all;
@@ -176,10 +187,13 @@ module mkh_trk_entry #(
   input wire ack_me;
   input wire rspi_snp_me;
   input wire [AGENT_W-1:0] rspi_src;
+  input wire [LST_W-1:0] rspi_state;
+  input wire [TXN_W-1:0] rspi_txn;
   input wire dati_wr_me;
   input wire dati_snp_me;
   input wire [AGENT_W-1:0] dati_src;
   input wire dati_beat;
+  input wire dati_be_full;  // every byte enable of the beat set
   input wire rd_done_me;
   input wire rd_err;
   input wire wr_done_me;
@@ -200,13 +214,16 @@ module mkh_trk_entry #(
   output wire top_fix_req;
   output wire top_lkp_req;
   output wire [AGENT_W-1:0] top_agent;
-  output wire top_clear;
+  output wire [DOP_W-1:0] top_kind;  // kind of a fix-up, clear or stash pass
   input wire top_grant;
   output wire trsp_req;
   output wire [RSPO_OP_W-1:0] trsp_opcode;
   input wire trsp_grant;
   input wire trsp_held;
   output wire cd_req;
+  output wire [AGENT_W-1:0] cd_tgt;
+  output wire [TXN_W-1:0] cd_txn;
+  output wire [LST_W-1:0] cd_state;
   output wire [STS_W-1:0] cd_status;
   input wire cd_grant;
   input wire cd_held;
@@ -218,6 +235,9 @@ module mkh_trk_entry #(
   input wire mreq_held;
   output wire rel_req;
   input wire rel_grant;
+  output wire sjob_req;  // stash offer to the snoop engine
+  input wire sjob_grant;
+  output wire [AGENT_W-1:0] stash_tgt;
 
   // entry state
   output wire busy;
@@ -292,8 +312,11 @@ module mkh_trk_entry #(
   wire is_upg = op_reg == REQ_UPGRADE;
   wire is_wb = op_reg == REQ_WRITE_BACK;
   wire is_wp = op_reg == REQ_WRITE_PARTIAL;
+  wire is_ws = op_reg == REQ_WRITE_STASH;
   wire is_amo = (op_reg == REQ_ATOMIC_ALU) || (op_reg == REQ_ATOMIC_CAS);
-  wire is_write = is_wb | is_wp;
+  // A WriteStash takes WritePartial's DBIDResp and home buffer steps.
+  wire is_part = is_wp | is_ws;
+  wire is_write = is_wb | is_part;
   wire need_ack = is_rs | is_ru | is_upg;
 
   wire [SET_W-1:0] line_set = line_reg[LINE_SET_LSB+:SET_W];
@@ -303,7 +326,6 @@ module mkh_trk_entry #(
   wire lkp_ok = lkp_res && !res_bounce;
   wire fix_res = res_me && ((res_kind == DOP_REMOVE) || (res_kind == DOP_CLEAR));
   wire lkp_issue = top_grant && top_lkp_req;
-  wire fix_issue = top_grant && top_fix_req;
   wire pred_live = live_all[pred_reg];
 
   // FLOW CONDITIONS
@@ -319,23 +341,36 @@ module mkh_trk_entry #(
   wire copy_done;
   wire merge_done;
 
+  // A WriteStash on a home-owned line is served as a WritePartial and makes no offer.
+  wire offer = is_ws && looked && !recall;
+  wire st_rd_req;
+  wire st_comp_ok;
+  wire st_accept;
+  wire st_fail;
+  wire st_wr_need;
+  wire st_pass_req;
+  wire [DOP_W-1:0] st_pass_kind;
+  wire st_lock_done;
+  wire [TXN_W-1:0] st_tgt_txn;
+
   wire data_full = beat0_reg && beat1_reg;
   // An atomic keeps the owner's dirty data in the home buffer and writes nothing, because
   // it releases the line at issue and a late write could land after a recall's.
-  wire wr_need = looked && (is_write ? wr_exp_reg
+  wire wr_need = looked && (offer ? st_wr_need : is_write ? wr_exp_reg
       : ((snp_seen_reg && sum_data && !is_amo) || (recall && is_rs)));
   wire wr_ok = wr_need && snp_ok && (!is_write || data_full) && (!recall || copy_done);
   wire wr_done = wr_sent_reg && !mreq_held;
 
   wire rd_needed = rd_exp_reg || fb_read;
   wire rd_ok = !rd_needed || rd_seen_reg;
-  wire cd_need = (looked && (rpl_reg == RPL_COMP_DATA)) || fwd_failed || (recall && !is_wp);
+  wire cd_need = (looked && (rpl_reg == RPL_COMP_DATA)) || fwd_failed || (recall && !is_part)
+      || (offer && st_accept);
   wire cd_ok = cd_need && snp_ok && rd_ok && (!recall || (copy_done && (!is_rs || wr_done)));
   wire cd_done = cd_sent_reg && !cd_held;
 
-  wire rsp_need = looked && ((rpl_reg == RPL_COMP) || (rpl_reg == RPL_COMP_DBID) || (recall && is_wp));
-  wire rsp_ok = rsp_need && ((rpl_reg == RPL_COMP_DBID)
-      || (snp_ok && (!wr_need || wr_done) && (!recall || merge_done)));
+  wire rsp_need = looked && ((rpl_reg == RPL_COMP) || (rpl_reg == RPL_COMP_DBID) || (recall && is_part));
+  wire rsp_ok = rsp_need && (offer ? (st_comp_ok || (st_fail && wr_done))
+      : ((rpl_reg == RPL_COMP_DBID) || (snp_ok && (!wr_need || wr_done) && (!recall || merge_done))));
   wire rsp_done = rsp_sent_reg && !trsp_held;
 
   wire fix_ev_need = looked && is_rs && rpl_fwd && snp_seen_reg && sum_evicting;
@@ -349,12 +384,13 @@ module mkh_trk_entry #(
       && (!wr_need || wr_done)
       && (!need_ack || ack_seen_reg)
       && (!fix_ev_need || fix_ev_done_reg)
-      && (!fix_err_need || fix_err_done_reg);
+      && (!fix_err_need || fix_err_done_reg)
+      && (!offer || st_lock_done);
   wire release_lock = live_reg && lock_done;
 
   wire rd_out = (rd_exp_reg || rd_sent_reg) && !rd_seen_reg;
   wire wr_out = wr_sent_reg && !wr_seen_reg;
-  wire dbid_out = (is_wp || is_amo) && !(dbid_sent_reg && !trsp_held);
+  wire dbid_out = (is_part || is_amo) && !(dbid_sent_reg && !trsp_held);
   wire free_ok = busy_reg && !live_reg && !rd_out && !wr_out && !dbid_out && !amo_pending
       && !fix_fly_reg && !rel_pend_reg && !dbuf_busy_me && !cd_guard_reg
       && !trsp_held && !cd_held && !mreq_held;
@@ -383,27 +419,35 @@ module mkh_trk_entry #(
         : (bnc_why_reg == BNC_SET_BUSY) ? set_cause : vic_done_reg);
   wire fix_ev_req = fix_ev_need && !fix_ev_sent_reg;
   wire fix_err_req = fix_err_need && !fix_err_sent_reg;
-  wire dbid_req = busy_reg && (is_wp || is_amo) && !dbid_sent_reg;
+  wire fix_req = !fix_fly_reg && (fix_ev_req || fix_err_req);
+  wire fix_issue = top_grant && fix_req;
+  wire dbid_req = busy_reg && (is_part || is_amo) && !dbid_sent_reg;
   wire rsp_req = rsp_ok && !rsp_sent_reg;
   wire wr_req = wr_ok && !wr_sent_reg;
-  wire rd_req = fb_read && !rd_sent_reg;
+  wire rd_req = (fb_read || st_rd_req) && !rd_sent_reg;
 
   assign top_lkp_req = live_reg && !chained_reg && lk_pend_reg && !lk_fly_reg && lk_cause
       && !amo_res_mode;
-  assign top_fix_req = !fix_fly_reg && (fix_ev_req || fix_err_req);
-  assign top_agent = fix_ev_req ? snp_src_reg : src_reg;
-  assign top_clear = is_amo;
+  assign top_fix_req = fix_req || st_pass_req;
+  // A WriteStash names its target in every directory op, the replayed lookup included.
+  assign top_agent = fix_ev_req ? snp_src_reg : is_ws ? stash_tgt : src_reg;
+  assign top_kind = st_pass_req ? st_pass_kind : is_amo ? DOP_CLEAR : DOP_REMOVE;
 
   assign trsp_req = dbid_req || rsp_req;
   assign trsp_opcode = dbid_req ? RSPO_DBID
       : (rpl_reg == RPL_COMP_DBID) ? RSPO_COMP_DBID : RSPO_COMP;
 
+  // CompData of an accepted stash goes to the target in M with the target's txn.
   assign cd_req = cd_ok && !cd_sent_reg;
+  assign cd_tgt = is_ws ? stash_tgt : src_reg;
+  assign cd_txn = is_ws ? st_tgt_txn : txn_reg;
+  assign cd_state = is_ws ? LST_M : grant_reg;
   assign cd_status = rd_err_reg ? STS_DATA_ERR : STS_OK;
 
+  // A declined stash writes the whole line, and one whose read failed only the writer's bytes.
   assign mreq_req = wr_req || rd_req;
   assign mreq_write = wr_req;
-  assign mreq_partial = is_wp && !(snp_seen_reg && sum_data);
+  assign mreq_partial = offer ? st_fail : (is_part && !(snp_seen_reg && sum_data));
 
   assign rel_req = rel_pend_reg;
 
@@ -434,7 +478,7 @@ module mkh_trk_entry #(
       .head        (!chained_reg || !pred_live),
       .looked      (looked),
       .is_amo      (is_amo),
-      .is_wp       (is_wp),
+      .is_wp       (is_part),
       .release_line(need_ack),
       .rpl         (rpl_reg),
       .snp_exp     (snp_exp_reg),
@@ -460,6 +504,62 @@ module mkh_trk_entry #(
       .merge_done  (merge_done),
       .lock_done   (amo_lock_done),
       .pending     (amo_pending)
+  );
+
+  // STASH OFFER STEPS
+  // The checker alone reads these.
+  // verilator lint_off UNUSEDSIGNAL
+  wire st_job_sent;
+  wire st_answered;
+  wire st_pass_done;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mkh_trk_stash #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_stash (
+      .clk            (clk),
+      .rst            (rst),
+      .alloc_me       (alloc_me),
+      .alloc_stash_tgt(alloc_stash_tgt),
+      .active         (offer),
+      .snp_ok         (snp_ok),
+      .snp_done       (snp_done_me),
+      .sum_data       (sum_data),
+      .data_full      (data_full),
+      .dati_wr_me     (dati_wr_me),
+      .dati_beat      (dati_beat),
+      .dati_be_full   (dati_be_full),
+      .rd_seen        (rd_seen_reg),
+      .rd_err         (rd_err_reg),
+      .rspi_snp_me    (rspi_snp_me),
+      .rspi_state     (rspi_state),
+      .rspi_txn       (rspi_txn),
+      .ack_seen       (ack_seen_reg),
+      .job_grant      (sjob_grant),
+      .top_grant      (top_grant),
+      .res_me         (res_me),
+      .res_kind       (res_kind),
+      .res_bounce     (res_bounce),
+      .stash_tgt      (stash_tgt),
+      .tgt_txn        (st_tgt_txn),
+      .rd_req         (st_rd_req),
+      .job_req        (sjob_req),
+      .job_sent       (st_job_sent),
+      .comp_ok        (st_comp_ok),
+      .accept         (st_accept),
+      .answered       (st_answered),
+      .fail           (st_fail),
+      .wr_need        (st_wr_need),
+      .pass_req       (st_pass_req),
+      .pass_kind      (st_pass_kind),
+      .pass_done      (st_pass_done),
+      .lock_done      (st_lock_done)
   );
 
   // STATE OUT

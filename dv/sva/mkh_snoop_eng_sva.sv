@@ -49,7 +49,11 @@ module mkh_snoop_eng_sva #(
     turn_req,
     bcast_sel,
     dload_valid_reg,
-    dload_trk_reg
+    dload_trk_reg,
+    s_djob_opcode,
+    tjob_fire,
+    tjob_vic,
+    issue_req_tjob_reg
 );
   `include "mkh_defs.vh"
 
@@ -96,6 +100,10 @@ module mkh_snoop_eng_sva #(
   input wire [TRK_W-1:0] bcast_sel;
   input wire dload_valid_reg;
   input wire [TRK_W-1:0] dload_trk_reg;
+  input wire [SNP_OP_W-1:0] s_djob_opcode;
+  input wire tjob_fire;
+  input wire tjob_vic;
+  input wire issue_req_tjob_reg;
 
   // HANDSHAKES
   a_snpo_hold :
@@ -128,9 +136,48 @@ module mkh_snoop_eng_sva #(
   a_djob_tracker_kind :
   assert property (@(posedge clk) disable iff (rst) s_djob_valid |-> s_djob_trk < NUM_REQ_TRK);
 
+  // Victims send any job, and request trackers only a stash offer to one target.
   a_tjob_tracker_kind :
   assert property (@(posedge clk) disable iff (rst)
-      s_tjob_valid |-> (s_tjob_trk >= NUM_REQ_TRK) && (s_tjob_trk < NUM_TRK));
+      s_tjob_valid |-> (s_tjob_trk < NUM_TRK) && ((s_tjob_trk >= NUM_REQ_TRK)
+      || ((s_tjob_opcode == SNP_STASH) && (s_tjob_mode == SJOB_LIST) && !s_tjob_excl_valid
+      && s_tjob_list[SLOT_VALID_BIT] && ((s_tjob_list >> SLOT_W) == 0))));
+
+  a_djob_no_stash :
+  assert property (@(posedge clk) disable iff (rst) s_djob_valid |-> s_djob_opcode != SNP_STASH);
+
+  // STASH OFFERS
+  // The offer leaves from the issue stage with the target and line its job carried.
+  reg [NUM_TRK*PTR_W-1:0] offer_tgt;
+  reg [NUM_TRK*LINE_W-1:0] offer_line;
+
+  always @(posedge clk) begin
+    if (tjob_fire && !tjob_vic) begin
+      offer_tgt[s_tjob_trk*PTR_W+:PTR_W] <= s_tjob_list[PTR_W-1:0];
+      offer_line[s_tjob_trk*LINE_W+:LINE_W] <= s_tjob_line;
+    end
+  end
+
+  a_offer_from_job :
+  assert property (@(posedge clk) disable iff (rst)
+      m_snpo_valid && (m_snpo_opcode == SNP_STASH) |-> !hold_valid_reg && !pass_offer
+      && issue_valid_reg && issue_req_tjob_reg && (m_snpo_htxn < NUM_REQ_TRK));
+
+  a_offer_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      m_snpo_valid && (m_snpo_opcode == SNP_STASH) |->
+      (m_snpo_tgt == offer_tgt[m_snpo_htxn*PTR_W+:PTR_W])
+      && (m_snpo_line == offer_line[m_snpo_htxn*LINE_W+:LINE_W])
+      && (m_snpo_fwd_id == 0) && (m_snpo_fwd_txn == 0));
+
+  a_request_tracker_job_stash :
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid_reg && issue_req_tjob_reg && (m_snpo_htxn < NUM_REQ_TRK)
+      |-> m_snpo_opcode == SNP_STASH);
+
+  c_offer_out :
+  cover property (@(posedge clk) disable iff (rst)
+      m_snpo_valid && m_snpo_ready && (m_snpo_opcode == SNP_STASH));
 
   a_djob_idle_tracker :
   assert property (@(posedge clk) disable iff (rst)

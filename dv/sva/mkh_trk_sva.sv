@@ -127,7 +127,11 @@ module mkh_trk_sva #(
     mreq_held,
     cd_held,
     trsp_held,
-    trsp_trk
+    trsp_trk,
+    sjob_valid,
+    vjob_valid,
+    job_take,
+    job_stash
 );
   `include "mkh_defs.vh"
 
@@ -252,6 +256,10 @@ module mkh_trk_sva #(
   input wire [NUM_TRK-1:0] cd_held;
   input wire [NUM_TRK-1:0] trsp_held;
   input wire [TRK_W-1:0] trsp_trk;  // tracker of the response, also when htxn is zero
+  input wire sjob_valid;  // a stash offer waits for the job input
+  input wire vjob_valid;  // a victim job waits for the job input
+  input wire job_take;
+  input wire job_stash;  // the job input's turn is the stash offer's
 
   localparam [TRK_W-1:0] LAST_REQ = NUM_REQ_TRK[TRK_W-1:0] - 1'b1;
 
@@ -439,7 +447,7 @@ module mkh_trk_sva #(
   a_beat_for_write :
   assert property (@(posedge clk) disable iff (rst)
       dati_write |-> dati_op == REQ_WRITE_BACK || dati_op == REQ_WRITE_PARTIAL
-      || dati_op == REQ_ATOMIC_ALU || dati_op == REQ_ATOMIC_CAS);
+      || dati_op == REQ_WRITE_STASH || dati_op == REQ_ATOMIC_ALU || dati_op == REQ_ATOMIC_CAS);
 
   // OUTPUT HANDSHAKES
   a_top_hold :
@@ -535,9 +543,40 @@ module mkh_trk_sva #(
   a_mreq_from_busy :
   assert property (@(posedge clk) disable iff (rst) m_mreq_valid |-> busy[m_mreq_trk]);
 
-  a_tjob_from_victim :
+  // A request tracker sends only its stash offer, to the target alone.
+  a_tjob_victim_fields :
   assert property (@(posedge clk) disable iff (rst)
-      m_tjob_valid |-> m_tjob_trk > LAST_REQ && !m_tjob_excl_valid);
+      m_tjob_valid && m_tjob_trk > LAST_REQ |-> !m_tjob_excl_valid && m_tjob_opcode != SNP_STASH);
+
+  a_tjob_stash_fields :
+  assert property (@(posedge clk) disable iff (rst)
+      m_tjob_valid && m_tjob_trk <= LAST_REQ |-> m_tjob_opcode == SNP_STASH
+      && m_tjob_mode == SJOB_LIST && !m_tjob_excl_valid && m_tjob_excl == 0
+      && m_tjob_fwd_id == 0 && m_tjob_fwd_txn == 0
+      && m_tjob_list[SLOT_VALID_BIT] && (m_tjob_list >> SLOT_W) == 0
+      && m_tjob_list[PTR_W-1:0] < NUM_CA);
+
+  a_tjob_stash_line :
+  assert property (@(posedge clk) disable iff (rst)
+      m_tjob_valid && m_tjob_trk <= LAST_REQ |-> live[m_tjob_trk] && !lookup_pending[m_tjob_trk]
+      && m_tjob_line == line[m_tjob_trk*LINE_W+:LINE_W]);
+
+  // Offers and victim jobs alternate at the job input while both wait.
+  a_job_turns_stash :
+  assert property (@(posedge clk) disable iff (rst)
+      (job_take && job_stash && vjob_valid) ##1 (job_take && sjob_valid && vjob_valid)
+      |-> !job_stash);
+
+  a_job_turns_victim :
+  assert property (@(posedge clk) disable iff (rst)
+      (job_take && !job_stash && sjob_valid) ##1 (job_take && sjob_valid && vjob_valid)
+      |-> job_stash);
+
+  a_job_valid :
+  assert property (@(posedge clk) disable iff (rst) m_tjob_valid == (sjob_valid || vjob_valid));
+
+  c_job_both_wait :
+  cover property (@(posedge clk) disable iff (rst) sjob_valid && vjob_valid && job_take);
 
   a_victim_writes_full :
   assert property (@(posedge clk) disable iff (rst)
@@ -695,5 +734,230 @@ bind mkh_trk mkh_trk_sva #(
     .mreq_held(mreq_held),
     .cd_held(cd_held),
     .trsp_held(trsp_held),
-    .trsp_trk(trsp_trk)
+    .trsp_trk(trsp_trk),
+    .sjob_valid(sjob_valid),
+    .vjob_valid(vjob_valid),
+    .job_take(job_take),
+    .job_stash(job_stash)
+);
+
+module mkh_trk_stash_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    is_ws,
+    looked,
+    recall,
+    offer,
+    data_full,
+    snp_ok,
+    full_line,
+    dirty,
+    rd_seen_reg,
+    rd_err_reg,
+    rspi_snp_me,
+    rspi_state,
+    sjob_req,
+    sjob_grant,
+    job_sent,
+    answered,
+    accept,
+    fail,
+    pass_done,
+    ack_seen_reg,
+    top_lkp_req,
+    top_fix_req,
+    top_kind,
+    top_agent,
+    stash_tgt,
+    cd_req,
+    cd_tgt,
+    cd_state,
+    cd_status,
+    rd_req,
+    wr_req,
+    mreq_partial,
+    rsp_req,
+    wr_done,
+    rsp_done,
+    cd_done,
+    release_lock
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire is_ws;
+  input wire looked;
+  input wire recall;
+  input wire offer;
+  input wire data_full;
+  input wire snp_ok;
+  input wire full_line;  // every byte of both beats written
+  input wire dirty;  // the owner's data came with the answers
+  input wire rd_seen_reg;
+  input wire rd_err_reg;
+  input wire rspi_snp_me;
+  input wire [LST_W-1:0] rspi_state;
+  input wire sjob_req;
+  input wire sjob_grant;
+  input wire job_sent;
+  input wire answered;
+  input wire accept;
+  input wire fail;
+  input wire pass_done;
+  input wire ack_seen_reg;
+  input wire top_lkp_req;
+  input wire top_fix_req;
+  input wire [DOP_W-1:0] top_kind;
+  input wire [AGENT_W-1:0] top_agent;
+  input wire [AGENT_W-1:0] stash_tgt;
+  input wire cd_req;
+  input wire [AGENT_W-1:0] cd_tgt;
+  input wire [LST_W-1:0] cd_state;
+  input wire [STS_W-1:0] cd_status;
+  input wire rd_req;
+  input wire wr_req;
+  input wire mreq_partial;
+  input wire rsp_req;
+  input wire wr_done;
+  input wire rsp_done;
+  input wire cd_done;
+  input wire release_lock;
+
+  wire line_built = data_full && snp_ok && (full_line || dirty || (rd_seen_reg && !rd_err_reg));
+
+  // OFFER
+  a_offer_from_stash :
+  assert property (@(posedge clk) disable iff (rst) sjob_req |-> is_ws && looked && !recall);
+
+  a_offer_line_complete :
+  assert property (@(posedge clk) disable iff (rst) sjob_req |-> offer && line_built);
+
+  a_offer_once :
+  assert property (@(posedge clk) disable iff (rst) sjob_grant |-> sjob_req && !job_sent);
+
+  a_no_offer_after_error :
+  assert property (@(posedge clk) disable iff (rst) is_ws && fail |-> !sjob_req && !job_sent);
+
+  a_answer_state :
+  assert property (@(posedge clk) disable iff (rst)
+      offer && rspi_snp_me && job_sent && !answered |-> rspi_state == LST_M || rspi_state == LST_I);
+
+  // MEMORY
+  // The merge read leaves once, after both beats and every answer without data.
+  a_read_after_build :
+  assert property (@(posedge clk) disable iff (rst)
+      is_ws && !recall && rd_req |-> offer && data_full && snp_ok && !full_line && !dirty);
+
+  a_no_write_on_accept :
+  assert property (@(posedge clk) disable iff (rst) offer && accept |-> !wr_req);
+
+  a_write_after_decline :
+  assert property (@(posedge clk) disable iff (rst)
+      offer && wr_req |-> (answered && !accept && !mreq_partial) || (fail && mreq_partial));
+
+  // COMPLETION TO THE WRITER AND DATA TO THE TARGET
+  a_comp_after_build :
+  assert property (@(posedge clk) disable iff (rst)
+      offer && rsp_req |-> line_built || (fail && wr_done));
+
+  a_data_after_accept :
+  assert property (@(posedge clk) disable iff (rst) is_ws && cd_req |-> offer && accept);
+
+  a_data_to_target :
+  assert property (@(posedge clk) disable iff (rst)
+      is_ws && cd_req |-> cd_tgt == stash_tgt && cd_state == LST_M && cd_status == STS_OK);
+
+  // DIRECTORY PASSES
+  a_target_in_ops :
+  assert property (@(posedge clk) disable iff (rst)
+      is_ws && (top_lkp_req || top_fix_req) |-> top_agent == stash_tgt);
+
+  a_confirm_after_accept :
+  assert property (@(posedge clk) disable iff (rst)
+      is_ws && top_fix_req && top_kind == DOP_STASH_CONFIRM |-> offer && accept);
+
+  a_free_after_decline :
+  assert property (@(posedge clk) disable iff (rst)
+      is_ws && top_fix_req && top_kind == DOP_STASH_FREE |-> offer && ((answered && !accept) || fail));
+
+  a_pass_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      is_ws && top_fix_req |-> top_kind == DOP_STASH_CONFIRM || top_kind == DOP_STASH_FREE);
+
+  // LINE LOCK
+  // The lock is held until the stash ends: confirm and CompAck on an accept, free
+  // and the write taken otherwise, and the writer's Comp sent.
+  a_lock_held :
+  assert property (@(posedge clk) disable iff (rst)
+      offer && release_lock |-> pass_done && rsp_done
+      && (accept ? (ack_seen_reg && cd_done) : wr_done));
+
+  c_stash_accept :
+  cover property (@(posedge clk) disable iff (rst) offer && accept && release_lock);
+  c_stash_decline :
+  cover property (@(posedge clk) disable iff (rst) offer && answered && !accept && release_lock);
+  c_stash_read_error :
+  cover property (@(posedge clk) disable iff (rst) offer && fail && release_lock);
+  c_stash_merge_read :
+  cover property (@(posedge clk) disable iff (rst) offer && rd_req);
+
+endmodule
+
+bind mkh_trk_entry mkh_trk_stash_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_mkh_trk_stash_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .is_ws       (is_ws),
+    .looked      (looked),
+    .recall      (recall),
+    .offer       (offer),
+    .data_full   (data_full),
+    .snp_ok      (snp_ok),
+    .full_line   (u_stash.full0_reg && u_stash.full1_reg),
+    .dirty       (u_stash.dirty_reg),
+    .rd_seen_reg (rd_seen_reg),
+    .rd_err_reg  (rd_err_reg),
+    .rspi_snp_me (rspi_snp_me),
+    .rspi_state  (rspi_state),
+    .sjob_req    (sjob_req),
+    .sjob_grant  (sjob_grant),
+    .job_sent    (st_job_sent),
+    .answered    (st_answered),
+    .accept      (st_accept),
+    .fail        (st_fail),
+    .pass_done   (st_pass_done),
+    .ack_seen_reg(ack_seen_reg),
+    .top_lkp_req (top_lkp_req),
+    .top_fix_req (top_fix_req),
+    .top_kind    (top_kind),
+    .top_agent   (top_agent),
+    .stash_tgt   (stash_tgt),
+    .cd_req      (cd_req),
+    .cd_tgt      (cd_tgt),
+    .cd_state    (cd_state),
+    .cd_status   (cd_status),
+    .rd_req      (rd_req),
+    .wr_req      (wr_req),
+    .mreq_partial(mreq_partial),
+    .rsp_req     (rsp_req),
+    .wr_done     (wr_done),
+    .rsp_done    (rsp_done),
+    .cd_done     (cd_done),
+    .release_lock(release_lock)
 );
