@@ -35,6 +35,8 @@ typedef struct {
   int lost;
   int errors;
   int home_owned; /* the last atomic left the line in the home buffer, as far as the ports show */
+  int stash_state; /* REF_STASH_NONE, OFFERED, ACCEPTED or DECLINED, the last offer's */
+  int stash_target;
 } line_record;
 
 /* MODEL STATE */
@@ -327,24 +329,19 @@ static void report_read(const char *kind, line_record *rec, int agent, const uin
 }
 
 /* A caching agent's data must be the newest committed value. Pending partial writes that it
-   shows are committed now. */
-int ref_check_read(long long line, int agent, long long issued, const svBitVecVal *data) {
-  line_record *rec = find_line(line, 1);
-  uint8_t seen[LINE_BYTES];
-  unsigned long long forced = 0;
-  if (rec->lost) return 0;
-  unpack_line(data, seen);
-
+   shows are committed now, and so are those in forced. */
+static int check_line_data(line_record *rec, const char *kind, int agent, long long issued, unsigned long long forced,
+                           const uint8_t *seen) {
   /* a write whose Comp came before the read was issued is serialized before the read */
   for (int i = 0; i < rec->pending_count && i < 64; i++)
     if (rec->pending[i].done && rec->pending[i].done_cycle < issued) forced |= 1ull << i;
   long long subset = best_subset(rec, rec->base, seen, forced);
   if (subset < 0) {
-    report_read("read", rec, agent, seen);
+    report_read(kind, rec, agent, seen);
     return 1;
   }
   if (subset == 0) return 0;
-  if (verbose) printf("REF   line %llx: read by agent %d shows writes %llx\n", line, agent, subset);
+  if (verbose) printf("REF   line %llx: %s by agent %d shows writes %llx\n", rec->line, kind, agent, subset);
   memcpy(rec->base, seen, LINE_BYTES);
 
   /* A completed write whose bytes the writes shown here all cover, and that completed before
@@ -369,6 +366,75 @@ int ref_check_read(long long line, int agent, long long issued, const svBitVecVa
     if (((((unsigned long long)subset) | covered_old) >> i) & 1ull) remove_pending(rec, i);
   commit_version(rec);
   return 0;
+}
+
+int ref_check_read(long long line, int agent, long long issued, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  uint8_t seen[LINE_BYTES];
+  if (rec->lost) return 0;
+  unpack_line(data, seen);
+  return check_line_data(rec, "read", agent, issued, 0, seen);
+}
+
+/* STASHING */
+/* The offer comes after every holder has been invalidated and the writer has its line
+   complete, so no copy may remain. Returns 1 when one does, 2 when an offer is already open. */
+int ref_stash_offer(long long line, int target) {
+  line_record *rec = find_line(line, 1);
+  int bad = 0;
+  if (rec->stash_state == REF_STASH_OFFERED) {
+    printf("REF   line %llx offered to agent %d while the offer to agent %d is open\n", line, target,
+           rec->stash_target);
+    bad = 2;
+  }
+  for (int a = 0; a < num_ca && !bad; a++)
+    if (rec->state[a] != REF_LST_I) {
+      printf("REF   line %llx offered to agent %d while agent %d holds it in %s\n", line, target, a,
+             state_name[rec->state[a]]);
+      bad = 1;
+    }
+  rec->stash_state = REF_STASH_OFFERED;
+  rec->stash_target = target;
+  if (verbose) printf("REF   line %llx: stash offered to agent %d\n", line, target);
+  return bad;
+}
+
+/* The fill of an accepted stash is the newest value with the writer's bytes, and with every
+   write whose Comp has been seen, because the line stays locked from the stash's lookup until
+   the target's CompAck. Returns 1 for wrong data, 2 when no offer to this target is open. */
+int ref_check_stash(long long line, int target, int writer, int txn, const svBitVecVal *data) {
+  line_record *rec = find_line(line, 1);
+  uint8_t seen[LINE_BYTES];
+  unsigned long long forced = 0;
+  int bad = 0;
+  if (rec->stash_state != REF_STASH_OFFERED || rec->stash_target != target) {
+    printf("REF   line %llx: stash data to agent %d without an open offer to it\n", line, target);
+    bad = 2;
+  }
+  rec->stash_state = REF_STASH_ACCEPTED;
+  if (rec->lost) return bad;
+  unpack_line(data, seen);
+  int index = find_pending(rec, writer, txn);
+  if (index >= 0 && index < 64) forced |= 1ull << index;
+  for (int i = 0; i < rec->pending_count && i < 64; i++)
+    if (rec->pending[i].done) forced |= 1ull << i;
+  if (check_line_data(rec, "stash", target, 0, forced, seen)) bad = 1;
+  return bad;
+}
+
+/* A decline leaves the line with no entry, and the home writes the full line to memory. */
+int ref_stash_decline(long long line, int target) {
+  line_record *rec = find_line(line, 1);
+  int bad = rec->stash_state != REF_STASH_OFFERED || rec->stash_target != target;
+  if (bad) printf("REF   line %llx: decline by agent %d without an open offer to it\n", line, target);
+  rec->stash_state = REF_STASH_DECLINED;
+  return bad;
+}
+
+int ref_stash_state(long long line, int *target) {
+  line_record *rec = find_line(line, 0);
+  *target = rec ? rec->stash_target : -1;
+  return rec ? rec->stash_state : REF_STASH_NONE;
 }
 
 /* A ReadOnce may return any version committed since its request, with any pending writes. */
@@ -513,6 +579,7 @@ void ref_drop_all_holders(void) {
     table[i].counted = 0;
     table[i].pending_count = 0;
     table[i].home_owned = 0;
+    table[i].stash_state = REF_STASH_NONE;
   }
 }
 
@@ -560,7 +627,8 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
       case REF_READ_SHARED: *grant = REF_LST_E; break;
       case REF_READ_UNIQUE:
       case REF_UPGRADE: *grant = REF_LST_M; break;
-      case REF_WRITE_PARTIAL: *reply = REF_REPLY_COMP; break;
+      case REF_WRITE_PARTIAL:
+      case REF_WRITE_STASH: *reply = REF_REPLY_COMP; break;
       case REF_WRITE_BACK:
       case REF_EVICT: *reply = REF_REPLY_COMP; break;
       default: *grant = REF_LST_I; break;
@@ -614,6 +682,7 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
       }
       break;
     case REF_WRITE_PARTIAL:
+    case REF_WRITE_STASH:
       *reply = REF_REPLY_COMP;
       if (owner >= 0) {
         *snoop = REF_SNP_INV_DATA;

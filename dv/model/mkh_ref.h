@@ -30,6 +30,7 @@ extern "C" {
 #define REF_WRITE_PARTIAL 6
 #define REF_ATOMIC_ALU 7
 #define REF_ATOMIC_CAS 8
+#define REF_WRITE_STASH 9
 
 /* snoop types, as in the snoop flit */
 #define REF_SNP_NONE (-1)
@@ -38,6 +39,13 @@ extern "C" {
 #define REF_SNP_FWD_SHARED 2
 #define REF_SNP_FWD_UNIQUE 3
 #define REF_SNP_FWD_ONCE 4
+#define REF_SNP_STASH 5
+
+/* stash offer of a line, the last one's state */
+#define REF_STASH_NONE 0
+#define REF_STASH_OFFERED 1
+#define REF_STASH_ACCEPTED 2
+#define REF_STASH_DECLINED 3
 
 /* how the requester gets its answer */
 #define REF_REPLY_MEMORY 0
@@ -89,6 +97,12 @@ int ref_counted(long long line);
 void ref_drop_all_holders(void);
 void ref_resync(long long line, const svBitVecVal *data);
 void ref_dir_listed(long long line, int listed);
+
+/* STASHING */
+int ref_stash_offer(long long line, int target);
+int ref_check_stash(long long line, int target, int writer, int txn, const svBitVecVal *data);
+int ref_stash_decline(long long line, int target);
+int ref_stash_state(long long line, int *target);
 
 /* MEMORY ERRORS */
 void ref_set_error(long long line, int flags);
