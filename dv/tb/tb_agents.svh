@@ -22,6 +22,10 @@ int answer_delay;  // extra cycles before any snoop answer
 int data_delay_max;  // cycles between DBIDResp and WriteData
 int data_delay_min;
 int beat_gap_max;  // longest gap any request puts between its WriteData beats
+int weight_stash;  // per mille of random I/O requests that are WriteStash
+int stash_accept_rate;  // per mille of offers accepted where the target may accept
+int stash_force_decline;  // every target declines
+int stash_answer_delay;  // cycles before a target answers SnpStash
 longint pool[$];  // lines random traffic uses
 
 longint watched_line = -1;  // +watch=LINE prints the life of one line
@@ -44,6 +48,17 @@ longint data_due[$];
 int requests_issued;
 int requests_done;
 int loads_checked;
+
+// STASH STATE
+int stash_writer[int];  // WriteStash key by htxn, from its DBIDResp on
+int stash_fill[int];  // the target's fill record by htxn, from its accept until its CompAck leaves
+int stash_offers;
+int stash_accepts;
+int stash_declines;
+int stash_forced_declines;  // declines with a request of the line outstanding
+bit stash_enabled = STASH_EN_RESET;  // FEATURE_CTRL.STASH_EN as last written
+int stash_enable_writes;
+longint htxn_dirty[NUM_TRK];  // cycle of the last SnpRespData beat 1 per tracker
 
 localparam bit [31:0] ALL_BYTES = 32'hffff_ffff;
 
@@ -129,6 +144,9 @@ function automatic void agents_reset();
     resend_held[a] = 0;
   end
   held_grants.delete();
+  stash_writer.delete();
+  stash_fill.delete();
+  stash_port_reset();
 endfunction
 
 function automatic void traffic_defaults();
@@ -152,6 +170,10 @@ function automatic void traffic_defaults();
   high_qos_rate = 300;
   decline_rate = 500;
   answer_delay = 0;
+  weight_stash = 0;
+  stash_accept_rate = 500;
+  stash_force_decline = 0;
+  stash_answer_delay = 0;
   data_delay_max = 4;
   data_delay_min = 0;
   beat_gap_max = 0;
@@ -189,6 +211,7 @@ function automatic int issue(int agent, int op, longint line, int qos = -1, bit 
   r.wdata = wdata;
   r.issue_cycle = now;
   r.expect_error = expect_error;
+  r.stash_entry = -1;
   r.data_delay = data_delay_max > data_delay_min ? $urandom_range(data_delay_max, data_delay_min) : data_delay_min;
 
   // the agent's own side of the request
@@ -202,7 +225,7 @@ function automatic int issue(int agent, int op, longint line, int qos = -1, bit 
       c.wb_snooped = 0;
       c.wb_data = c.data;
     end
-    if (op == REQ_WRITE_PARTIAL) ref_wp_request(line, agent, txn, wmask, wdata);
+    if (op == REQ_WRITE_PARTIAL || op == REQ_WRITE_STASH) ref_wp_request(line, agent, txn, wmask, wdata);
     if (op == REQ_READ_ONCE) r.once_start = ref_once_start(line);
   end
   c.busy_txn = txn;
@@ -224,18 +247,117 @@ function automatic int issue(int agent, int op, longint line, int qos = -1, bit 
   return req_key(agent, txn);
 endfunction
 
+// WriteStash from I/O agent io to caching agent target, as issue() returns the key.
+// reqs[key].stash_seen, stash_outcome and stash_acked show how the offer went, and
+// wait_stash(key) waits until W has its Comp and any accepted fill has its CompAck.
+function automatic int issue_stash(int io, longint line, int target, bit [63:0] mask = '1, bit [511:0] data = '0,
+                                   int qos = -1);
+  int key;
+  if (io < NUM_CA || target < 0 || target >= NUM_CA)
+    fail($sformatf("testbench sent a WriteStash from agent %0d to agent %0d through issue_stash, use issue_bad_stash",
+                   io, target));
+  key = issue(io, REQ_WRITE_STASH, line, qos, mask, data);
+  set_stash_target(key, target);
+  return key;
+endfunction
+
+// WriteStash that the home must refuse (a caching agent as source, or a target at or
+// above NUM_CA), as issue() returns the key
+function automatic int issue_bad_stash(int agent, longint line, int target, bit [63:0] mask = '1, int qos = -1);
+  int key;
+  key = issue(agent, REQ_WRITE_STASH, line, qos, mask, random_line(), 1);
+  set_stash_target(key, target);
+  return key;
+endfunction
+
+// issue() queued the flit without a target
+function automatic void set_stash_target(int key, int target);
+  reqs[key].stash_tgt = target;
+  for (int i = 0; i < out_queue[reqs[key].agent*3+OUT_REQ].size(); i++)
+    if (out_queue[reqs[key].agent*3+OUT_REQ][i].txn == reqs[key].txn)
+      out_queue[reqs[key].agent*3+OUT_REQ][i].stash_tgt = target;
+  note(reqs[key].line, $sformatf("agent %0d WriteStash txn %0d names target %0d", reqs[key].agent, reqs[key].txn,
+                                 target));
+endfunction
+
+task automatic wait_stash(int key, int limit = 50000);
+  longint start;
+  start = now;
+  while (!stash_over(key) && now - start < limit && !test_over) @(negedge clk);
+  if (!stash_over(key))
+    fail($sformatf("WriteStash of agent %0d line %h not over after %0d cycles: phase %0d offered %0d outcome %0d",
+                   reqs[key].agent, reqs[key].line, limit, reqs[key].phase, reqs[key].stash_seen,
+                   reqs[key].stash_outcome));
+endtask
+
+// An offer that is due may leave the port a little after the writer's Comp, so it is
+// waited for over STASH_OFFER_SLACK cycles. The end of test reports one that never came.
+localparam int STASH_OFFER_SLACK = 1000;
+
+function automatic bit stash_over(int key);
+  req_t r;
+  r = reqs[key];
+  if (r.phase != RQ_DONE) return 0;
+  if (!r.stash_seen) return r.expect_error || r.stash_disabled || r.stash_read_error || r.stash_home ||
+      now - r.done_cycle > STASH_OFFER_SLACK;
+  if (r.stash_outcome == STASH_NONE) return 0;
+  return r.stash_outcome != STASH_ACCEPTED || r.stash_acked;
+endfunction
+
+// snoops of the tracker that no agent has answered yet, held answers included
+function automatic int answers_open(int htxn);
+  int count;
+  count = 0;
+  for (int a = 0; a < NUM_CA; a++) begin
+    foreach (in_pipe[a*4+IN_SNP][i])
+      if (in_pipe[a*4+IN_SNP][i].htxn == htxn && in_pipe[a*4+IN_SNP][i].op != SNP_STASH) count++;
+    foreach (out_queue[a*3+OUT_RSP][i])
+      if (out_queue[a*3+OUT_RSP][i].htxn == htxn && out_queue[a*3+OUT_RSP][i].op == RSPI_SNP_RESP) count++;
+    foreach (out_queue[a*3+OUT_DAT][i])
+      if (out_queue[a*3+OUT_DAT][i].htxn == htxn && out_queue[a*3+OUT_DAT][i].op == DATI_SNP_RESP &&
+          out_queue[a*3+OUT_DAT][i].beat == 1)
+        count++;
+  end
+  foreach (lines[key])
+    if (lines[key].held && lines[key].held_snoop.htxn == htxn) count++;
+  return count;
+endfunction
+
 function automatic void request_sent(msg_t m);
   int key;
+  cline_t c;
+  c = get_line(m.src, m.line);
+  // no request of a line between the target's accept and its CompAck
+  if (c.busy_txn >= 0 && c.busy_txn != m.txn && reqs.exists(req_key(m.src, c.busy_txn)) &&
+      reqs[req_key(m.src, c.busy_txn)].op == OP_STASH_FILL && reqs[req_key(m.src, c.busy_txn)].phase != RQ_DONE)
+    fail($sformatf("agent %0d sent %s txn %0d for line %h between its stash accept and its CompAck", m.src,
+                   request_name(m.op), m.txn, m.line));
   key = req_key(m.src, m.txn);
   if (!reqs.exists(key)) return;
   reqs[key].send_cycle = m.stamp;
   if (reqs[key].first_send == 0) reqs[key].first_send = m.stamp;
   reqs[key].phase = RQ_SENT;
   if (reqs[key].retries == 0) reqs[key].snoop_base = snoops_of(reqs[key].line);
+  if (m.op == REQ_WRITE_STASH && reqs[key].retries == 0) begin
+    reqs[key].stash_disabled = !stash_enabled;
+    reqs[key].stash_epoch = stash_enable_writes;
+    reqs[key].stash_home = ref_home_owned(m.line);
+  end
   last_req_stamp = m.stamp;
 endfunction
 
+function automatic void response_sent(msg_t m);
+  int key;
+  if (m.op != RSPI_COMP_ACK || !stash_fill.exists(m.htxn)) return;
+  key = stash_fill[m.htxn];
+  if (reqs[key].agent != m.src || !reqs[key].got_data) return;
+  stash_fill.delete(m.htxn);
+  if (stash_writer.exists(m.htxn) && reqs.exists(stash_writer[m.htxn])) reqs[stash_writer[m.htxn]].stash_acked = 1;
+  finish_request(key);
+endfunction
+
 function automatic void data_sent(msg_t m);
+  if (m.op == DATI_SNP_RESP && m.beat == 1) htxn_dirty[m.htxn] = now;
 endfunction
 
 function automatic void finish_request(int key);
@@ -375,6 +497,10 @@ function automatic void agent_snoop(int agent, msg_t m);
                          m.fwd_id));
   is_forward = m.op == SNP_FWD_SHARED || m.op == SNP_FWD_UNIQUE || m.op == SNP_FWD_ONCE;
   sample_snoop(m.op, view);
+  if (m.op == SNP_STASH) begin
+    agent_stash(agent, m);
+    return;
+  end
   if (m.op > SNP_FWD_ONCE) begin
     fail($sformatf("agent %0d got snoop type %0d for line %h", agent, m.op, m.line));
     return;
@@ -479,6 +605,119 @@ function automatic void agent_snoop(int agent, msg_t m);
   endcase
 endfunction
 
+// STASH TARGET
+// A target declines while it has any request of the line outstanding, and otherwise
+// accepts at stash_accept_rate. An accept opens a fill record under a txn of its own,
+// which holds the line until the CompAck has left.
+function automatic void agent_stash(int agent, msg_t m);
+  cline_t c;
+  req_t r;
+  int busy;
+  int txn;
+  int accept;
+  int writer;
+  c = get_line(agent, m.line);
+  stash_offers++;
+  writer = stash_writer.exists(m.htxn) ? stash_writer[m.htxn] : -1;
+  if (c.state != LST_I)
+    fail($sformatf("SnpStash for line %h to agent %0d, which still holds it in state %0d", m.line, agent, c.state));
+  busy = c.busy_txn >= 0 || c.evict_out || c.wb_out || c.held;
+  accept = !busy && !stash_force_decline && $urandom_range(999, 0) < stash_accept_rate;
+
+  // a free txn of the target's own
+  txn = next_txn[agent];
+  for (int tries = 0; accept && reqs.exists(req_key(agent, txn)) && reqs[req_key(agent, txn)].phase != RQ_DONE;
+       tries++) begin
+    if (tries == 256) accept = 0;
+    txn = (txn + 1) % 256;
+  end
+  note(m.line, $sformatf("agent %0d %s the stash of htxn %0d%s", agent, accept ? "accepts" : "declines", m.htxn,
+                         busy ? " with a request outstanding" : ""));
+
+  if (accept) begin
+    next_txn[agent] = (txn + 1) % 256;
+    r = '{default: 0};
+    r.agent = agent;
+    r.txn = txn;
+    r.op = OP_STASH_FILL;
+    r.line = m.line;
+    r.addr = m.line << OFFSET_W;
+    r.phase = RQ_SENT;
+    r.rhtxn = m.htxn;
+    r.stash_htxn = m.htxn;
+    r.issue_cycle = now;
+    r.first_send = now;
+    r.send_cycle = now;
+    reqs[req_key(agent, txn)] = r;
+    c.busy_txn = txn;
+    put_line(agent, m.line, c);
+    outstanding[agent]++;
+    requests_issued++;
+    stash_fill[m.htxn] = req_key(agent, txn);
+    stash_accepts++;
+  end else begin
+    stash_declines++;
+    if (busy) stash_forced_declines++;
+    if (ref_stash_decline(m.line, agent) != 0)
+      fail($sformatf("agent %0d declined an offer of line %h that the model does not hold open", agent, m.line));
+  end
+  if (writer >= 0 && reqs.exists(writer)) begin
+    reqs[writer].stash_outcome = accept ? STASH_ACCEPTED : STASH_DECLINED;
+    sample_stash_offer(reqs[writer].stash_entry, accept ? 0 : busy ? 2 : 1, reqs[writer].wmask == '1);
+  end
+  send_stash_answer(agent, m, accept ? LST_M : LST_I, accept ? txn : 0);
+endfunction
+
+function automatic void send_stash_answer(int agent, msg_t snoop, int state, int txn);
+  msg_t m;
+  int saved;
+  m = '{default: 0};
+  m.op = RSPI_SNP_RESP;
+  m.src = agent;
+  m.htxn = snoop.htxn;
+  m.state = state;
+  m.txn = txn;
+  saved = send_delay_max[OUT_RSP];
+  if (answer_delay > 0) send_delay_max[OUT_RSP] = answer_delay;
+  send_to_home(OUT_RSP, m, stash_answer_delay);
+  send_delay_max[OUT_RSP] = saved;
+  if (snoop.line == answer_held_line) hold_answer(agent, snoop.htxn, 1'b1);
+endfunction
+
+// CompData M of an accepted stash: both beats, then the line in M and CompAck
+function automatic void stash_fill_data(int key, msg_t m);
+  req_t r;
+  cline_t c;
+  int writer;
+  r = reqs[key];
+  if ((r.beats >> m.beat) & 1)
+    fail($sformatf("stash CompData beat %0d twice to agent %0d txn %0d", m.beat, r.agent, m.txn));
+  r.beats |= 1 << m.beat;
+  r.rdata[256*m.beat+:256] = m.data;
+  r.rstate = m.state;
+  r.rstatus = m.status;
+  reqs[key] = r;
+  if (r.beats != 3) return;
+
+  r.got_data = 1;
+  reqs[key] = r;
+  writer = stash_writer.exists(r.stash_htxn) ? stash_writer[r.stash_htxn] : -1;
+  note(r.line, $sformatf("agent %0d gets stash CompData %h", r.agent, r.rdata));
+  if (writer >= 0 && reqs.exists(writer)) begin
+    if (ref_check_stash(r.line, r.agent, reqs[writer].agent, reqs[writer].txn, r.rdata) != 0)
+      fail($sformatf("stash data to agent %0d line %h from the WriteStash of agent %0d", r.agent, r.line,
+                     reqs[writer].agent));
+  end else if (ref_check_read(r.line, r.agent, now, r.rdata) != 0) begin
+    fail($sformatf("stash data to agent %0d line %h", r.agent, r.line));
+  end
+  c = get_line(r.agent, r.line);
+  c.data = r.rdata;
+  c.comp_stamp = 0;
+  put_line(r.agent, r.line, c);
+  set_state(r.agent, r.line, LST_M);
+  send_response(r.agent, RSPI_COMP_ACK, r.stash_htxn);
+endfunction
+
 function automatic void agent_response(int agent, msg_t m);
   int key;
   req_t r;
@@ -571,11 +810,13 @@ function automatic void agent_response(int agent, msg_t m);
           if (c.state != LST_I) set_state(agent, r.line, LST_I);
           finish_request(key);
         end
-        REQ_WRITE_PARTIAL: begin
-          if (!r.got_dbid) fail($sformatf("WritePartial of agent %0d txn %0d got Comp before DBIDResp", agent, m.txn));
+        REQ_WRITE_PARTIAL, REQ_WRITE_STASH: begin
+          if (!r.got_dbid)
+            fail($sformatf("%s of agent %0d txn %0d got Comp before DBIDResp", request_name(r.op), agent, m.txn));
           foreach (data_wait[i])
             if (data_wait[i] == key)
-              fail($sformatf("WritePartial of agent %0d txn %0d got Comp before its data was sent", agent, m.txn));
+              fail($sformatf("%s of agent %0d txn %0d got Comp before its data was sent", request_name(r.op), agent,
+                             m.txn));
           amo_partial_comp(key, m.stamp);
           finish_request(key);
         end
@@ -585,7 +826,7 @@ function automatic void agent_response(int agent, msg_t m);
 
     RSPO_DBID: begin
       if (is_atomic(r.op)) amo_dbid(key, m);
-      else if (r.op != REQ_WRITE_PARTIAL || r.got_dbid)
+      else if ((r.op != REQ_WRITE_PARTIAL && r.op != REQ_WRITE_STASH) || r.got_dbid || r.expect_error)
         fail($sformatf("DBIDResp to agent %0d txn %0d for request %0d", agent, m.txn, r.op));
       else begin
         r.got_dbid = 1;
@@ -635,6 +876,7 @@ function automatic void resend(int key);
   m.granted = 1;
   m.amo_op = r.amo_op;
   m.amo_size = r.amo_size;
+  m.stash_tgt = r.stash_tgt;
   send_to_home(OUT_REQ, m);
   sample_retry(r.qos, 1);
 endfunction
@@ -653,6 +895,10 @@ function automatic void agent_data(int agent, msg_t m);
   r = reqs[key];
   if (is_atomic(r.op)) begin
     amo_result(key, m);
+    return;
+  end
+  if (r.op == OP_STASH_FILL) begin
+    stash_fill_data(key, m);
     return;
   end
   if (r.op != REQ_READ_SHARED && r.op != REQ_READ_UNIQUE && r.op != REQ_UPGRADE && r.op != REQ_READ_ONCE) begin
@@ -787,7 +1033,10 @@ function automatic void random_operation();
       random_atomic(agent, line);
       return;
     end
-    if ($urandom_range(999, 0) < io_write_rate)
+    if ($urandom_range(999, 0) < weight_stash)
+      void'(issue_stash(agent, line, first_agent + $urandom_range(last_agent - first_agent, 0),
+                        $urandom_range(999, 0) < full_mask_rate ? '1 : random_mask(), random_line()));
+    else if ($urandom_range(999, 0) < io_write_rate)
       void'(issue(agent, REQ_WRITE_PARTIAL, line, -1, $urandom_range(999, 0) < full_mask_rate ? '1 : random_mask(),
                   random_line()));
     else void'(issue(agent, REQ_READ_ONCE, line));
@@ -831,12 +1080,54 @@ endfunction
 function automatic int copies_check();
   int bad;
   bad = 0;
+  stash_end_check();
   foreach (lines[key]) begin
     if (lines[key].state != LST_I && !lines[key].wb_out) begin
       if (ref_check_copy(longint'(key[47:0]), int'(key[63:48]), lines[key].data) != 0) bad++;
     end
   end
   return bad;
+endfunction
+
+// Every WriteStash has ended: an offer was answered, an accept put no write on memory
+// and a decline wrote the full line, and a WriteStash without an offer had stashing
+// disabled, a failed merge read or a home-owned line.
+function automatic void stash_end_check();
+  req_t r;
+  string message;
+  foreach (reqs[key]) begin
+    r = reqs[key];
+    if (r.op != REQ_WRITE_STASH || r.phase != RQ_DONE || r.expect_error) continue;
+    message = $sformatf("WriteStash of agent %0d txn %0d line %h to agent %0d", r.agent, r.txn, r.line, r.stash_tgt);
+    if (r.stash_seen) begin
+      case (r.stash_outcome)
+        STASH_ACCEPTED: begin
+          if (!r.stash_acked) fail($sformatf("%s: accepted, but the target sent no CompAck", message));
+          if (r.stash_writes != 0) fail($sformatf("%s: accepted, and the line was written to memory", message));
+        end
+        STASH_DECLINED: begin
+          if (r.stash_writes != 1)
+            fail($sformatf("%s: declined, and %0d memory writes of the line followed", message, r.stash_writes));
+          else if (r.stash_wstrb != '1)
+            fail($sformatf("%s: declined, and the memory write has WSTRB %h", message, r.stash_wstrb));
+        end
+        default: fail($sformatf("%s: offered, and the target never answered", message));
+      endcase
+    end else if (r.stash_read_error) begin
+      if (r.stash_writes != 1) fail($sformatf("%s: merge read failed, and %0d memory writes of the line followed",
+                                              message, r.stash_writes));
+      else if (r.stash_wstrb != r.wmask)
+        fail($sformatf("%s: merge read failed, and the memory write has WSTRB %h, the writer's bytes %h", message,
+                       r.stash_wstrb, r.wmask));
+      sample_stash_fallback(STASH_FALLBACK_READ_ERROR, r.wmask == '1);
+    end else if (r.stash_disabled) begin
+      sample_stash_fallback(STASH_FALLBACK_DISABLED, r.wmask == '1);
+    end else if (r.stash_home || ref_home_owned(r.line)) begin
+      sample_stash_fallback(STASH_FALLBACK_HOME, r.wmask == '1);
+    end else begin
+      fail($sformatf("%s: no SnpStash, with stashing enabled and no memory error", message));
+    end
+  end
 endfunction
 
 function automatic int open_requests();

@@ -199,7 +199,8 @@ function automatic void amo_port_response(msg_t m);
   slot.key = key;
   slot.line = reqs[key].line;
   slot.stamp = reqs[key].send_cycle;
-  if (reqs[key].op == REQ_WRITE_PARTIAL && ref_pending_writes(slot.line) > 0) partial_queue.push_back(slot);
+  if ((reqs[key].op == REQ_WRITE_PARTIAL || reqs[key].op == REQ_WRITE_STASH) && ref_pending_writes(slot.line) > 0)
+    partial_queue.push_back(slot);
   if (!is_atomic(reqs[key].op)) return;
   foreach (amo_queue[i])
     if (amo_queue[i].key == key) return;

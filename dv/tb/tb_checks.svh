@@ -54,9 +54,16 @@ int qos_low_weight = QOS_LOW_WEIGHT_RESET;  // LOW_WEIGHT as last written
 function automatic void monitor_snoop(msg_t m);
   snoop_fields(m);
   first_snp_stamp = first_snp_stamp == 0 ? m.stamp : first_snp_stamp;
+  if (trace_on) snoop_trace.push_back(m);
+  htxn_snoops[m.htxn].push_back(m);
+  if (htxn_snoops[m.htxn].size() > NUM_CA + 8) void'(htxn_snoops[m.htxn].pop_front());
+  // the offer is not one of the line's invalidations
+  if (m.op == SNP_STASH) begin
+    stash_port_offer(m);
+    return;
+  end
   line_snoops[m.line] = line_snoops.exists(m.line) ? line_snoops[m.line] + 1 : 1;
   snoop_type_count[m.line] = (snoop_type_count.exists(m.line) ? snoop_type_count[m.line] : 0) | (1 << m.op);
-  if (trace_on) snoop_trace.push_back(m);
 endfunction
 
 // Grants are checked in the order RetryAcks and CreditGrants leave the response port. The
@@ -73,6 +80,7 @@ function automatic void monitor_response(msg_t m);
   if (trace_on) rsp_trace.push_back(m);
   response_fields(m);
   amo_port_response(m);
+  stash_port_response(m);
   if (m.op == RSPO_RETRY || m.op == RSPO_GRANT) begin
     if (show_admission)
       $display("  admission cycle %0d: %s agent %0d class %0d", m.stamp - reset_end, m.op == RSPO_RETRY ? "RetryAck" :
@@ -156,7 +164,165 @@ endfunction
 
 function automatic void monitor_data(msg_t m);
   data_fields(m);
+  stash_port_data(m);
 endfunction
+
+// STASH MONITORS
+// The WriteStash that a tracker serves is known from its DBIDResp on the port, and stays
+// known until the tracker sends a reply for another request.
+msg_t htxn_snoops[NUM_TRK][$];  // recent snoops per tracker
+int stash_aw_keys[$];  // WriteStash key of each memory write whose data has not been paired, or -1
+bit [63:0] stash_w_masks[$];  // WSTRB of each memory write's data not yet paired with its AW
+bit [63:0] stash_w_mask;
+int stash_w_beat;
+localparam bit [APB_ADDR_W-1:0] FEATURE_CTRL_ADDR = 12'h014;
+
+function automatic void stash_port_reset();
+  for (int i = 0; i < NUM_TRK; i++) begin
+    htxn_snoops[i].delete();
+    htxn_dirty[i] = 0;
+  end
+  stash_aw_keys.delete();
+  stash_w_masks.delete();
+  stash_w_beat = 0;
+  stash_w_mask = '0;
+endfunction
+
+function automatic int stash_key_of(int htxn);
+  if (!stash_writer.exists(htxn) || !reqs.exists(stash_writer[htxn])) return -1;
+  return stash_writer[htxn];
+endfunction
+
+// Entry kind at the lookup, from the invalidations that the tracker sent since the request left
+function automatic int stash_entry_kind(int key);
+  req_t r;
+  int invalidations;
+  int target_snooped;
+  int owner;
+  r = reqs[key];
+  if (r.stash_home) return STASH_ENTRY_HOME;
+  invalidations = 0;
+  target_snooped = 0;
+  owner = -1;
+  foreach (htxn_snoops[r.rhtxn][i]) begin
+    if (htxn_snoops[r.rhtxn][i].stamp < r.send_cycle || htxn_snoops[r.rhtxn][i].line != r.line) continue;
+    if (htxn_snoops[r.rhtxn][i].op == SNP_INV_DATA) owner = htxn_snoops[r.rhtxn][i].tgt;
+    if (htxn_snoops[r.rhtxn][i].op == SNP_INV) invalidations++;
+    if (htxn_snoops[r.rhtxn][i].op != SNP_STASH && htxn_snoops[r.rhtxn][i].tgt == r.stash_tgt) target_snooped = 1;
+  end
+  if (owner >= 0) begin
+    if (owner == r.stash_tgt) return STASH_ENTRY_TARGET_OWNER;
+    return htxn_dirty[r.rhtxn] > r.send_cycle ? STASH_ENTRY_OWNER_DIRTY : STASH_ENTRY_OWNER_CLEAN;
+  end
+  if (invalidations >= NUM_CA) return STASH_ENTRY_COUNTED;
+  if (invalidations > 0) return target_snooped ? STASH_ENTRY_SHARED_TARGET : STASH_ENTRY_SHARED_OTHER;
+  return STASH_ENTRY_NONE;
+endfunction
+
+function automatic void stash_port_offer(msg_t m);
+  int key;
+  string message;
+  key = stash_key_of(m.htxn);
+  message = $sformatf("SnpStash to agent %0d line %h htxn %0d", m.tgt, m.line, m.htxn);
+  if (key < 0 || reqs[key].op != REQ_WRITE_STASH) begin
+    fail($sformatf("%s, which serves no WriteStash", message));
+    return;
+  end
+  if (reqs[key].line != m.line) fail($sformatf("%s: the tracker's WriteStash is for line %h", message, reqs[key].line));
+  if (reqs[key].stash_tgt != m.tgt)
+    fail($sformatf("%s: the WriteStash of agent %0d names agent %0d", message, reqs[key].agent, reqs[key].stash_tgt));
+  if (reqs[key].stash_seen) fail($sformatf("%s: a second offer for one WriteStash", message));
+  if (reqs[key].stash_disabled && reqs[key].stash_epoch == stash_enable_writes)
+    fail($sformatf("%s: STASH_EN was clear when the WriteStash left", message));
+  if (reqs[key].stash_read_error) fail($sformatf("%s after the merge read failed", message));
+  foreach (data_wait[i])
+    if (data_wait[i] == key) fail($sformatf("%s before the WriteStash data was sent", message));
+  if (answers_open(m.htxn) > 0)
+    fail($sformatf("%s while %0d of its invalidations are unanswered", message, answers_open(m.htxn)));
+  reqs[key].stash_seen = 1;
+  reqs[key].stash_htxn = m.htxn;
+  if (reqs[key].stash_entry < 0) reqs[key].stash_entry = stash_entry_kind(key);
+  if (ref_stash_offer(m.line, m.tgt) != 0) fail($sformatf("%s: the model disagrees with the offer", message));
+endfunction
+
+function automatic void stash_port_response(msg_t m);
+  int key;
+  key = waiting_request(m);
+  if (m.op == RSPO_DBID || m.op == RSPO_COMP_DBID) begin
+    if (key >= 0 && reqs[key].op == REQ_WRITE_STASH && !reqs[key].expect_error) stash_writer[m.htxn] = key;
+    else stash_writer.delete(m.htxn);
+  end
+  if (m.op == RSPO_COMP && key >= 0 && reqs[key].op == REQ_WRITE_STASH && m.status == STS_OK) begin
+    if (reqs[key].stash_entry < 0) reqs[key].stash_entry = stash_entry_kind(key);
+    // an offer seen first had the same check, and its own answer may be queued now
+    if (!reqs[key].stash_seen && answers_open(reqs[key].rhtxn) > 0)
+      fail($sformatf("response channel, Comp of WriteStash to agent %0d txn %0d with %0d invalidations unanswered",
+                     m.tgt, m.txn, answers_open(reqs[key].rhtxn)));
+  end
+endfunction
+
+// Home CompData of another request shows that its tracker serves no stash now. CompData M
+// goes only to the target of an accepted stash, or to a recall for ReadUnique or Upgrade.
+function automatic void stash_port_data(msg_t m);
+  int key;
+  string message;
+  key = waiting_request(m);
+  if (key >= 0 && reqs[key].op == OP_STASH_FILL) begin
+    message = $sformatf("data channel, stash CompData beat %0d to agent %0d txn %0d", m.beat, m.tgt, m.txn);
+    field_value(message, "htxn", m.htxn, reqs[key].stash_htxn);
+    field_value(message, "state", m.state, LST_M);
+    field_value(message, "status", m.status, STS_OK);
+    field_value(message, "be", m.be, ALL_BYTES);
+    return;
+  end
+  if (m.beat == 0) stash_writer.delete(m.htxn);
+  if (m.state == LST_M && !(key >= 0 && (reqs[key].op == REQ_READ_UNIQUE || reqs[key].op == REQ_UPGRADE)))
+    fail($sformatf("data channel, CompData M to agent %0d txn %0d, which accepted no stash", m.tgt, m.txn));
+endfunction
+
+// memory reads and writes of the tracker that serves a WriteStash
+always @(posedge clk) begin
+  int key;
+  if (rst) begin
+    stash_enabled = STASH_EN_RESET;
+  end else begin
+    if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && !s_apb_pslverr &&
+        s_apb_paddr == FEATURE_CTRL_ADDR) begin
+      stash_enabled = s_apb_pwdata[0];
+      stash_enable_writes++;
+    end
+    if (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) begin
+      key = stash_key_of(int'(m_axi_rid));
+      if (key >= 0 && reqs[key].op == REQ_WRITE_STASH) reqs[key].stash_read_error = 1;
+    end
+    if (m_axi_awvalid && m_axi_awready) begin
+      key = stash_key_of(int'(m_axi_awid));
+      if (key >= 0 && (reqs[key].op != REQ_WRITE_STASH || longint'(m_axi_awaddr >> OFFSET_W) != reqs[key].line))
+        key = -1;
+      if (key >= 0) begin
+        reqs[key].stash_writes++;
+        if (reqs[key].stash_outcome == STASH_ACCEPTED)
+          fail($sformatf("memory write of line %h after agent %0d accepted its stash", reqs[key].line,
+                         reqs[key].stash_tgt));
+      end
+      stash_aw_keys.push_back(key);
+    end
+    // write data goes in AW order, and may come ahead of its AW
+    if (m_axi_wvalid && m_axi_wready) begin
+      stash_w_mask[32*stash_w_beat+:32] = m_axi_wstrb;
+      stash_w_beat = 1 - stash_w_beat;
+      if (m_axi_wlast) begin
+        stash_w_beat = 0;
+        stash_w_masks.push_back(stash_w_mask);
+      end
+    end
+    while (stash_aw_keys.size() > 0 && stash_w_masks.size() > 0) begin
+      key = stash_aw_keys.pop_front();
+      if (key >= 0 && reqs.exists(key)) reqs[key].stash_wstrb = stash_w_masks[0];
+      void'(stash_w_masks.pop_front());
+    end
+  end
+end
 
 // FIELD VALUES
 // The request is looked up on the port, before the agent takes the message. A message with
@@ -168,6 +334,7 @@ function automatic string snoop_name(int op);
     SNP_FWD_SHARED: return "SnpFwdShared";
     SNP_FWD_UNIQUE: return "SnpFwdUnique";
     SNP_FWD_ONCE: return "SnpFwdOnce";
+    SNP_STASH: return "SnpStash";
     default: return $sformatf("snoop type %0d", op);
   endcase
 endfunction
@@ -183,6 +350,8 @@ function automatic string request_name(int op);
     REQ_WRITE_PARTIAL: return "WritePartial";
     REQ_ATOMIC_ALU: return "AtomicAlu";
     REQ_ATOMIC_CAS: return "AtomicCas";
+    REQ_WRITE_STASH: return "WriteStash";
+    OP_STASH_FILL: return "stash fill";
     default: return $sformatf("request opcode %0d", op);
   endcase
 endfunction
@@ -211,7 +380,7 @@ endfunction
 
 function automatic void snoop_fields(msg_t m);
   string message;
-  if (m.op != SNP_INV && m.op != SNP_INV_DATA) return;
+  if (m.op != SNP_INV && m.op != SNP_INV_DATA && m.op != SNP_STASH) return;
   message = $sformatf("snoop channel, %s to agent %0d line %h", snoop_name(m.op), m.tgt, m.line);
   field_value(message, "fwd_id", m.fwd_id, 0);
   field_value(message, "fwd_txn", m.fwd_txn, 0);

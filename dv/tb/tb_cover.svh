@@ -95,6 +95,34 @@ covergroup cg_credit with function sample (int channel, int starved);
   x_channel_starved: cross cp_channel, cp_starved;
 endgroup
 
+// offers by entry kind at the lookup, outcome 0 accepted, 1 declined by choice, 2 declined
+// with a request of the line outstanding
+covergroup cg_stash_offer with function sample (int entry, int outcome, int full);
+  cp_entry: coverpoint entry {
+    bins none = {STASH_ENTRY_NONE};
+    bins shared_other = {STASH_ENTRY_SHARED_OTHER};
+    bins shared_target = {STASH_ENTRY_SHARED_TARGET};
+    bins counted = {STASH_ENTRY_COUNTED};
+    bins owner_clean = {STASH_ENTRY_OWNER_CLEAN};
+    bins owner_dirty = {STASH_ENTRY_OWNER_DIRTY};
+    bins target_owner = {STASH_ENTRY_TARGET_OWNER};
+  }
+  cp_accepted: coverpoint outcome {bins accepted = {0}; bins declined = {[1:2]};}
+  cp_decline: coverpoint outcome {bins by_choice = {1}; bins request_outstanding = {2};}
+  cp_full: coverpoint full {bins partial = {0}; bins full = {1};}
+  x_entry_accepted: cross cp_entry, cp_accepted;
+  x_full_accepted: cross cp_full, cp_accepted;
+endgroup
+
+covergroup cg_stash_fallback with function sample (int reason, int full);
+  cp_reason: coverpoint reason {
+    bins read_error = {STASH_FALLBACK_READ_ERROR};
+    bins disabled = {STASH_FALLBACK_DISABLED};
+    bins home_owned = {STASH_FALLBACK_HOME};
+  }
+  cp_full: coverpoint full {bins partial = {0}; bins full = {1};}
+endgroup
+
 cg_request cover_request = new;
 cg_snoop cover_snoop = new;
 cg_evict_cross cover_evict_cross = new;
@@ -102,9 +130,12 @@ cg_directory cover_directory = new;
 cg_retry cover_retry = new;
 cg_axi cover_axi = new;
 cg_credit cover_credit = new;
+cg_stash_offer cover_stash_offer = new;
+cg_stash_fallback cover_stash_fallback = new;
 
 function automatic void sample_request(req_t r);
   int how;
+  if (r.op == OP_STASH_FILL) return;
   if (r.expect_error) how = HOW_REQ_ERR;
   else if (r.got_data && r.rstatus == STS_DATA_ERR) how = HOW_DATA_ERR;
   else if (r.got_data) how = r.rforwarded ? HOW_FORWARD : HOW_MEMORY;
@@ -121,6 +152,14 @@ endfunction
 
 function automatic void sample_evict_cross(int held, int forwarded);
   cover_evict_cross.sample(held, forwarded);
+endfunction
+
+function automatic void sample_stash_offer(int entry, int outcome, int full);
+  cover_stash_offer.sample(entry, outcome, full);
+endfunction
+
+function automatic void sample_stash_fallback(int reason, int full);
+  cover_stash_fallback.sample(reason, full);
 endfunction
 
 function automatic void sample_retry(int qos, int granted);

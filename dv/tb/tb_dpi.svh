@@ -26,6 +26,11 @@ import "DPI-C" function int ref_counted(input longint line);
 import "DPI-C" function void ref_drop_all_holders();
 import "DPI-C" function void ref_resync(input longint line, input bit [511:0] data);
 import "DPI-C" function void ref_dir_listed(input longint line, input int listed);
+import "DPI-C" function int ref_stash_offer(input longint line, input int target);
+import "DPI-C" function int ref_check_stash(input longint line, input int target, input int writer, input int txn,
+                                           input bit [511:0] data);
+import "DPI-C" function int ref_stash_decline(input longint line, input int target);
+import "DPI-C" function int ref_stash_state(input longint line, output int target);
 import "DPI-C" function void ref_set_error(input longint line, input int flags);
 import "DPI-C" function int ref_error(input longint line);
 import "DPI-C" function void ref_mark_lost(input longint line);
@@ -52,6 +57,12 @@ localparam int REPLY_MEMORY = 0;
 localparam int REPLY_FORWARD = 1;
 localparam int REPLY_COMP = 2;
 localparam int REPLY_COMP_DBID = 3;
+
+// stash states of ref_stash_state
+localparam int REF_STASH_NONE = 0;
+localparam int REF_STASH_OFFERED = 1;
+localparam int REF_STASH_ACCEPTED = 2;
+localparam int REF_STASH_DECLINED = 3;
 
 // memory error flags of a line
 localparam int REF_ERR_RD_SLVERR = 1;

@@ -60,6 +60,7 @@ function automatic logic [REQ_FLIT_W-1:0] pack_req(msg_t m);
   f[REQ_GRANTED_LSB] = m.granted[0];
   f[REQ_AMO_OP_LSB+:AMO_OP_W] = m.amo_op[AMO_OP_W-1:0];
   f[REQ_AMO_SIZE_LSB+:AMO_SIZE_W] = m.amo_size[AMO_SIZE_W-1:0];
+  f[REQ_STASH_TGT_LSB+:AGENT_W] = m.stash_tgt[AGENT_W-1:0];
   return f;
 endfunction
 
@@ -72,6 +73,7 @@ function automatic logic [RSPI_FLIT_W-1:0] pack_rspi(msg_t m);
   f[RSPI_STATE_LSB+:LST_W] = m.state[LST_W-1:0];
   f[RSPI_FWD_LSB] = m.fwd[0];
   f[RSPI_EVICTING_LSB] = m.evicting[0];
+  f[RSPI_TXN_LSB+:TXN_W] = m.txn[TXN_W-1:0];
   return f;
 endfunction
 
@@ -346,8 +348,10 @@ function automatic void mesh_drive();
     out_total[OUT_RSP]--;
     tb_credits[OUT_RSP]--;
     tb_flits_sent[OUT_RSP]++;
+    m.stamp = now;
     s_rsp_valid <= 1'b1;
     s_rsp_flit <= pack_rspi(m);
+    response_sent(m);
   end
 
   // data

@@ -21,6 +21,7 @@ typedef struct {
   int fwd_txn;
   int amo_op;
   int amo_size;
+  int stash_tgt;
   int forwarded;  // CompData sent by an owner, not by the home
   longint stamp;  // cycle the flit was on the home's port
   longint due;  // cycle it reaches its destination
@@ -69,7 +70,42 @@ typedef struct {
   int snoop_base;  // snoops of the line before it was sent
   int data_delay;  // cycles between DBIDResp and WriteData
   int beat_gap;  // extra cycles between WriteData beat 0 and beat 1
+  int stash_tgt;
+  int stash_seen;  // SnpStash of this WriteStash on the port
+  int stash_outcome;  // STASH_NONE, STASH_ACCEPTED or STASH_DECLINED
+  int stash_acked;  // the target's CompAck has left
+  int stash_htxn;  // htxn of the SnpStash, and of the target's CompData and CompAck
+  int stash_disabled;  // STASH_EN was clear when the request left
+  int stash_epoch;  // FEATURE_CTRL writes seen before the request left
+  int stash_entry;  // entry kind at the lookup as the snoops showed it, -1 before
+  int stash_home;  // the line was home owned as far as the ports show
+  int stash_read_error;  // the tracker's memory read failed
+  int stash_writes;  // memory writes of the line by the tracker
+  bit [63:0] stash_wstrb;  // WSTRB of the last of them
 } req_t;
+
+// stash outcomes of a WriteStash
+localparam int STASH_NONE = 0;
+localparam int STASH_ACCEPTED = 1;
+localparam int STASH_DECLINED = 2;
+
+// a target's own record of an accepted stash takes this opcode, which no flit carries
+localparam int OP_STASH_FILL = 16;
+
+// entry kinds at a WriteStash lookup, as its snoops show them
+localparam int STASH_ENTRY_NONE = 0;
+localparam int STASH_ENTRY_SHARED_OTHER = 1;  // pointer S without the target
+localparam int STASH_ENTRY_SHARED_TARGET = 2;
+localparam int STASH_ENTRY_COUNTED = 3;
+localparam int STASH_ENTRY_OWNER_CLEAN = 4;
+localparam int STASH_ENTRY_OWNER_DIRTY = 5;
+localparam int STASH_ENTRY_TARGET_OWNER = 6;
+localparam int STASH_ENTRY_HOME = 7;
+
+// why a WriteStash made no offer
+localparam int STASH_FALLBACK_READ_ERROR = 0;
+localparam int STASH_FALLBACK_DISABLED = 1;
+localparam int STASH_FALLBACK_HOME = 2;
 
 // CACHING AGENT LINES
 typedef struct {
