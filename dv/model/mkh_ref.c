@@ -387,8 +387,9 @@ int ref_stash_offer(long long line, int target) {
            rec->stash_target);
     bad = 2;
   }
+  /* an evicting copy is kept only to answer a snoop */
   for (int a = 0; a < num_ca && !bad; a++)
-    if (rec->state[a] != REF_LST_I) {
+    if (rec->state[a] != REF_LST_I && !rec->evicting[a]) {
       printf("REF   line %llx offered to agent %d while agent %d holds it in %s\n", line, target, a,
              state_name[rec->state[a]]);
       bad = 1;

@@ -319,7 +319,7 @@ function automatic int answers_open(int htxn);
         count++;
   end
   foreach (lines[key])
-    if (lines[key].held && lines[key].held_snoop.htxn == htxn) count++;
+    if (lines[key].held && lines[key].held_snoop.htxn == htxn && lines[key].held_snoop.op != SNP_STASH) count++;
   return count;
 endfunction
 
@@ -606,10 +606,30 @@ function automatic void agent_snoop(int agent, msg_t m);
 endfunction
 
 // STASH TARGET
-// A target declines while it has any request of the line outstanding, and otherwise
+// With an Evict outstanding the offer waits for its Comp, as every snoop does. The
+// target then declines while it has any request of the line outstanding, and otherwise
 // accepts at stash_accept_rate. An accept opens a fill record under a txn of its own,
 // which holds the line until the CompAck has left.
 function automatic void agent_stash(int agent, msg_t m);
+  cline_t c;
+  c = get_line(agent, m.line);
+  stash_offers++;
+  if (c.evict_out) begin
+    if (c.held) fail($sformatf("agent %0d got SnpStash for line %h while a snoop waits for its Evict", agent, m.line));
+    c.held = 1;
+    c.held_snoop = m;
+    c.held_fwd = 0;
+    put_line(agent, m.line, c);
+    if (c.state != LST_I) set_state(agent, m.line, LST_I);
+    note(m.line, $sformatf("agent %0d holds the stash of htxn %0d behind its Evict", agent, m.htxn));
+    return;
+  end
+  if (c.state != LST_I)
+    fail($sformatf("SnpStash for line %h to agent %0d, which still holds it in state %0d", m.line, agent, c.state));
+  stash_decide(agent, m);
+endfunction
+
+function automatic void stash_decide(int agent, msg_t m);
   cline_t c;
   req_t r;
   int busy;
@@ -617,10 +637,7 @@ function automatic void agent_stash(int agent, msg_t m);
   int accept;
   int writer;
   c = get_line(agent, m.line);
-  stash_offers++;
   writer = stash_writer.exists(m.htxn) ? stash_writer[m.htxn] : -1;
-  if (c.state != LST_I)
-    fail($sformatf("SnpStash for line %h to agent %0d, which still holds it in state %0d", m.line, agent, c.state));
   busy = c.busy_txn >= 0 || c.evict_out || c.wb_out || c.held;
   accept = !busy && !stash_force_decline && $urandom_range(999, 0) < stash_accept_rate;
 
@@ -790,13 +807,20 @@ function automatic void agent_response(int agent, msg_t m);
           c.comp_stamp = m.stamp;
           put_line(agent, r.line, c);
           if (c.state != LST_I) set_state(agent, r.line, LST_I);
-          if (c.held) begin
+          if (c.held && c.held_snoop.op != SNP_STASH) begin
             answer_snoop(agent, c.held_snoop, LST_I, c.held_fwd, 0, 0, '0);
             c = get_line(agent, r.line);
             c.held = 0;
             put_line(agent, r.line, c);
           end
           finish_request(key);
+          // a held offer is decided once the Evict is no longer outstanding
+          c = get_line(agent, r.line);
+          if (c.held && c.held_snoop.op == SNP_STASH) begin
+            c.held = 0;
+            put_line(agent, r.line, c);
+            stash_decide(agent, c.held_snoop);
+          end
         end
         REQ_WRITE_BACK: begin
           if (!c.wb_snooped || c.wb_snoop_op == SNP_FWD_ONCE)
