@@ -57,11 +57,7 @@ function automatic void monitor_snoop(msg_t m);
   if (trace_on) snoop_trace.push_back(m);
   htxn_snoops[m.htxn].push_back(m);
   if (htxn_snoops[m.htxn].size() > NUM_CA + 8) void'(htxn_snoops[m.htxn].pop_front());
-  // the offer is not one of the line's invalidations
-  if (m.op == SNP_STASH) begin
-    stash_port_offer(m);
-    return;
-  end
+  if (m.op == SNP_STASH) stash_port_offer(m);
   line_snoops[m.line] = line_snoops.exists(m.line) ? line_snoops[m.line] + 1 : 1;
   snoop_type_count[m.line] = (snoop_type_count.exists(m.line) ? snoop_type_count[m.line] : 0) | (1 << m.op);
 endfunction
