@@ -338,12 +338,20 @@ function automatic void request_sent(msg_t m);
   if (reqs[key].first_send == 0) reqs[key].first_send = m.stamp;
   reqs[key].phase = RQ_SENT;
   if (reqs[key].retries == 0) reqs[key].snoop_base = snoops_of(reqs[key].line);
-  if (m.op == REQ_WRITE_STASH && reqs[key].retries == 0) begin
+  if (m.op == REQ_WRITE_STASH) begin
     reqs[key].stash_disabled = !stash_enabled;
     reqs[key].stash_epoch = stash_enable_writes;
-    reqs[key].stash_home = ref_home_owned(m.line);
+    reqs[key].stash_home = ref_home_owned(m.line) || atomic_open(m.line);
   end
   last_req_stamp = m.stamp;
+endfunction
+
+// An atomic of the line that is still open may leave it home owned at the stash's lookup.
+function automatic bit atomic_open(longint line);
+  foreach (reqs[key])
+    if (is_atomic(reqs[key].op) && reqs[key].line == line && reqs[key].phase != RQ_DONE && !reqs[key].expect_error)
+      return 1;
+  return 0;
 endfunction
 
 function automatic void response_sent(msg_t m);
@@ -783,6 +791,10 @@ function automatic void agent_response(int agent, msg_t m);
       if (m.status == STS_REQ_ERR) begin
         if (!r.expect_error) fail($sformatf("request %0d of agent %0d txn %0d line %h got STS_REQ_ERR", r.op, agent,
                                             m.txn, r.line));
+        // the model follows the port, so later checks do not repeat the error
+        if (!r.expect_error && (r.op == REQ_WRITE_PARTIAL || r.op == REQ_WRITE_STASH))
+          ref_wp_drop(r.line, agent, m.txn);
+        r.rstatus = m.status;
         r.got_comp = 1;
         reqs[key] = r;
         finish_request(key);
@@ -1121,7 +1133,7 @@ function automatic void stash_end_check();
   string message;
   foreach (reqs[key]) begin
     r = reqs[key];
-    if (r.op != REQ_WRITE_STASH || r.phase != RQ_DONE || r.expect_error) continue;
+    if (r.op != REQ_WRITE_STASH || r.phase != RQ_DONE || r.expect_error || r.rstatus == STS_REQ_ERR) continue;
     message = $sformatf("WriteStash of agent %0d txn %0d line %h to agent %0d", r.agent, r.txn, r.line, r.stash_tgt);
     if (r.stash_seen) begin
       case (r.stash_outcome)
@@ -1146,7 +1158,7 @@ function automatic void stash_end_check();
       sample_stash_fallback(STASH_FALLBACK_READ_ERROR, r.wmask == '1);
     end else if (r.stash_disabled) begin
       sample_stash_fallback(STASH_FALLBACK_DISABLED, r.wmask == '1);
-    end else if (r.stash_home || ref_home_owned(r.line)) begin
+    end else if (r.stash_home) begin
       sample_stash_fallback(STASH_FALLBACK_HOME, r.wmask == '1);
     end else begin
       fail($sformatf("%s: no SnpStash, with stashing enabled and no memory error", message));

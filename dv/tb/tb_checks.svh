@@ -196,7 +196,6 @@ function automatic int stash_entry_kind(int key);
   int target_snooped;
   int owner;
   r = reqs[key];
-  if (r.stash_home) return STASH_ENTRY_HOME;
   invalidations = 0;
   target_snooped = 0;
   owner = -1;

@@ -100,7 +100,6 @@ localparam int STASH_ENTRY_COUNTED = 3;
 localparam int STASH_ENTRY_OWNER_CLEAN = 4;
 localparam int STASH_ENTRY_OWNER_DIRTY = 5;
 localparam int STASH_ENTRY_TARGET_OWNER = 6;
-localparam int STASH_ENTRY_HOME = 7;
 
 // why a WriteStash made no offer
 localparam int STASH_FALLBACK_READ_ERROR = 0;
