@@ -27,6 +27,7 @@ typedef struct {
   longint first_data;
   longint ack;
   int reads;  // AR handshakes of the line
+  int reads_open;  // those before the offer
   longint first_read;
   int writes;  // W bursts of the line
   int writes_open;  // those before the CompAck of an accepted stash
@@ -162,6 +163,7 @@ function automatic void probe_sample();
     p = probe_of(line);
     if (p.reads == 0) p.first_read = now;
     p.reads++;
+    if (p.offer == 0) p.reads_open++;
     probes[line] = p;
   end
   if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1) probe_aw_lines.push_back(longint'(m_axi_awaddr[ADDR_W-1:OFFSET_W]));
@@ -239,6 +241,7 @@ typedef struct {
   int snoops_before;
   int check_comp_early;  // the writer's Comp must come before the target's answer
   int target_moves_on;  // the target's copy changes before the check
+  int later_reads;  // a later request of the line may read memory before the check
 } stash_expect_t;
 
 function automatic bit [511:0] merge_bytes(bit [511:0] base, bit [63:0] mask, bit [511:0] data);
@@ -365,8 +368,9 @@ function automatic void stash_check(stash_expect_t e, string label);
   end
 
   // memory
-  if (e.reads >= 0 && p.reads != e.reads)
-    fail($sformatf("%s: %0d memory reads of the line, expected %0d", label, p.reads, e.reads));
+  if (e.reads >= 0 && (e.later_reads && e.offer ? p.reads_open : p.reads) != e.reads)
+    fail($sformatf("%s: %0d memory reads of the line, %0d before the offer, expected %0d", label, p.reads,
+                   p.reads_open, e.reads));
   // after an accept only the writes before the CompAck count, as the target's copy may go to memory later
   if (e.accept && p.writes_open != 0)
     fail($sformatf("%s: %0d memory writes of the line before the CompAck, expected none", label, p.writes_open));
@@ -665,6 +669,7 @@ task automatic test_stash_target_request();
       wait_quiet();
       label = $sformatf("%s of the target %0d cycles behind the WriteStash", op_name(op), gap);
       stash_expect(writer, line, target, gap % 2 ? '1 : partial_mask(), random_line(), 0, e);
+      e.later_reads = 1;
       if (op == REQ_UPGRADE) begin
         // the target's Upgrade loses its copy to the WriteStash's SnpInv
         delay_min[IN_SNP] = 20;
@@ -848,7 +853,7 @@ task automatic test_stash_disable();
   longint switched[3] = '{0, 0, 0};
   bit [31:0] value;
   line_probe_t p;
-  int expect_offer, checked, offered, served_partial;
+  int expect_offer, checked, offered, served_partial, writer;
   longint flit;
   mesh_defaults();
   stash_knobs(1);
@@ -869,7 +874,9 @@ task automatic test_stash_disable();
       s.wdata = random_line();
       s.memory_before = memory.read_line(s.line);
       probes.delete(s.line);
-      s.key = issue_stash(io_agent(), s.line, other_agent(-1), s.mask, s.wdata);
+      writer = io_agent();
+      while (outstanding[writer] >= max_outstanding && !test_over) @(negedge clk);
+      s.key = issue_stash(writer, s.line, other_agent(-1), s.mask, s.wdata);
       sent.push_back(s);
       wait_cycles($urandom_range(30, 10));
     end
@@ -1095,7 +1102,7 @@ task automatic test_stash_broadcast();
       stash_knobs(accept);
       stash_expect(writer, line, target, accept ? partial_mask() : '1, random_line(), accept && variant != 2, e);
       e.snoops = -1;
-      e.reads = -1;  // the reader may read memory after a decline
+      e.later_reads = 1;
       e.target_moves_on = 1;
       trace_on = 1;
       snoop_trace.delete();
@@ -1115,11 +1122,6 @@ task automatic test_stash_broadcast();
       // the broadcast reached every caching agent once
       count.delete();
       p = probe_of(line);
-      // a partial mask reads once before the offer, a full one never, and the reader reads after a decline
-      if (e.accept && p.reads != 1) fail($sformatf("%s: %0d memory reads, expected 1", label, p.reads));
-      if (!e.accept && (p.reads > 1 || (p.reads == 1 && p.first_read < p.offer)))
-        fail($sformatf("%s: %0d memory reads, the first in cycle %0d, offer in cycle %0d", label, p.reads,
-                       p.first_read - reset_end, p.offer - reset_end));
       if (e.accept && get_line(target, line).state != LST_S)
         fail($sformatf("%s: the target ends in state %0d, expected S after forwarding", label,
                        get_line(target, line).state));
@@ -1280,7 +1282,7 @@ task automatic test_stash_stream();
   for (int i = 0; i < count && !test_over;) begin
     writer = NUM_CA + offset % NUM_IO;
     offset++;
-    if (out_total[OUT_REQ] < 4 && outstanding[writer] < 32) begin
+    if (out_total[OUT_REQ] < 4 && outstanding[writer] < 16) begin
       keys.push_back(issue_stash(writer, lines[i], (i * 7) % NUM_CA, '1, random_line()));
       i++;
     end
