@@ -170,7 +170,7 @@ function automatic void traffic_defaults();
   high_qos_rate = 300;
   decline_rate = 500;
   answer_delay = 0;
-  weight_stash = 0;
+  weight_stash = 40;
   stash_accept_rate = 500;
   stash_force_decline = 0;
   stash_answer_delay = 0;
@@ -361,6 +361,7 @@ function automatic void response_sent(msg_t m);
   if (reqs[key].agent != m.src || !reqs[key].got_data) return;
   stash_fill.delete(m.htxn);
   if (stash_writer.exists(m.htxn) && reqs.exists(stash_writer[m.htxn])) reqs[stash_writer[m.htxn]].stash_acked = 1;
+  stash_writer.delete(m.htxn);
   finish_request(key);
 endfunction
 
@@ -1131,6 +1132,8 @@ endfunction
 function automatic void stash_end_check();
   req_t r;
   string message;
+  $display("stash offers %0d, accepted %0d, declined %0d, %0d of them with a request of the line outstanding",
+           stash_offers, stash_accepts, stash_declines, stash_forced_declines);
   foreach (reqs[key]) begin
     r = reqs[key];
     if (r.op != REQ_WRITE_STASH || r.phase != RQ_DONE || r.expect_error || r.rstatus == STS_REQ_ERR) continue;
@@ -1149,6 +1152,8 @@ function automatic void stash_end_check();
         end
         default: fail($sformatf("%s: offered, and the target never answered", message));
       endcase
+    end else if (r.stash_disabled) begin
+      sample_stash_fallback(STASH_FALLBACK_DISABLED, r.wmask == '1);
     end else if (r.stash_read_error) begin
       if (r.stash_writes != 1) fail($sformatf("%s: merge read failed, and %0d memory writes of the line followed",
                                               message, r.stash_writes));
@@ -1156,8 +1161,6 @@ function automatic void stash_end_check();
         fail($sformatf("%s: merge read failed, and the memory write has WSTRB %h, the writer's bytes %h", message,
                        r.stash_wstrb, r.wmask));
       sample_stash_fallback(STASH_FALLBACK_READ_ERROR, r.wmask == '1);
-    end else if (r.stash_disabled) begin
-      sample_stash_fallback(STASH_FALLBACK_DISABLED, r.wmask == '1);
     end else if (r.stash_home) begin
       sample_stash_fallback(STASH_FALLBACK_HOME, r.wmask == '1);
     end else begin

@@ -164,8 +164,10 @@ function automatic void monitor_data(msg_t m);
 endfunction
 
 // STASH MONITORS
-// The WriteStash that a tracker serves is known from its DBIDResp on the port, and stays
-// known until the tracker sends a reply for another request.
+// The WriteStash that a tracker serves is known from its DBIDResp on the port. It is
+// forgotten once the stash has ended (the target's CompAck has left, or the memory write
+// after a decline or a failed merge read has been taken), or when the tracker replies to
+// another request.
 msg_t htxn_snoops[NUM_TRK][$];  // recent snoops per tracker
 int stash_aw_keys[$];  // WriteStash key of each memory write whose data has not been paired, or -1
 bit [63:0] stash_w_masks[$];  // WSTRB of each memory write's data not yet paired with its AW
@@ -288,7 +290,7 @@ always @(posedge clk) begin
     end
     if (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) begin
       key = stash_key_of(int'(m_axi_rid));
-      if (key >= 0 && reqs[key].op == REQ_WRITE_STASH) reqs[key].stash_read_error = 1;
+      if (key >= 0 && reqs[key].op == REQ_WRITE_STASH && !reqs[key].got_comp) reqs[key].stash_read_error = 1;
     end
     if (m_axi_awvalid && m_axi_awready) begin
       key = stash_key_of(int'(m_axi_awid));
@@ -299,6 +301,8 @@ always @(posedge clk) begin
         if (reqs[key].stash_outcome == STASH_ACCEPTED)
           fail($sformatf("memory write of line %h after agent %0d accepted its stash", reqs[key].line,
                          reqs[key].stash_tgt));
+        if (reqs[key].stash_outcome == STASH_DECLINED || (reqs[key].stash_read_error && !reqs[key].stash_seen))
+          stash_writer.delete(int'(m_axi_awid));
       end
       stash_aw_keys.push_back(key);
     end
