@@ -795,10 +795,10 @@ task automatic test_stash_set_queue();
     for (int k = 4; k < holders.size(); k++)
       if (snoops_of(held[k]) != snoop_base[k]) fail($sformatf("round %0d: held way %0d was snooped", round, k));
     for (int k = 4; k < holders.size(); k++) release_responses(holders[k]);
-    stash_finish(stash_partial);
-    stash_finish(stash_full);
     release_responses(agents[0]);
     release_responses(agents[2]);
+    stash_finish(stash_partial);
+    stash_finish(stash_full);
     foreach (keys[i]) wait_done(keys[i]);
     wait_quiet();
 
