@@ -14,7 +14,7 @@ module mkh_dir_fv #(
     // tracker op
     input wire top_want,
     input wire [1:0] top_kind_pick,  // 1 remove, 2 clear, others lookup
-    input wire [2:0] top_opcode_pick,
+    input wire [2:0] top_opcode_pick,  // with 1 or 2 above, 6 gives a stash confirm or free
     input wire [TAG_BITS-1:0] top_tag,
     input wire [$clog2(NUM_SETS)-1:0] top_set,
     input wire [$clog2(NUM_CA)-1:0] top_agent_pick,
@@ -159,6 +159,7 @@ module mkh_dir_fv #(
         3'd3: opcode_of = REQ_WRITE_BACK;
         3'd4: opcode_of = REQ_READ_ONCE;
         3'd5: opcode_of = REQ_WRITE_PARTIAL;
+        3'd6: opcode_of = REQ_WRITE_STASH;
         default: opcode_of = REQ_READ_SHARED;
       endcase
     end
@@ -201,9 +202,58 @@ module mkh_dir_fv #(
     end
   endfunction
 
+  // LINE LOCK OF A STASH
+  // The stash tracker holds its line from the lookup to its confirm or free pass, so
+  // only Evicts and that pass reach an offered entry. A pass may follow its lookup while
+  // the lookup is still in flight, and then finds no offer if the lookup bounced.
+  function offered;
+    input [SET_W-1:0] set;
+    input [TAG_BITS-1:0] tag;
+    input [ENTRIES*STATE_W-1:0] states;
+    input [ENTRIES*TAG_BITS-1:0] tags;
+    integer way;
+    integer entry;
+    begin
+      offered = 1'b0;
+      for (way = 0; way < NUM_WAYS; way = way + 1) begin
+        entry = set * NUM_WAYS + way;
+        if (states[entry*STATE_W+:STATE_W] == DIR_STASH && tags[entry*TAG_BITS+:TAG_BITS] == tag)
+          offered = 1'b1;
+      end
+    end
+  endfunction
+
+  // ops of the line in stages 1 to 4 and the held admission op: stash lookups, passes
+  function [1:0] line_stash_ops;
+    input [SET_W-1:0] set;
+    input [TAG_BITS-1:0] tag;
+    input [4:1] valids;
+    input [4*OP_W-1:0] ops;
+    input held_valid;
+    input [OP_W-1:0] held;
+    integer stage;
+    reg [OP_W-1:0] op;
+    reg op_valid;
+    begin
+      line_stash_ops = 2'b00;
+      for (stage = 1; stage <= 5; stage = stage + 1) begin
+        op = (stage == 5) ? held : ops[(stage-1)*OP_W+:OP_W];
+        op_valid = (stage == 5) ? held_valid : valids[stage];
+        if (op_valid && op[AGENT_W+TXN_W+:SET_W+TAG_BITS] == {set, tag}) begin
+          if (op[OP_W-1-:DOP_W] == DOP_LOOKUP && op[OP_W-DOP_W-1-:REQ_OP_W] == REQ_WRITE_STASH)
+            line_stash_ops[0] = 1'b1;
+          if (op[OP_W-1-:DOP_W] == DOP_STASH_CONFIRM || op[OP_W-1-:DOP_W] == DOP_STASH_FREE)
+            line_stash_ops[1] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // STIMULUS
+  wire top_pass = (top_kind_pick == 2'd1 || top_kind_pick == 2'd2) && top_opcode_pick == 3'd6;
   wire top_lookup = (top_kind_pick == 2'd0) || (top_kind_pick == 2'd3);
-  wire [DOP_W-1:0] top_kind = top_lookup ? DOP_LOOKUP : (top_kind_pick == 2'd1) ? DOP_REMOVE : DOP_CLEAR;
+  wire [DOP_W-1:0] top_kind = top_pass ? ((top_kind_pick == 2'd1) ? DOP_STASH_CONFIRM : DOP_STASH_FREE) :
+      top_lookup ? DOP_LOOKUP : (top_kind_pick == 2'd1) ? DOP_REMOVE : DOP_CLEAR;
   wire [REQ_OP_W-1:0] top_opcode = opcode_of(top_opcode_pick);
   wire top_io = top_lookup && (top_opcode == REQ_READ_ONCE || top_opcode == REQ_WRITE_PARTIAL);
   wire [AGENT_W-1:0] top_agent = top_io ? IO_AGENT : {{(AGENT_W - PTR_W) {1'b0}}, top_agent_pick};
@@ -214,6 +264,7 @@ module mkh_dir_fv #(
   wire aop_io = !aop_evict && (aop_opcode == REQ_READ_ONCE || aop_opcode == REQ_WRITE_PARTIAL);
   wire [AGENT_W-1:0] aop_agent = aop_io ? IO_AGENT : {{(AGENT_W - PTR_W) {1'b0}}, aop_agent_pick};
   wire [OP_W-1:0] aop_fresh = {aop_kind, aop_opcode, aop_set, aop_tag, aop_agent, aop_txn};
+  wire [OP_W-1:0] aop_op = aop_pending_reg ? aop_held_reg : aop_fresh;
 
   wire top_shared = top_lookup && top_opcode == REQ_READ_SHARED;
   wire aop_shared = !aop_evict && aop_opcode == REQ_READ_SHARED;
@@ -232,15 +283,27 @@ module mkh_dir_fv #(
   wire top_blocked = top_lookup && ((top_shared && top_load >= NUM_CA) ||
       (held_shared_top && top_load + 1'b1 >= NUM_CA));
 
-  assign s_top_valid = init_done && top_want && !top_blocked;
+  // A stash lookup also waits for an admission op of its line that it would pass.
+  wire top_offered = offered(top_set, top_tag, shadow_state_reg, shadow_tag_reg);
+  wire [1:0] top_stash_ops = line_stash_ops(top_set, top_tag, stage_valid_reg, stage_op_reg,
+      aop_pending_reg, aop_held_reg);
+  // Taken from the admission op before its load check, which looks at the tracker op.
+  wire aop_same_top = (aop_pending_reg || aop_want) && aop_op[OP_W-1-:DOP_W] != DOP_EVICT &&
+      aop_op[AGENT_W+TXN_W+:SET_W+TAG_BITS] == {top_set, top_tag};
+  wire top_locked = top_pass ? (!(top_offered || top_stash_ops[0]) || top_stash_ops[1]) :
+      (top_offered || top_stash_ops[0] ||
+       (top_lookup && top_opcode == REQ_WRITE_STASH && aop_same_top));
+
+  assign s_top_valid = init_done && top_want && !top_blocked && !top_locked;
   assign s_top_kind = top_kind;
   assign s_top_opcode = top_opcode;
   assign s_top_line = line_of(top_set, top_tag);
   assign s_top_agent = top_agent;
 
   // The admission op holds its payload until it is taken.
-  wire aop_fresh_valid = init_done && aop_want && !(aop_shared && aop_load >= NUM_CA);
-  wire [OP_W-1:0] aop_op = aop_pending_reg ? aop_held_reg : aop_fresh;
+  wire aop_locked = !aop_evict && (offered(aop_set, aop_tag, shadow_state_reg, shadow_tag_reg) ||
+      line_stash_ops(aop_set, aop_tag, stage_valid_reg, stage_op_reg, 1'b0, aop_held_reg) != 2'b00);
+  wire aop_fresh_valid = init_done && aop_want && !(aop_shared && aop_load >= NUM_CA) && !aop_locked;
   assign s_aop_valid = aop_pending_reg || aop_fresh_valid;
   assign s_aop_kind = aop_op[OP_W-1-:DOP_W];
   assign s_aop_opcode = aop_op[OP_W-DOP_W-1-:REQ_OP_W];
@@ -411,6 +474,9 @@ module mkh_dir_fv #(
   wire evict4 = valid4 && kind4 == DOP_EVICT;
   wire remove4 = valid4 && kind4 == DOP_REMOVE;
   wire clear4 = valid4 && kind4 == DOP_CLEAR;
+  wire confirm4 = valid4 && kind4 == DOP_STASH_CONFIRM;
+  wire stash_free4 = valid4 && kind4 == DOP_STASH_FREE;
+  wire pass4 = confirm4 || stash_free4;
   wire agent4_ca = agent4 < NUM_CA;
   wire [NUM_CA-1:0] agent4_bit = agent4_ca ? ({{(NUM_CA - 1) {1'b0}}, 1'b1} << agent4[PTR_W-1:0]) : {NUM_CA{1'b0}};
 
@@ -436,7 +502,8 @@ module mkh_dir_fv #(
   wire any_free = |free_ways;
   wire read_shared4 = opcode4 == REQ_READ_SHARED;
   wire unique4 = opcode4 == REQ_READ_UNIQUE || opcode4 == REQ_UPGRADE;
-  wire needs_way = lookup4 && !hit && (read_shared4 || unique4);
+  wire stash4 = opcode4 == REQ_WRITE_STASH;
+  wire needs_way = lookup4 && !hit && (read_shared4 || unique4 || stash4);
   wire bounced = lookup4 && res_bounce;
   wire alloc = needs_way && !bounced;
   wire replace = alloc && !any_free;
@@ -559,7 +626,17 @@ module mkh_dir_fv #(
         if (cur_state == DIR_OWN && member) new_state = DIR_INV;
       end else if (opcode4 == REQ_WRITE_PARTIAL) begin
         new_state = DIR_INV;
+      end else if (stash4) begin
+        new_state = DIR_STASH;
+        new_holders = agent4_bit;
       end
+    end else if (evict4 && hit && cur_state == DIR_STASH) begin
+      apply = 1'b0;  // an Evict leaves an offer alone
+    end else if (pass4 && hit && cur_state == DIR_STASH) begin
+      // a confirm writes its own agent as owner
+      apply = 1'b1;
+      new_state = confirm4 ? DIR_OWN : DIR_INV;
+      new_holders = agent4_bit;
     end else if (((evict4 && !victim_match4) || remove4) && hit) begin
       apply = 1'b1;
       take_away = 1'b1;
@@ -588,7 +665,7 @@ module mkh_dir_fv #(
     end
   end
 
-  wire new_list = new_state == DIR_PTR || new_state == DIR_OWN;
+  wire new_list = new_state == DIR_PTR || new_state == DIR_OWN || new_state == DIR_STASH;
   wire changes = apply && (alloc || new_state != cur_state ||
       (new_list && new_holders != cur_holders) || (new_state == DIR_CNT && new_count != cur_count));
 
@@ -670,7 +747,7 @@ module mkh_dir_fv #(
       wire [TAG_W-1:0] tag = written[ENT_TAG_LSB+:TAG_W];
       wire [SHR_W-1:0] shr = written[ENT_SHR_LSB+:SHR_W];
       wire [NUM_CA:0] slots = slots_of(shr);
-      wire list_mode = state == DIR_PTR || state == DIR_OWN;
+      wire list_mode = state == DIR_PTR || state == DIR_OWN || state == DIR_STASH;
       wire [31:0] index = ram_wr_addr * NUM_WAYS + way_index;
       wire [STATE_W-1:0] exp_state = shadow_state_next[index*STATE_W+:STATE_W];
       wire [TAG_BITS-1:0] exp_tag = shadow_tag_next[index*TAG_BITS+:TAG_BITS];
@@ -686,7 +763,8 @@ module mkh_dir_fv #(
       assign way_tag[way_index] = !way_written[way_index] || exp_state == DIR_INV || tag == exp_tag_full;
       assign way_pointer_exact[way_index] = !way_written[way_index] || !list_mode ||
           slots[NUM_CA-1:0] == exp_holders;
-      assign way_owner_form[way_index] = !way_written[way_index] || state != DIR_OWN || owner_form;
+      assign way_owner_form[way_index] = !way_written[way_index] ||
+          (state != DIR_OWN && state != DIR_STASH) || owner_form;
       assign way_count_exact[way_index] = !way_written[way_index] || state != DIR_CNT ||
           shr[CNT_W-1:0] == exp_count;
       assign way_kept[way_index] = !(changes && target_way == way_index) ||
@@ -739,7 +817,7 @@ module mkh_dir_fv #(
         wire [TAG_W-1:0] tag = code[ENT_TAG_LSB+:TAG_W];
         wire [SHR_W-1:0] shr = code[ENT_SHR_LSB+:SHR_W];
         wire [NUM_CA:0] slots = slots_of(shr);
-        wire list_mode = state == DIR_PTR || state == DIR_OWN;
+        wire list_mode = state == DIR_PTR || state == DIR_OWN || state == DIR_STASH;
         wire [STATE_W-1:0] exp_state = shadow_state_reg[ENTRY*STATE_W+:STATE_W];
         wire [TAG_BITS-1:0] exp_tag = shadow_tag_reg[ENTRY*TAG_BITS+:TAG_BITS];
         wire [NUM_CA-1:0] exp_holders = shadow_holders_reg[ENTRY*NUM_CA+:NUM_CA];
@@ -770,13 +848,13 @@ module mkh_dir_fv #(
         assign entry_matches[ENTRY] = state == exp_state && (state == DIR_INV ||
             (tag == {{(TAG_W - TAG_BITS) {1'b0}}, exp_tag} &&
              (!list_mode || (!slots[NUM_CA] && slots[NUM_CA-1:0] == exp_holders)) &&
-             (state != DIR_OWN || owner_form) &&
+             ((state != DIR_OWN && state != DIR_STASH) || owner_form) &&
              (state != DIR_CNT || shr[CNT_W-1:0] == exp_count)));
         assign entry_count_range[ENTRY] = exp_state != DIR_CNT ||
             (exp_count != {CNT_W{1'b0}} && exp_count <= NUM_CA);
         assign entry_tag_unique[ENTRY] = tag_alone;
         assign entry_state_legal[ENTRY] = (exp_state == DIR_INV || exp_state == DIR_PTR ||
-            exp_state == DIR_CNT || exp_state == DIR_OWN) &&
+            exp_state == DIR_CNT || exp_state == DIR_OWN || exp_state == DIR_STASH) &&
             (exp_state != DIR_PTR || exp_holders != {NUM_CA{1'b0}});
       end
     end
@@ -842,6 +920,36 @@ module mkh_dir_fv #(
     end
   end
 
+  // No lookup, remove or clear in flight or held meets an offered entry, because the
+  // sources hold them back from an offered line and from one with a stash lookup ahead.
+  reg lock_ok;
+  integer lock_stage;
+  integer ahead_stage;
+  reg [OP_W-1:0] lock_op;
+  reg [OP_W-1:0] ahead_op;
+  reg lock_valid;
+  always @* begin
+    lock_ok = 1'b1;
+    for (lock_stage = 1; lock_stage <= 5; lock_stage = lock_stage + 1) begin
+      lock_op = (lock_stage == 5) ? aop_held_reg : stage_op_reg[(lock_stage-1)*OP_W+:OP_W];
+      lock_valid = (lock_stage == 5) ? aop_pending_reg : stage_valid_reg[lock_stage];
+      if (lock_valid && (lock_op[OP_W-1-:DOP_W] == DOP_LOOKUP ||
+          lock_op[OP_W-1-:DOP_W] == DOP_REMOVE || lock_op[OP_W-1-:DOP_W] == DOP_CLEAR)) begin
+        if (offered(lock_op[AGENT_W+TXN_W+TAG_BITS+:SET_W], lock_op[AGENT_W+TXN_W+:TAG_BITS],
+                    shadow_state_reg, shadow_tag_reg))
+          lock_ok = 1'b0;
+        for (ahead_stage = 1; ahead_stage <= 4; ahead_stage = ahead_stage + 1) begin
+          ahead_op = stage_op_reg[(ahead_stage-1)*OP_W+:OP_W];
+          if ((lock_stage == 5 || ahead_stage > lock_stage) && stage_valid_reg[ahead_stage] &&
+              ahead_op[OP_W-1-:DOP_W] == DOP_LOOKUP &&
+              ahead_op[OP_W-DOP_W-1-:REQ_OP_W] == REQ_WRITE_STASH &&
+              ahead_op[AGENT_W+TXN_W+:SET_W+TAG_BITS] == lock_op[AGENT_W+TXN_W+:SET_W+TAG_BITS])
+            lock_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // EVICT COMPLETIONS, one per Evict issued, in issue order
   wire expect_comp = evict4;
 
@@ -892,7 +1000,20 @@ module mkh_dir_fv #(
   wire ok_bounce_cause = !bounced || victim_match4 || (needs_way && !any_free) ||
       ((hit || needs_way) && (held4 || (queue_held && !own_wait4)));
   wire ok_bounce_match = !(lookup4 && victim_match4) || res_bounce;
-  wire ok_result = res_valid == (lookup4 || remove4 || clear4);
+  wire ok_result = res_valid == (lookup4 || remove4 || clear4 || pass4);
+
+  // A lookup that would take a way of a set whose queue another tracker heads, by its
+  // D1 query or by a same-set join in the four cycles before while its own tracker
+  // waits in no queue, is bounced.
+  wire claim_held = lookup4 && (hit || needs_way) && (held4 || (queue_held && !own_wait4));
+  wire ok_claim_held = !claim_held || res_bounce;
+
+  // A pass reports the way exactly when it finds its offer, and a stash lookup
+  // leaves memory to its tracker.
+  wire pass_found = hit && cur_state == DIR_STASH;
+  wire ok_pass = !pass4 || (!res_bounce && res_way_valid == pass_found &&
+      (!pass_found || res_way == hit_way));
+  wire ok_stash_memory = !(lookup4 && stash4) || (!res_mem_rd && !res_mem_wr);
   wire ok_rows = !init_done_reg || &entry_matches;
   wire ok_codes = !init_done_reg || &entry_code_ok;
   wire ok_count_range = &entry_count_range;
@@ -900,6 +1021,7 @@ module mkh_dir_fv #(
   wire ok_states = &entry_state_legal;
   wire ok_sweep = init_done_reg ? !init_active : (sweep_rows_clean && idle_before_init);
   wire ok_load = load_ok;
+  wire ok_lock = lock_ok;
   wire ok_pipe = !init_done_reg || pipe_match;
   wire ok_evict_comp = m_ecomp_valid == expect_comp &&
       (!expect_comp || (m_ecomp_tgt == agent4 && m_ecomp_txn == txn4));
@@ -917,9 +1039,11 @@ module mkh_dir_fv #(
       opcode = op[OP_W-DOP_W-1-:REQ_OP_W];
       agent = op[TXN_W+:AGENT_W];
       picked = opcode == REQ_READ_SHARED || opcode == REQ_READ_UNIQUE || opcode == REQ_UPGRADE ||
-          opcode == REQ_WRITE_BACK || opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL;
+          opcode == REQ_WRITE_BACK || opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL ||
+          opcode == REQ_WRITE_STASH;
       io = kind == DOP_LOOKUP && (opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL);
       op_legal = (kind == DOP_EVICT ? opcode == REQ_EVICT :
+          (kind == DOP_STASH_CONFIRM || kind == DOP_STASH_FREE) ? opcode == REQ_WRITE_STASH :
           (kind == DOP_LOOKUP || kind == DOP_REMOVE || kind == DOP_CLEAR) && picked) &&
           (io ? agent == IO_AGENT : agent < NUM_CA);
     end
@@ -1010,7 +1134,7 @@ module mkh_dir_fv #(
       wire patch2 = dut.hist2_way_write && hist2_way == way_index;
       wire [CODE_W-1:0] code3 = dut.d3_code_row[way_index*CODE_W+:CODE_W];
       wire [STATE_W-1:0] state3 = code3[ENT_STATE_LSB+:STATE_W];
-      wire valid3 = state3 >= DIR_PTR && state3 <= DIR_HOME;
+      wire valid3 = state3 >= DIR_PTR && state3 <= DIR_STASH;
 
       assign way_read1_ok[way_index] = (patch1 && hist1_set == set1) ||
           read1_row[way_index*CODE_W+:CODE_W] == row1[way_index*CODE_W+:CODE_W];
@@ -1071,15 +1195,18 @@ module mkh_dir_fv #(
   reg [TAG_BITS-1:0] prev_tag_reg;
   reg prev_add_reg;
   reg prev_remove_reg;
+  reg prev_stash_reg;
   always @(posedge clk) begin
     if (rst) begin
       prev_write_reg <= 1'b0;
       prev_add_reg <= 1'b0;
       prev_remove_reg <= 1'b0;
+      prev_stash_reg <= 1'b0;
     end else begin
       prev_write_reg <= changes;
       prev_add_reg <= changes && lookup4 && read_shared4;
       prev_remove_reg <= changes && take_away;
+      prev_stash_reg <= changes && lookup4 && stash4;
     end
     prev_set_reg <= set4;
     prev_tag_reg <= tag4;
@@ -1094,6 +1221,9 @@ module mkh_dir_fv #(
   wire seen_victim = replace && victim_state != DIR_INV;
   wire seen_evict_victim = evict4 && victim_match4;
   wire seen_held_bounce = bounced && held4 && !victim_match4 && !(needs_way && !any_free);
+  wire seen_stash_evict = evict4 && hit && cur_state == DIR_STASH && prev_stash_reg &&
+      prev_set_reg == set4 && prev_tag_reg == tag4;
+  wire seen_stash_confirm = changes && confirm4;
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -1116,6 +1246,9 @@ module mkh_dir_fv #(
   a_bounce_match: assert property (@(posedge clk) !checking || ok_bounce_match);
   a_result: assert property (@(posedge clk) !checking || ok_result);
   a_evict_comp: assert property (@(posedge clk) !checking || ok_evict_comp);
+  a_claim_held: assert property (@(posedge clk) !checking || ok_claim_held);
+  a_stash_pass: assert property (@(posedge clk) !checking || ok_pass);
+  a_stash_memory: assert property (@(posedge clk) !checking || ok_stash_memory);
 `ifdef LEMMAS
   // heavy for the bounded proof, kept for induction runs and always checked in simulation
   a_rows: assert property (@(posedge clk) !checking || ok_rows);
@@ -1125,6 +1258,7 @@ module mkh_dir_fv #(
   a_states: assert property (@(posedge clk) !checking || ok_states);
   a_sweep: assert property (@(posedge clk) !checking || ok_sweep);
   a_load: assert property (@(posedge clk) !checking || ok_load);
+  a_lock: assert property (@(posedge clk) !checking || ok_lock);
   a_pipe: assert property (@(posedge clk) !checking || ok_pipe);
   a_ops_legal: assert property (@(posedge clk) !checking || ops_legal);
   a_sweep_match: assert property (@(posedge clk) !checking || sweep_match);
@@ -1146,6 +1280,8 @@ module mkh_dir_fv #(
   c_race: cover property (@(posedge clk) checking && seen_race);
   c_victim: cover property (@(posedge clk) checking && seen_victim);
   c_held_bounce: cover property (@(posedge clk) checking && seen_held_bounce);
+  c_stash_evict: cover property (@(posedge clk) checking && seen_stash_evict);
+  c_stash_confirm: cover property (@(posedge clk) checking && seen_stash_confirm);
 `endif
 
 endmodule

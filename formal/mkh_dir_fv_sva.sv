@@ -43,6 +43,11 @@ module mkh_dir_fv_sva #(
     queue_held,
     held4,
     own_wait4,
+    pass4,
+    pass_found,
+    stash4,
+    res_mem_rd,
+    res_mem_wr,
     ok_no_duplicate,
     ok_frees,
     ok_mode,
@@ -58,6 +63,7 @@ module mkh_dir_fv_sva #(
     ok_states,
     ok_sweep,
     ok_load,
+    ok_lock,
     ok_pipe,
     ops_legal,
     sweep_match,
@@ -108,6 +114,11 @@ module mkh_dir_fv_sva #(
   input wire queue_held;  // a same-set lookup joined the set's queue in the last four cycles
   input wire held4;  // the busy-way query of the op in D4 reported another head
   input wire own_wait4;  // and reported that the op's own tracker waits
+  input wire pass4;  // a stash confirm or free in D4
+  input wire pass_found;  // the model's entry of its line is offered
+  input wire stash4;  // the op in D4 carries WriteStash
+  input wire res_mem_rd;
+  input wire res_mem_wr;
   input wire ok_no_duplicate;
   input wire ok_frees;
   input wire ok_mode;
@@ -123,6 +134,7 @@ module mkh_dir_fv_sva #(
   input wire ok_states;
   input wire ok_sweep;
   input wire ok_load;
+  input wire ok_lock;
   input wire ok_pipe;
   input wire ops_legal;
   input wire sweep_match;
@@ -212,6 +224,9 @@ module mkh_dir_fv_sva #(
   a_load :
   assert property (ok_load);
 
+  a_lock :
+  assert property (ok_lock);
+
   a_pipe :
   assert property (ok_pipe);
 
@@ -245,6 +260,19 @@ module mkh_dir_fv_sva #(
 
   a_write4 :
   assert property (ok_write4);
+
+  // HELD SET
+  a_claim_held :
+  assert property (lookup4 && (hit || needs_way) && (held4 || (queue_held && !own_wait4)) |->
+      res_bounce);
+
+  // STASH OFFERS
+  a_stash_pass :
+  assert property (pass4 |-> !res_bounce && res_way_valid == pass_found &&
+      (!pass_found || res_way == hit_way));
+
+  a_stash_memory :
+  assert property (lookup4 && stash4 |-> !res_mem_rd && !res_mem_wr);
 
   // RESULTS AND EVICT COMPLETIONS
   a_result :
@@ -307,6 +335,11 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .queue_held      (queue_held),
     .held4           (held4),
     .own_wait4       (own_wait4),
+    .pass4           (pass4),
+    .pass_found      (pass_found),
+    .stash4          (stash4),
+    .res_mem_rd      (res_mem_rd),
+    .res_mem_wr      (res_mem_wr),
     .ok_no_duplicate (ok_no_duplicate),
     .ok_frees        (ok_frees),
     .ok_mode         (ok_mode),
@@ -322,6 +355,7 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .ok_states       (ok_states),
     .ok_sweep        (ok_sweep),
     .ok_load         (ok_load),
+    .ok_lock         (ok_lock),
     .ok_pipe         (ok_pipe),
     .ops_legal       (ops_legal),
     .sweep_match     (sweep_match),

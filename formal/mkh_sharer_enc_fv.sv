@@ -9,7 +9,7 @@ module mkh_sharer_enc_fv #(
 ) (
     input wire clk,
     input wire rst,
-    input wire [2:0] op_pick,  // 1 add, 2 remove, 3 owner, 4 home, 5 clear, others idle
+    input wire [2:0] op_pick,  // 1 add, 2 remove, 3 owner, 4 home, 5 clear, 6 offer, 7 idle
     input wire agent_io,  // the op comes from an I/O agent
     input wire [$clog2(NUM_CA)-1:0] agent_pick
 );
@@ -44,18 +44,25 @@ module mkh_sharer_enc_fv #(
   // LEGAL OPS
   // Agents keep the protocol: a counted entry is added to only by a new sharer and
   // decremented only by a holder, and a home-owned line is recalled before any add.
+  // A stash offer is made as the directory's D3 makes it, an owner op for the target
+  // with no requester to leave out and the offered state written instead of owned.
+  // While offered, the stash tracker's line lock lets only Evicts, the confirm (an
+  // owner op) and the free (a clear) reach the entry.
   wire want_add = (op_pick == 3'd1);
   wire want_remove = (op_pick == 3'd2);
   wire want_owner = (op_pick == 3'd3);
   wire want_home = (op_pick == 3'd4);
   wire want_clear = (op_pick == 3'd5);
+  wire want_offer = (op_pick == 3'd6);
   wire mode_cnt = (mode_reg == DIR_CNT);
   wire mode_home = (mode_reg == DIR_HOME);
+  wire mode_offer = (mode_reg == DIR_STASH);
 
-  wire op_add = want_add & ~agent_io & ~mode_home & ~(mode_cnt & holder);
+  wire offer = want_offer & ~agent_io & ~mode_home & ~mode_offer;
+  wire op_add = want_add & ~agent_io & ~mode_home & ~mode_offer & ~(mode_cnt & holder);
   wire op_remove = want_remove & ~agent_io & ~(mode_cnt & ~holder);
-  wire op_owner = want_owner & ~agent_io;
-  wire op_home = want_home;
+  wire op_owner = (want_owner & ~agent_io) | offer;
+  wire op_home = want_home & ~mode_offer;
   wire op_clear = want_clear;
 
   mkh_sharer_enc #(
@@ -74,7 +81,7 @@ module mkh_sharer_enc_fv #(
       .op_clear      (op_clear),
       .state_in      (state_reg),
       .shr_in        (shr_reg),
-      .agent_valid   (~agent_io),
+      .agent_valid   (~agent_io & ~offer),
       .agent_ptr     (agent_pick),
       .state_out     (state_next),
       .shr_out       (shr_next),
@@ -92,7 +99,7 @@ module mkh_sharer_enc_fv #(
       state_reg <= DIR_INV;
       shr_reg   <= {SHR_W{1'b0}};
     end else begin
-      state_reg <= state_next;
+      state_reg <= offer ? DIR_STASH : state_next;
       shr_reg   <= shr_next;
     end
   end
@@ -123,6 +130,9 @@ module mkh_sharer_enc_fv #(
     end else if (op_home) begin
       mode_next = DIR_HOME;
       holders_next = {NUM_CA{1'b0}};
+    end else if (offer) begin
+      mode_next = DIR_STASH;
+      holders_next = agent_bit;
     end else if (op_owner) begin
       mode_next = DIR_OWN;
       holders_next = agent_bit;
@@ -141,7 +151,7 @@ module mkh_sharer_enc_fv #(
           mode_next = DIR_PTR;
         end
       end
-    end else if (op_remove && holder) begin
+    end else if (op_remove && holder && !mode_offer) begin
       holders_next = holders_reg & ~agent_bit;
       if (mode_cnt) removes_next = removes_reg + 1'b1;
       if (holders_next == {NUM_CA{1'b0}}) mode_next = DIR_INV;
@@ -197,24 +207,31 @@ module mkh_sharer_enc_fv #(
 
   // CHECKED FACTS
   wire list_mode = (state_reg == DIR_PTR) || (state_reg == DIR_OWN);
+  wire slot_mode = list_mode || (state_reg == DIR_STASH);  // slot 0 holds the target
   wire [CNT_W-1:0] count = shr_reg[CNT_W-1:0];
   wire [TALLY_W-1:0] count_expected = COUNT_OVERFLOW + adds_reg - removes_reg;
   wire [NUM_CA-1:0] others = holders_reg & ~agent_bit;
   wire owner_form = slot_valid == {{(NUM_PTRS - 1) {1'b0}}, 1'b1};
   wire any_op = op_add | op_remove | op_owner | op_home | op_clear;
 
-  wire ok_no_duplicate = !list_mode || !duplicate;
+  wire ok_no_duplicate = !slot_mode || !duplicate;
   wire ok_mode = state_reg == mode_reg;
-  wire ok_pointer_exact = !list_mode || listed == holders_reg;
-  wire ok_owner_form = state_reg != DIR_OWN || owner_form;
+  wire ok_pointer_exact = !slot_mode || listed == holders_reg;
+  wire ok_owner_form = (state_reg != DIR_OWN && state_reg != DIR_STASH) || owner_form;
   wire ok_count_ops = state_reg != DIR_CNT || {{(TALLY_W - CNT_W) {1'b0}}, count} == count_expected;
   wire ok_count_holders = state_reg != DIR_CNT || {{(TALLY_W - CNT_W) {1'b0}}, count} == popcount(holders_reg);
   wire ok_free_at_zero = (state_reg == DIR_INV) == (holders_reg == {NUM_CA{1'b0}} && !mode_home);
   wire ok_frees = frees == (any_op && state_reg != DIR_INV && mode_next == DIR_INV);
-  wire ok_member = agent_io || !list_mode || member == holder;
-  wire ok_targets = agent_io || !list_mode || targets == others;
+  wire ok_member = agent_io || offer || !list_mode || member == holder;
+  wire ok_targets = agent_io || offer || !list_mode || targets == others;
   wire ok_bcast = tgt_bcast == (state_reg == DIR_CNT);
-  wire ok_any = agent_io || tgt_any == ((state_reg == DIR_CNT) || (list_mode && others != {NUM_CA{1'b0}}));
+  wire ok_any = agent_io || offer ||
+      tgt_any == ((state_reg == DIR_CNT) || (list_mode && others != {NUM_CA{1'b0}}));
+  // an offer snoops every holder, the target too, and an offered entry lists nobody
+  wire ok_offer_targets = !offer || (!tgt_excl_valid && (!list_mode || targets == holders_reg) &&
+      tgt_any == ((state_reg == DIR_CNT) || (list_mode && holders_reg != {NUM_CA{1'b0}})));
+  wire ok_offer_quiet = state_reg != DIR_STASH || (!member && tgt_list == {SHR_W{1'b0}} && !tgt_any &&
+      (!op_remove || (state_next == DIR_STASH && shr_next == shr_reg)));
 
   reg started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -236,6 +253,8 @@ module mkh_sharer_enc_fv #(
   a_targets: assert property (@(posedge clk) !checking || ok_targets);
   a_bcast: assert property (@(posedge clk) !checking || ok_bcast);
   a_any_target: assert property (@(posedge clk) !checking || ok_any);
+  a_offer_targets: assert property (@(posedge clk) !checking || ok_offer_targets);
+  a_offer_quiet: assert property (@(posedge clk) !checking || ok_offer_quiet);
 
   // REACHABILITY
   c_overflow: cover property (@(posedge clk) checking && state_reg == DIR_PTR && state_next == DIR_CNT);
@@ -244,6 +263,9 @@ module mkh_sharer_enc_fv #(
   c_owner_from_count: cover property (@(posedge clk) checking && state_reg == DIR_CNT && state_next == DIR_OWN);
   c_shared_from_owner: cover property (@(posedge clk) checking && state_reg == DIR_OWN && state_next == DIR_PTR);
   c_list_free: cover property (@(posedge clk) checking && state_reg == DIR_PTR && frees);
+  c_offer_from_count: cover property (@(posedge clk) checking && state_reg == DIR_CNT && offer);
+  c_offer_evict: cover property (@(posedge clk) checking && state_reg == DIR_STASH && op_remove && holder);
+  c_offer_confirm: cover property (@(posedge clk) checking && state_reg == DIR_STASH && op_owner);
 `endif
 
 endmodule

@@ -30,7 +30,12 @@ module mkh_sharer_enc_fv_sva #(
     input wire [$clog2(NUM_CA+1)+1:0] holder_count,
     input wire [NUM_PTRS-1:0] slot_valid,
     input wire tgt_bcast,
-    input wire tgt_any
+    input wire tgt_any,
+    input wire offer,  // a stash offer is made to the agent
+    input wire slot_mode,  // pointer, owned or offered
+    input wire tgt_excl_valid,
+    input wire [NUM_PTRS*($clog2(NUM_CA)+1)-1:0] tgt_list,
+    input wire offer_kept  // the encoder leaves an offered entry as it is
 );
   `include "mkh_defs.vh"
 
@@ -40,16 +45,16 @@ module mkh_sharer_enc_fv_sva #(
 
   // ENTRY INVARIANTS
   a_no_duplicate :
-  assert property (list_mode |-> !duplicate);
+  assert property (slot_mode |-> !duplicate);
 
   a_mode :
   assert property (state == mode);
 
   a_pointer_exact :
-  assert property (list_mode |-> listed == holders);
+  assert property (slot_mode |-> listed == holders);
 
   a_owner_form :
-  assert property (state == DIR_OWN |-> owner_form);
+  assert property (state == DIR_OWN || state == DIR_STASH |-> owner_form);
 
   a_count_ops :
   assert property (state == DIR_CNT |-> count == count_expected);
@@ -72,19 +77,31 @@ module mkh_sharer_enc_fv_sva #(
       count == NUM_PTRS + 1);
 
   a_owner :
-  assert property (op_owner |=> state == DIR_OWN && owner_form);
+  assert property (op_owner && !offer |=> state == DIR_OWN && owner_form);
 
   a_member :
-  assert property (!agent_io && list_mode |-> member == holder);
+  assert property (!agent_io && !offer && list_mode |-> member == holder);
 
   a_targets :
-  assert property (!agent_io && list_mode |-> targets == others);
+  assert property (!agent_io && !offer && list_mode |-> targets == others);
 
   a_bcast :
   assert property (tgt_bcast == (state == DIR_CNT));
 
   a_any_target :
-  assert property (!agent_io |-> tgt_any == (state == DIR_CNT || (list_mode && others != 0)));
+  assert property (!agent_io && !offer |-> tgt_any == (state == DIR_CNT || (list_mode && others != 0)));
+
+  // STASH OFFERS
+  a_offer_targets :
+  assert property (offer |-> !tgt_excl_valid && (!list_mode || targets == holders) &&
+      tgt_any == (state == DIR_CNT || (list_mode && holders != 0)));
+
+  a_offer_quiet :
+  assert property (state == DIR_STASH |-> !member && tgt_list == 0 && !tgt_any &&
+      (!op_remove || offer_kept));
+
+  a_offer_written :
+  assert property (offer |=> state == DIR_STASH && owner_form);
 
 endmodule
 
@@ -120,5 +137,10 @@ bind mkh_sharer_enc_fv mkh_sharer_enc_fv_sva #(
     .holder_count  (popcount(holders_reg)),
     .slot_valid    (slot_valid),
     .tgt_bcast     (tgt_bcast),
-    .tgt_any       (tgt_any)
+    .tgt_any       (tgt_any),
+    .offer         (offer),
+    .slot_mode     (slot_mode),
+    .tgt_excl_valid(tgt_excl_valid),
+    .tgt_list      (tgt_list),
+    .offer_kept    (state_next == DIR_STASH && shr_next == shr_reg)
 );
