@@ -1,4 +1,4 @@
-// Far-atomic execute stage: one 128-bit lane in, the updated lane out.
+// Far-atomic execute stage: one 128-bit lane in, two candidate lanes and block terms out.
 // The shared include and parameter list carry values this unit does not use.
 // verilator lint_off UNUSEDPARAM
 module mkh_amo_alu #(
@@ -18,7 +18,12 @@ module mkh_amo_alu #(
     old_lane,
     operand_lane,
     compare_lane,
-    new_lane,
+    keep_lane,
+    pick_lane,
+    block_generate,
+    block_propagate,
+    sign_decides,
+    old_negative,
     old_masked
 );
   `include "mkh_defs.vh"
@@ -26,6 +31,8 @@ module mkh_amo_alu #(
 
   localparam LANE_BYTES = AMO_LANE_W / 8;
   localparam WORD_W = 32;
+  localparam BLOCK_W = AMO_BLOCK_W;
+  localparam BLOCKS = AMO_LANE_W / BLOCK_W;
 
   input wire [AMO_OP_W-1:0] op;
   input wire cas;
@@ -35,7 +42,12 @@ module mkh_amo_alu #(
   input wire [AMO_LANE_W-1:0] old_lane;
   input wire [AMO_LANE_W-1:0] operand_lane;  // operand or swap value in place
   input wire [AMO_LANE_W-1:0] compare_lane;  // compare value moved onto the operand
-  output reg [AMO_LANE_W-1:0] new_lane;
+  output reg [AMO_LANE_W-1:0] keep_lane;  // new lane where no block picks
+  output wire [AMO_LANE_W-1:0] pick_lane;  // new lane where every block picks
+  output wire [BLOCKS-1:0] block_generate;
+  output wire [BLOCKS-1:0] block_propagate;
+  output wire sign_decides;  // signed order whose signs differ
+  output wire old_negative;
   output wire [AMO_LANE_W-1:0] old_masked;
 
   // BIT MASK
@@ -50,74 +62,75 @@ module mkh_amo_alu #(
 
   assign old_masked = old_lane & bit_mask;
 
-  // ARITHMETIC
-  // Add and compare work on the lane in place, one 64-bit half at a time, so
-  // no word is moved before or after the carries. A gap bit between the two
-  // words of a half ends the carry of a 32-bit op (0 + 0) or passes it on for
-  // a 64-bit one (1 + 0). In the difference a gap of 1 - 0 starts the high
-  // word of a 32-bit op afresh and leaves the low word's borrow in the gap,
-  // and 1 - 1 passes the borrow on for a 64-bit one.
-  localparam HALF_W = 2 * WORD_W;
-  localparam HALVES = AMO_LANE_W / HALF_W;
-  localparam GAP = WORD_W;
-
+  // OPERATION
+  wire op_add = !cas && (op == AMO_ADD);
+  wire op_order = !cas && ((op == AMO_MIN) || (op == AMO_MAX) || (op == AMO_MINU) ||
+      (op == AMO_MAXU));
   wire signed_op = !cas && ((op == AMO_MIN) || (op == AMO_MAX));
   wire is_64 = (size == AMO_SIZE_64);
 
-  reg [AMO_LANE_W-1:0] sum_lane;
-  reg [HALVES-1:0] high_less;  // high word, or double word, below the operand
-  reg [HALVES-1:0] low_less;  // low word below the operand, 32-bit ops only
-  // The gap of the sum and most of the difference go unread.
-  // verilator lint_off UNUSEDSIGNAL
-  reg [HALF_W:0] half_sum;
-  reg [HALF_W+1:0] half_difference;
-  // verilator lint_on UNUSEDSIGNAL
-  integer half;
+  // BLOCK TERMS
+  // Sums and compares stop at block edges. Each block gives its sum
+  // without and with a carry in, and its carry out for both. For MIN and MAX
+  // the same pair is the borrow out of old minus operand without and with a
+  // borrow in, and for CAS the first term is the block's masked equality. The
+  // commit stage chains the terms, so no carry in the forwarding loop runs
+  // past one block, whatever adder synthesis builds.
+  wire [AMO_LANE_W-1:0] sum_without_lane;
+  wire [AMO_LANE_W-1:0] sum_with_lane;
+  wire [AMO_LANE_W-1:0] compare_difference = (old_lane ^ compare_lane) & bit_mask;
 
-  always @(*) begin
-    for (half = 0; half < HALVES; half = half + 1) begin
-      half_sum = {old_lane[half*HALF_W+WORD_W+:WORD_W], is_64, old_lane[half*HALF_W+:WORD_W]}
-          + {operand_lane[half*HALF_W+WORD_W+:WORD_W], 1'b0, operand_lane[half*HALF_W+:WORD_W]};
-      sum_lane[half*HALF_W+:HALF_W] = {half_sum[HALF_W:GAP+1], half_sum[GAP-1:0]};
+  genvar block;
+  generate
+    for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
+      wire [BLOCK_W-1:0] old_block = old_lane[block*BLOCK_W+:BLOCK_W];
+      wire [BLOCK_W-1:0] operand_block = operand_lane[block*BLOCK_W+:BLOCK_W];
+      wire [BLOCK_W:0] sum_without = {1'b0, old_block} + {1'b0, operand_block};
+      wire [BLOCK_W:0] sum_with = {1'b0, old_block} + {1'b0, operand_block} + 1'b1;
+      wire below = old_block < operand_block;
+      wire below_or_equal = old_block <= operand_block;
+      wire compare_equal = compare_difference[block*BLOCK_W+:BLOCK_W] == {BLOCK_W{1'b0}};
 
-      half_difference = {1'b0, old_lane[half*HALF_W+WORD_W+:WORD_W], 1'b1,
-                         old_lane[half*HALF_W+:WORD_W]}
-          - {1'b0, operand_lane[half*HALF_W+WORD_W+:WORD_W], is_64,
-             operand_lane[half*HALF_W+:WORD_W]};
-      high_less[half] = half_difference[HALF_W+1];
-      low_less[half] = !half_difference[GAP];
+      assign sum_without_lane[block*BLOCK_W+:BLOCK_W] = sum_without[BLOCK_W-1:0];
+      assign sum_with_lane[block*BLOCK_W+:BLOCK_W] = sum_with[BLOCK_W-1:0];
+      assign block_generate[block] = op_add ? sum_without[BLOCK_W] : op_order ? below : cas &&
+          compare_equal;
+      assign block_propagate[block] = op_add ? sum_with[BLOCK_W] : op_order && below_or_equal;
     end
-  end
+  endgenerate
 
-  wire [1:0] sign_word = is_64 ? {word[1], 1'b1} : word;
-  wire unsigned_less = (is_64 || word[0]) ? high_less[word[1]] : low_less[word[1]];
-
+  // SIGNS
   // Signs differ: the negative one is smaller. Else the unsigned order holds.
+  wire [1:0] sign_word = is_64 ? {word[1], 1'b1} : word;
   wire old_sign = old_lane[sign_word*WORD_W+WORD_W-1];
   wire operand_sign = operand_lane[sign_word*WORD_W+WORD_W-1];
-  wire old_less = (signed_op && (old_sign != operand_sign)) ? old_sign : unsigned_less;
 
-  wire compare_equal = ((old_lane ^ compare_lane) & bit_mask) == {AMO_LANE_W{1'b0}};
+  assign sign_decides = signed_op && (old_sign != operand_sign);
+  assign old_negative = old_sign;
 
-  // RESULT
-  reg [AMO_LANE_W-1:0] candidate;
+  // CANDIDATE LANES
+  // The commit stage takes pick_lane in the blocks that receive a carry, or
+  // in every block when the operand wins the order or the compare matches.
+  reg [AMO_LANE_W-1:0] plain;
 
   always @(*) begin
-    if (cas) begin
-      candidate = compare_equal ? operand_lane : old_lane;
+    case (op)
+      AMO_SWAP: plain = operand_lane;
+      AMO_AND:  plain = old_lane & operand_lane;
+      AMO_OR:   plain = old_lane | operand_lane;
+      AMO_XOR:  plain = old_lane ^ operand_lane;
+      default:  plain = old_lane;
+    endcase
+
+    if (op_add) begin
+      keep_lane = (sum_without_lane & bit_mask) | (old_lane & ~bit_mask);
+    end else if (op_order || cas) begin
+      keep_lane = old_lane;
     end else begin
-      case (op)
-        AMO_SWAP: candidate = operand_lane;
-        AMO_ADD: candidate = sum_lane;
-        AMO_AND: candidate = old_lane & operand_lane;
-        AMO_OR: candidate = old_lane | operand_lane;
-        AMO_XOR: candidate = old_lane ^ operand_lane;
-        AMO_MIN, AMO_MINU: candidate = old_less ? old_lane : operand_lane;
-        AMO_MAX, AMO_MAXU: candidate = old_less ? operand_lane : old_lane;
-        default: candidate = old_lane;
-      endcase
+      keep_lane = (plain & bit_mask) | (old_lane & ~bit_mask);
     end
-    new_lane = (candidate & bit_mask) | (old_lane & ~bit_mask);
   end
+
+  assign pick_lane = ((op_add ? sum_with_lane : operand_lane) & bit_mask) | (old_lane & ~bit_mask);
 
 endmodule

@@ -66,6 +66,13 @@ module mkh_amo_exec #(
   localparam [LANE_BYTES-1:0] DWORD_MASK = {
     {(LANE_BYTES - VALUE_BYTES) {1'b0}}, {VALUE_BYTES{1'b1}}
   };
+  localparam BLOCK_W = AMO_BLOCK_W;
+  localparam BLOCKS = AMO_LANE_W / BLOCK_W;
+  localparam DWORD_BLOCKS = VALUE_W / BLOCK_W;
+  localparam WORD_BLOCKS = WORD_W / BLOCK_W;
+  localparam LANE_WORDS = AMO_LANE_W / WORD_W;
+  localparam LANE_DWORDS = AMO_LANE_W / VALUE_W;
+  localparam ORDER_SPANS = LANE_WORDS + LANE_DWORDS;
 
   input wire clk;
   input wire rst;
@@ -171,8 +178,19 @@ module mkh_amo_exec #(
   reg commit_half_reg;
   reg [TRK_W-1:0] commit_trk_reg;
   reg [LANE_BYTES-1:0] commit_mask_reg;
-  reg [AMO_LANE_W-1:0] commit_lane_reg;
   reg [AMO_LANE_W-1:0] commit_old_reg;
+  reg [AMO_LANE_W-1:0] commit_keep_reg;
+  reg [AMO_LANE_W-1:0] commit_pick_reg;
+  reg [BLOCKS-1:0] commit_generate_reg;
+  reg [BLOCKS-1:0] commit_propagate_reg;
+  reg commit_add_reg;
+  reg commit_is_64_reg;
+  reg commit_cas_reg;
+  reg commit_by_order_reg;  // MIN or MAX decided by the unsigned order
+  reg commit_max_reg;
+  reg [ORDER_SPANS-1:0] commit_span_reg;  // the op's word, or double word, of that order
+  reg commit_sign_pick_reg;  // MIN or MAX decided by the signs, for the operand
+  wire [AMO_LANE_W-1:0] commit_lane;  // the op's new lane, resolved from the block terms
 
   // RETIRE STAGE
   reg retire_valid_reg;
@@ -240,7 +258,7 @@ module mkh_amo_exec #(
         load_lane[byte_index*8+:8] = retire_lane_reg[byte_index*8+:8];
       end
       if (commit_hit && commit_mask_reg[byte_index]) begin
-        load_lane[byte_index*8+:8] = commit_lane_reg[byte_index*8+:8];
+        load_lane[byte_index*8+:8] = commit_lane[byte_index*8+:8];
       end
     end
   end
@@ -315,11 +333,16 @@ module mkh_amo_exec #(
   always @(*) begin
     for (byte_index = 0; byte_index < LANE_BYTES; byte_index = byte_index + 1) begin
       exec_old_lane[byte_index*8+:8] = exec_forward_reg[byte_index] ?
-          commit_lane_reg[byte_index*8+:8] : exec_lane_reg[byte_index*8+:8];
+          commit_lane[byte_index*8+:8] : exec_lane_reg[byte_index*8+:8];
     end
   end
 
-  wire [AMO_LANE_W-1:0] exec_new_lane;
+  wire [AMO_LANE_W-1:0] exec_keep_lane;
+  wire [AMO_LANE_W-1:0] exec_pick_lane;
+  wire [BLOCKS-1:0] exec_generate;
+  wire [BLOCKS-1:0] exec_propagate;
+  wire exec_sign_decides;
+  wire exec_old_negative;
   wire [AMO_LANE_W-1:0] exec_old_masked;
 
   mkh_amo_alu #(
@@ -331,17 +354,33 @@ module mkh_amo_exec #(
       .NUM_WAYS(NUM_WAYS),
       .MAX_RD  (MAX_RD)
   ) u_alu (
-      .op           (exec_op_reg),
-      .cas          (exec_cas_reg),
-      .size         (exec_size_reg),
-      .word         (exec_pos_reg[1:0]),
-      .lane_mask    (exec_mask_reg),
-      .old_lane     (exec_old_lane),
-      .operand_lane (exec_operand_reg),
-      .compare_lane (exec_compare_reg),
-      .new_lane     (exec_new_lane),
-      .old_masked   (exec_old_masked)
+      .op             (exec_op_reg),
+      .cas            (exec_cas_reg),
+      .size           (exec_size_reg),
+      .word           (exec_pos_reg[1:0]),
+      .lane_mask      (exec_mask_reg),
+      .old_lane       (exec_old_lane),
+      .operand_lane   (exec_operand_reg),
+      .compare_lane   (exec_compare_reg),
+      .keep_lane      (exec_keep_lane),
+      .pick_lane      (exec_pick_lane),
+      .block_generate (exec_generate),
+      .block_propagate(exec_propagate),
+      .sign_decides   (exec_sign_decides),
+      .old_negative   (exec_old_negative),
+      .old_masked     (exec_old_masked)
   );
+
+  wire exec_add = !exec_cas_reg && (exec_op_reg == AMO_ADD);
+  wire exec_order = !exec_cas_reg && ((exec_op_reg == AMO_MIN) || (exec_op_reg == AMO_MAX) ||
+      (exec_op_reg == AMO_MINU) || (exec_op_reg == AMO_MAXU));
+  wire exec_max = (exec_op_reg == AMO_MAX) || (exec_op_reg == AMO_MAXU);
+  wire exec_is_64 = exec_size_reg == AMO_SIZE_64;
+  wire exec_by_order = exec_order && !exec_sign_decides;
+  wire [LANE_WORDS-1:0] exec_word_span = (exec_by_order && !exec_is_64) ?
+      ({{(LANE_WORDS - 1) {1'b0}}, 1'b1} << exec_pos_reg[1:0]) : {LANE_WORDS{1'b0}};
+  wire [LANE_DWORDS-1:0] exec_dword_span = (exec_by_order && exec_is_64) ?
+      ({{(LANE_DWORDS - 1) {1'b0}}, 1'b1} << exec_pos_reg[1]) : {LANE_DWORDS{1'b0}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -356,12 +395,79 @@ module mkh_amo_exec #(
       commit_slot_reg <= exec_slot_reg;
       commit_beat_reg <= exec_pos_reg[POS_BEAT];
       commit_half_reg <= exec_pos_reg[POS_HALF];
-      commit_trk_reg  <= exec_trk_reg;
+      commit_trk_reg <= exec_trk_reg;
       commit_mask_reg <= exec_mask_reg;
-      commit_lane_reg <= exec_new_lane;
-      commit_old_reg  <= exec_old_masked;
+      commit_old_reg <= exec_old_masked;
+      commit_keep_reg <= exec_keep_lane;
+      commit_pick_reg <= exec_pick_lane;
+      commit_generate_reg <= exec_generate;
+      commit_propagate_reg <= exec_propagate;
+      commit_add_reg <= exec_add;
+      commit_is_64_reg <= exec_is_64;
+      commit_cas_reg <= exec_cas_reg;
+      commit_by_order_reg <= exec_by_order;
+      commit_max_reg <= exec_max;
+      commit_span_reg <= {exec_dword_span, exec_word_span};
+      commit_sign_pick_reg <= exec_order && exec_sign_decides &&
+          (exec_max ? exec_old_negative : !exec_old_negative);
     end
   end
+
+  // COMMIT LANE
+  // Block carries, or borrows for MIN and MAX, are chained here within a
+  // double word, and the high word of a 32-bit op starts afresh. The carry or
+  // borrow out of every word and double word is formed side by side, and an
+  // order op takes its own by its span.
+  wire [BLOCKS-1:0] word_chain;  // out of each block, from the start of its word
+  wire [LANE_WORDS-1:0] word_out;
+  wire [LANE_DWORDS-1:0] dword_out;
+  wire [BLOCKS-1:0] block_carry_in;
+  wire [BLOCKS-1:0] block_pick;
+
+  genvar part;
+  generate
+    for (part = 0; part < BLOCKS; part = part + 1) begin : g_word_chain
+      if (part % WORD_BLOCKS == 0) begin : g_first
+        assign word_chain[part] = commit_generate_reg[part];
+      end else begin : g_next
+        assign word_chain[part] = commit_generate_reg[part] ||
+            (commit_propagate_reg[part] && word_chain[part-1]);
+      end
+    end
+
+    for (part = 0; part < LANE_WORDS; part = part + 1) begin : g_word_out
+      assign word_out[part] = word_chain[part*WORD_BLOCKS+WORD_BLOCKS-1];
+    end
+
+    for (part = 0; part < LANE_DWORDS; part = part + 1) begin : g_dword_out
+      wire high_through = &commit_propagate_reg[(2*part+1)*WORD_BLOCKS+:WORD_BLOCKS];
+      assign dword_out[part] = word_out[2*part+1] || (high_through && word_out[2*part]);
+    end
+
+    for (part = 0; part < BLOCKS; part = part + 1) begin : g_carry
+      if (part % DWORD_BLOCKS == 0) begin : g_first
+        assign block_carry_in[part] = 1'b0;
+      end else if (part % WORD_BLOCKS == 0) begin : g_word
+        assign block_carry_in[part] = commit_is_64_reg && word_out[part/WORD_BLOCKS-1];
+      end else begin : g_inner
+        assign block_carry_in[part] = commit_generate_reg[part-1] ||
+            (commit_propagate_reg[part-1] && block_carry_in[part-1]);
+      end
+    end
+  endgenerate
+
+  wire unsigned_below = |({dword_out, word_out} & commit_span_reg);
+  wire order_pick = commit_by_order_reg && (unsigned_below == commit_max_reg);
+  wire lane_pick = commit_sign_pick_reg || order_pick || (commit_cas_reg && (&commit_generate_reg));
+
+  assign block_pick = commit_add_reg ? block_carry_in : {BLOCKS{lane_pick}};
+
+  generate
+    for (part = 0; part < BLOCKS; part = part + 1) begin : g_lane
+      assign commit_lane[part*BLOCK_W+:BLOCK_W] = block_pick[part] ?
+          commit_pick_reg[part*BLOCK_W+:BLOCK_W] : commit_keep_reg[part*BLOCK_W+:BLOCK_W];
+    end
+  endgenerate
 
   // COMMIT
   // The lane write takes the write port, so a beat write waits in that cycle.
@@ -380,7 +486,7 @@ module mkh_amo_exec #(
   assign s_wr_ready = !rst && !commit_valid_reg;
   assign ram_wr_en = commit_write || wr_take;
   assign ram_wr_addr = commit_valid_reg ? commit_row : {s_wr_slot, s_wr_beat};
-  assign ram_wr_data = commit_valid_reg ? {2{commit_lane_reg}} : s_wr_data;
+  assign ram_wr_data = commit_valid_reg ? {2{commit_lane}} : s_wr_data;
   assign ram_wr_mask = commit_valid_reg ? commit_bit_mask : {DATA_W{1'b1}};
 
   assign m_res_valid = commit_write;
@@ -404,7 +510,7 @@ module mkh_amo_exec #(
       retire_row_reg  <= commit_row;
       retire_half_reg <= commit_half_reg;
       retire_mask_reg <= commit_mask_reg;
-      retire_lane_reg <= commit_lane_reg;
+      retire_lane_reg <= commit_lane;
     end
   end
 

@@ -269,6 +269,7 @@ localparam AXI_RESP_DECERR = 2'b11;
 localparam AMO_LINES = 32;
 localparam AMO_SLOT_W = $clog2(AMO_LINES);
 localparam AMO_LANE_W = 128;  // widest operand, CAS 128
+localparam AMO_BLOCK_W = 8;  // carry block of the far-atomic ALU
 
 // engine jobs asked for by trackers
 localparam AJOB_W = 3;

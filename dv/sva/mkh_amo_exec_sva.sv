@@ -40,7 +40,18 @@ module mkh_amo_exec_sva #(
     ram_rd_addr,
     ram_wr_en,
     ram_wr_addr,
-    ram_wr_mask
+    ram_wr_mask,
+    exec_valid_reg,
+    exec_op_reg,
+    exec_cas_reg,
+    exec_size_reg,
+    exec_pos_reg,
+    exec_mask_reg,
+    exec_old_lane,
+    exec_operand_reg,
+    exec_compare_reg,
+    commit_valid_reg,
+    commit_lane
 );
   `include "mkh_defs.vh"
 
@@ -78,6 +89,17 @@ module mkh_amo_exec_sva #(
   input wire ram_wr_en;
   input wire [BUF_ROW_W-1:0] ram_wr_addr;
   input wire [DATA_W-1:0] ram_wr_mask;
+  input wire exec_valid_reg;
+  input wire [AMO_OP_W-1:0] exec_op_reg;
+  input wire exec_cas_reg;
+  input wire [AMO_SIZE_W-1:0] exec_size_reg;
+  input wire [OFFSET_W-3:0] exec_pos_reg;
+  input wire [AMO_LANE_W/8-1:0] exec_mask_reg;
+  input wire [AMO_LANE_W-1:0] exec_old_lane;
+  input wire [AMO_LANE_W-1:0] exec_operand_reg;
+  input wire [AMO_LANE_W-1:0] exec_compare_reg;
+  input wire commit_valid_reg;
+  input wire [AMO_LANE_W-1:0] commit_lane;
 
   wire wr_take = s_wr_valid && s_wr_ready;
   wire rd_take = s_rd_valid && s_rd_ready;
@@ -254,6 +276,83 @@ module mkh_amo_exec_sva #(
           busy_1[line] && !busy[line] |-> lane_write_1[line]);
     end
   endgenerate
+
+  // REFERENCE LANE
+  // The lane each op must commit, from whole-word arithmetic on the execute
+  // stage's inputs, against the engine's lane built from 16-bit blocks.
+  reg [AMO_LANE_W-1:0] reference_lane;
+  reg [AMO_LANE_W-1:0] reference_reg;
+  reg [AMO_LANE_W-1:0] reference_bits;
+  reg [AMO_LANE_W-1:0] reference_candidate;
+  reg [63:0] reference_old;
+  reg [63:0] reference_operand;
+  reg [63:0] reference_value;
+  reg reference_below;
+  integer reference_base;
+  integer reference_byte;
+  wire [AMO_LANE_W+31:0] old_padded = {32'd0, exec_old_lane};  // a 64-bit view of the top word
+  wire [AMO_LANE_W+31:0] operand_padded = {32'd0, exec_operand_reg};
+
+  always @(*) begin
+    for (
+        reference_byte = 0; reference_byte < AMO_LANE_W / 8; reference_byte = reference_byte + 1
+    ) begin
+      reference_bits[reference_byte*8+:8] = {8{exec_mask_reg[reference_byte]}};
+    end
+    reference_base = (exec_size_reg == AMO_SIZE_64) ? 64 * exec_pos_reg[1] : 32 * exec_pos_reg[1:0];
+    reference_old = old_padded[reference_base+:64];
+    reference_operand = operand_padded[reference_base+:64];
+    if (exec_size_reg != AMO_SIZE_64) begin
+      reference_old = {
+        {32{reference_old[31] && (exec_op_reg == AMO_MIN || exec_op_reg == AMO_MAX)}},
+        reference_old[31:0]
+      };
+      reference_operand = {
+        {32{reference_operand[31] && (exec_op_reg == AMO_MIN || exec_op_reg == AMO_MAX)}},
+        reference_operand[31:0]
+      };
+    end
+    reference_below = (exec_op_reg == AMO_MIN || exec_op_reg == AMO_MAX) ?
+        ($signed(reference_old) < $signed(reference_operand)) : (reference_old < reference_operand);
+    case (exec_op_reg)
+      AMO_ADD: reference_value = reference_old + reference_operand;
+      AMO_MIN, AMO_MINU: reference_value = reference_below ? reference_old : reference_operand;
+      AMO_MAX, AMO_MAXU: reference_value = reference_below ? reference_operand : reference_old;
+      default: reference_value = reference_old;
+    endcase
+
+    reference_candidate = exec_old_lane;
+    if (exec_cas_reg) begin
+      if (((exec_old_lane ^ exec_compare_reg) & reference_bits) == '0) begin
+        reference_candidate = exec_operand_reg;
+      end
+    end else begin
+      case (exec_op_reg)
+        AMO_SWAP: reference_candidate = exec_operand_reg;
+        AMO_AND:  reference_candidate = exec_old_lane & exec_operand_reg;
+        AMO_OR:   reference_candidate = exec_old_lane | exec_operand_reg;
+        AMO_XOR:  reference_candidate = exec_old_lane ^ exec_operand_reg;
+        AMO_ADD, AMO_MIN, AMO_MAX, AMO_MINU, AMO_MAXU: begin
+          if (exec_size_reg == AMO_SIZE_64) begin
+            reference_candidate[reference_base+:64] = reference_value;
+          end else begin
+            reference_candidate[reference_base+:32] = reference_value[31:0];
+          end
+        end
+        default:  reference_candidate = exec_old_lane;
+      endcase
+    end
+    reference_lane = (reference_candidate & reference_bits) | (exec_old_lane & ~reference_bits);
+  end
+
+  always @(posedge clk) begin
+    if (exec_valid_reg) begin
+      reference_reg <= reference_lane;
+    end
+  end
+
+  a_commit_lane :
+  assert property (@(posedge clk) disable iff (rst) commit_valid_reg |-> commit_lane == reference_reg);
 
   // RESET
   a_idle_in_reset :
