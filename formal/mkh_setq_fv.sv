@@ -308,6 +308,7 @@ module mkh_setq_fv #(
       .alloc_amo_size   (alloc_amo[5:4]),
       .alloc_pred_valid (alloc_valid && probe_hit),
       .alloc_pred       (probe_tail),
+      .alloc_stash_tgt  ({AGENT_W{1'b0}}),
       .m_top_valid      (m_top_valid),
       .m_top_ready      (top_ready),
       .m_top_kind       (m_top_kind),
@@ -349,11 +350,14 @@ module mkh_setq_fv #(
       .s_rspi_opcode    (s_rspi_opcode[RSPI_OP_W-1:0]),
       .s_rspi_src       (s_rspi_src[AGENT_W-1:0]),
       .s_rspi_htxn      (s_rspi_htxn),
+      .s_rspi_state     (LST_I),
+      .s_rspi_txn       ({TXN_W{1'b0}}),
       .s_dati_valid     (s_dati_valid),
       .s_dati_opcode    (s_dati_opcode[DATI_OP_W-1:0]),
       .s_dati_src       (s_dati_src[AGENT_W-1:0]),
       .s_dati_htxn      (s_dati_htxn),
       .s_dati_beat      (s_dati_beat),
+      .s_dati_be        ({BE_W{1'b1}}),
       .m_tjob_valid     (m_tjob_valid),
       .m_tjob_ready     (m_tjob_ready),
       .m_tjob_trk       (m_tjob_trk),
@@ -658,6 +662,8 @@ module mkh_setq_fv #(
   wire [TRK_W-1:0] top_slot_trk = dut.u_top.idx_reg;
   wire [NUM_TRK-1:0] top_pick = dut.u_top.pick_reg;
   wire ok_one_pick = (top_pick & (top_pick - 1'b1)) == 0;
+  // A fix-up, clear or stash pass carries its own kind, which is never a lookup.
+  wire ok_pass_kind = !(dut.u_top.valid_reg && dut.u_top.hi_reg) || (m_top_kind != DOP_LOOKUP);
 
   always @* begin
     ok_wait_live = 1'b1;
@@ -729,6 +735,7 @@ module mkh_setq_fv #(
       l_held_answer: assert (ok_held_answer);
       l_order: assert (ok_order);
       l_one_pick: assert (ok_one_pick);
+      l_pass_kind: assert (ok_pass_kind);
       l_op_line: assert (ok_op_line);
     end
   end

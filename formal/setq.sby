@@ -19,9 +19,9 @@ cover: smtbmc yices
 [script]
 ~induct: read_slang -D FORMAL -I rtl --top mkh_setq_fv \
 induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_setq_fv \
-  rtl/mkh_find_first_tree.v rtl/mkh_find_first.v rtl/mkh_rr_arb_below.v rtl/mkh_fifo.v \
-  rtl/mkh_trk_oarb.v rtl/mkh_amo_flow.v rtl/mkh_victim_eng.v rtl/mkh_trk_entry.v \
-  rtl/mkh_trk.v formal/mkh_setq_fv.sv
+  rtl/mkh_find_first_tree.v rtl/mkh_find_first.v rtl/mkh_rr_arb_below.v rtl/mkh_rr_arb.v \
+  rtl/mkh_fifo.v rtl/mkh_trk_oarb.v rtl/mkh_amo_flow.v rtl/mkh_trk_stash.v rtl/mkh_victim_eng.v \
+  rtl/mkh_trk_entry.v rtl/mkh_trk.v formal/mkh_setq_fv.sv
 prep -top mkh_setq_fv
 memory_map -formal
 bmc: techmap
@@ -33,9 +33,11 @@ rtl/mkh_defs.vh rtl/mkh_defs.vh
 rtl/mkh_find_first_tree.v rtl/mkh_find_first_tree.v
 rtl/mkh_find_first.v rtl/mkh_find_first.v
 rtl/mkh_rr_arb_below.v rtl/mkh_rr_arb_below.v
+rtl/mkh_rr_arb.v rtl/mkh_rr_arb.v
 rtl/mkh_fifo.v rtl/mkh_fifo.v
 rtl/mkh_trk_oarb.v rtl/mkh_trk_oarb.v
 rtl/mkh_amo_flow.v rtl/mkh_amo_flow.v
+rtl/mkh_trk_stash.v rtl/mkh_trk_stash.v
 rtl/mkh_victim_eng.v rtl/mkh_victim_eng.v
 rtl/mkh_trk_entry.v rtl/mkh_trk_entry.v
 rtl/mkh_trk.v rtl/mkh_trk.v

@@ -577,6 +577,7 @@ module mkh_snoop_eng #(
           tjob_reg <= 1'b1;
         end
       end
+
       assign snp_done[t] = done_reg;
       assign snp_sum[t*SUM_W+:SUM_W] = sum_reg;
     end

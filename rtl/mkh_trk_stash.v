@@ -128,7 +128,7 @@ module mkh_trk_stash #(
   assign wr_need = (ans_reg && !accept_reg) || fail;
 
   // DIRECTORY PASS
-  wire pass_need = ans_reg || fail;
+  wire pass_need = active && (ans_reg || fail);
 
   assign pass_req = pass_need && !pass_sent_reg;
   assign pass_kind = accept ? DOP_STASH_CONFIRM : DOP_STASH_FREE;

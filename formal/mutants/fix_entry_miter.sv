@@ -17,6 +17,7 @@ module fix_entry_miter #(
     alloc_line,
     alloc_pred_valid,
     alloc_pred,
+    alloc_stash_tgt,
     live_all,
     probe_line,
     vc_valid,
@@ -50,10 +51,13 @@ module fix_entry_miter #(
     ack_me,
     rspi_snp_me,
     rspi_src,
+    rspi_state,
+    rspi_txn,
     dati_wr_me,
     dati_snp_me,
     dati_src,
     dati_beat,
+    dati_be_full,
     rd_done_me,
     rd_err,
     wr_done_me,
@@ -67,6 +71,7 @@ module fix_entry_miter #(
     mreq_grant,
     mreq_held,
     rel_grant,
+    sjob_grant,
     alloc_res,
     amo_iss_grant,
     amo_res_sent,
@@ -85,6 +90,7 @@ module fix_entry_miter #(
   input wire [LINE_W-1:0] alloc_line;
   input wire alloc_pred_valid;
   input wire [TRK_W-1:0] alloc_pred;
+  input wire [AGENT_W-1:0] alloc_stash_tgt;
   input wire [NUM_TRK-1:0] live_all;
   input wire [LINE_W-1:0] probe_line;
   input wire vc_valid;
@@ -118,10 +124,13 @@ module fix_entry_miter #(
   input wire ack_me;
   input wire rspi_snp_me;
   input wire [AGENT_W-1:0] rspi_src;
+  input wire [LST_W-1:0] rspi_state;
+  input wire [TXN_W-1:0] rspi_txn;
   input wire dati_wr_me;
   input wire dati_snp_me;
   input wire [AGENT_W-1:0] dati_src;
   input wire dati_beat;
+  input wire dati_be_full;
   input wire rd_done_me;
   input wire rd_err;
   input wire wr_done_me;
@@ -135,6 +144,7 @@ module fix_entry_miter #(
   input wire mreq_grant;
   input wire mreq_held;
   input wire rel_grant;
+  input wire sjob_grant;
   input wire alloc_res;
   input wire amo_iss_grant;
   input wire amo_res_sent;
@@ -152,8 +162,18 @@ module fix_entry_miter #(
   wire [AJOB_W-1:0] amo_job_kind_mut;
   wire amo_res_mode_orig;
   wire amo_res_mode_mut;
-  wire top_clear_orig;
-  wire top_clear_mut;
+  wire [DOP_W-1:0] top_kind_orig;
+  wire [DOP_W-1:0] top_kind_mut;
+  wire [AGENT_W-1:0] cd_tgt_orig;
+  wire [AGENT_W-1:0] cd_tgt_mut;
+  wire [TXN_W-1:0] cd_txn_orig;
+  wire [TXN_W-1:0] cd_txn_mut;
+  wire [LST_W-1:0] cd_state_orig;
+  wire [LST_W-1:0] cd_state_mut;
+  wire sjob_req_orig;
+  wire sjob_req_mut;
+  wire [AGENT_W-1:0] stash_tgt_orig;
+  wire [AGENT_W-1:0] stash_tgt_mut;
   wire probe_match_orig;
   wire probe_match_mut;
   wire vc_head_orig;
@@ -254,7 +274,12 @@ module fix_entry_miter #(
       .amo_job_req   (amo_job_req_orig),
       .amo_job_kind  (amo_job_kind_orig),
       .amo_res_mode  (amo_res_mode_orig),
-      .top_clear     (top_clear_orig)
+      .top_kind      (top_kind_orig),
+      .cd_tgt        (cd_tgt_orig),
+      .cd_txn        (cd_txn_orig),
+      .cd_state      (cd_state_orig),
+      .sjob_req      (sjob_req_orig),
+      .stash_tgt     (stash_tgt_orig)
   );
 
   `MUTANT #(
@@ -300,7 +325,12 @@ module fix_entry_miter #(
       .amo_job_req   (amo_job_req_mut),
       .amo_job_kind  (amo_job_kind_mut),
       .amo_res_mode  (amo_res_mode_mut),
-      .top_clear     (top_clear_mut)
+      .top_kind      (top_kind_mut),
+      .cd_tgt        (cd_tgt_mut),
+      .cd_txn        (cd_txn_mut),
+      .cd_state      (cd_state_mut),
+      .sjob_req      (sjob_req_mut),
+      .stash_tgt     (stash_tgt_mut)
   );
 
   // RESET AND POWER-UP
@@ -354,6 +384,16 @@ module fix_entry_miter #(
       assume (orig.fix_err_done_reg == mut.fix_err_done_reg);
       assume (orig.rel_pend_reg == mut.rel_pend_reg);
       assume (orig.cd_guard_reg == mut.cd_guard_reg);
+      assume (orig.u_stash.tgt_reg == mut.u_stash.tgt_reg);
+      assume (orig.u_stash.txn_reg == mut.u_stash.txn_reg);
+      assume (orig.u_stash.full0_reg == mut.u_stash.full0_reg);
+      assume (orig.u_stash.full1_reg == mut.u_stash.full1_reg);
+      assume (orig.u_stash.dirty_reg == mut.u_stash.dirty_reg);
+      assume (orig.u_stash.job_sent_reg == mut.u_stash.job_sent_reg);
+      assume (orig.u_stash.ans_reg == mut.u_stash.ans_reg);
+      assume (orig.u_stash.accept_reg == mut.u_stash.accept_reg);
+      assume (orig.u_stash.pass_sent_reg == mut.u_stash.pass_sent_reg);
+      assume (orig.u_stash.pass_done_reg == mut.u_stash.pass_done_reg);
     end
   end
 
@@ -364,7 +404,9 @@ module fix_entry_miter #(
   // "Manukau-HN interface", Far atomics, and "Manukau-HN architecture",
   // Lookup results and Far-atomic engine. dir_env.sby proves the directory
   // side. The atomic ports stay free, because no assumption on them is needed.
-  wire fix_issue = top_grant && top_fix_req_orig;
+  // A stash pass is a fix-up request of its own kind, with its own result.
+  wire fix_issue = top_grant && top_fix_req_orig
+      && ((top_kind_orig == DOP_REMOVE) || (top_kind_orig == DOP_CLEAR));
   wire fix_result = res_me && ((res_kind == DOP_REMOVE) || (res_kind == DOP_CLEAR));
   reg fix_in_flight = 1'b0;
 
@@ -418,7 +460,12 @@ module fix_entry_miter #(
         (amo_job_req_orig == amo_job_req_mut) &&
         (amo_job_kind_orig == amo_job_kind_mut) &&
         (amo_res_mode_orig == amo_res_mode_mut) &&
-        (top_clear_orig == top_clear_mut));
+        (top_kind_orig == top_kind_mut) &&
+        (cd_tgt_orig == cd_tgt_mut) &&
+        (cd_txn_orig == cd_txn_mut) &&
+        (cd_state_orig == cd_state_mut) &&
+        (sjob_req_orig == sjob_req_mut) &&
+        (stash_tgt_orig == stash_tgt_mut));
       if (top_requested) assert (top_agent_orig == top_agent_mut);
 `ifdef STRICT_TOP_AGENT
       assert (top_agent_orig == top_agent_mut);
