@@ -1361,6 +1361,177 @@ would show a distance one smaller. The equal timing is an assumption of the
 testbench, not a statement of the specification, and the sweep has not been
 run against a register block with a planted fault.
 
+Cache stashing tests
+--------------------
+
+These tests run each WriteStash with its own port probes and compare what
+the ports show with the outcome that "Manukau-HN interface" (section Cache
+stashing) gives for the entry. The model predicts the invalidations as for a
+WritePartial, and the written line is the writer's bytes over the model's
+newest value of the line. One shared check of a WriteStash, used by every
+test but ``top_stash_disable``, which has its own, covers:
+
+- the offer: one SnpStash to the named target with the writer's ``htxn``
+  and ``fwd_id`` and ``fwd_txn`` zero, sent after the last invalidation
+  answer and the last WriteData beat, or none where the table gives none,
+- the writer's Comp, which must also follow those answers and beats, and in
+  the cases with a 40-cycle SnpStash answer must leave before the answer,
+- after an accept, two CompData beats to the target with state M, status
+  OK, every byte enabled, the ``txn`` of its accept and the written line,
+  then its CompAck and no request of the line from the target in between,
+- memory reads of the line (one for a partial write whose line must come
+  from memory, none otherwise) and memory writes (none after an accept, one
+  full-line write of the written line after a decline, memory unchanged
+  where nothing was written),
+- the number and types of snoops on the line, where the case fixes them.
+
+Most cases then read the line from another agent, and both the model and
+the test compare the data with the written line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Cases
+   * - ``top_stash_entry_kinds``
+     - Accept and decline, with a full and a partial mask, on every entry
+       kind: none, pointer S without and with the target, counted S (the
+       target among the sharers for the full masks), a clean and a dirty
+       owner, the target as clean and as dirty owner, and a home-owned line.
+       At the minimum set the two pointer S kinds are counted, because one
+       pointer cannot hold two sharers. The dirty owners give owner data,
+       the other kinds memory data.
+   * - ``top_stash_read_error``
+     - SLVERR and DECERR on the merge read, with no entry, pointer S with
+       the target, counted S and the target as clean owner. No SnpStash,
+       one partial write with ``WSTRB`` equal to the writer's byte enables,
+       Comp OK, the read error in ``AXI_ERR_LOG``, ``AXI_ERR_COUNT`` and
+       ``IRQ_STATUS``, and memory holding the writer's bytes over the old
+       line.
+   * - ``top_stash_evict_race``
+     - The target's Evict of an S copy (pointer S with one other sharer,
+       which also evicts in every other case) and of an E copy, sent 4
+       cycles before to 10 cycles after the WriteStash's request flit, so
+       that it reaches the directory on either side of the lookup. Snoops
+       reach the agents 20 cycles late, so the copy is still held when the
+       Evict leaves. The target accepts, and a later ReadUnique from another
+       agent must be forwarded by the target with the written line.
+   * - ``top_stash_target_writeback``
+     - The target owns the line dirty and sends a WriteBack 1 to 8 cycles
+       after the WriteStash, with snoops 30 cycles late so that the
+       SnpInvData finds the WriteBack outstanding. The target must decline,
+       the WriteBack must get Comp with no data taken, and memory must hold
+       the writer's bytes over the target's data.
+   * - ``top_stash_target_request``
+     - A ReadShared, ReadUnique or Upgrade of the target 1 to 4 cycles
+       behind the WriteStash. The target declines, and its request ends
+       after the memory write with the written line in E. Then four accepts
+       whose CompData reaches the target 60 cycles late. The test waits for
+       the CompAck before the target loads, checks that the target's model
+       holds the stash as outstanding in between, and the target's
+       WriteBack afterwards must get CompDBIDResp.
+   * - ``top_stash_set_queue``
+     - Every way of a set held by a ReadUnique whose CompAck waits. Queued
+       behind it: a ReadShared miss A, a partial WriteStash miss S whose
+       data comes 1,400 cycles after its DBIDResp, a ReadShared miss B and
+       a full-line WriteStash miss F. Four holders are let go 300 cycles
+       apart, and A and B hold their CompAcks, so each release frees one
+       way. A must read between the first and second release, B only after
+       the third, S only after its last data beat, and F never. The other
+       held ways must not be snooped. Three rounds.
+   * - ``top_stash_disable``
+     - 180 WriteStashes to new lines beside random traffic, one every 10 to
+       30 cycles, with ``STASH_EN`` cleared after 60 and set again after
+       120. A WriteStash sent 16 cycles or more after the clear and done
+       before the set must be served as a WritePartial (no SnpStash, no
+       read, one partial write), and one done before the clear or sent 16
+       cycles or more after the set must be offered and accepted. One near
+       a write may take either outcome whole. ``FEATURE_CTRL`` reads back
+       each value.
+   * - ``top_stash_errors``
+     - WriteStash from caching agents, to the first and last I/O agent, to
+       targets up to the largest value of the field, outside the slice
+       (code 3 before code 0 in the check order, code 0 for a good source
+       and target), and with ``STASH_EN`` clear. Each gets Comp
+       ``STS_REQ_ERR`` with no snoop and no memory access, and
+       ``REQ_ERR_LOG``, its address and ``REQ_ERR_COUNT`` must match the
+       request. A good WriteStash follows and leaves the count alone.
+   * - ``top_stash_home_owned``
+     - Six rounds of three atomics, a WriteStash and three more atomics on
+       a home-owned line. No SnpStash, no snoop and no memory access, every
+       atomic result checked by the model, and a ReadOnce that sees the
+       written bytes. The atomics use beat 0 and the WriteStash beat 1 in
+       four rounds, and the last two write any bytes of the line.
+   * - ``top_stash_broadcast``
+     - A counted line with ``NUM_PTRS+1`` sharers, stashed with SnpInv
+       answers 300 cycles late, while a reader arrives: a new agent, a
+       sharer already invalidated, or the target. Accept and decline for
+       each, and the target as reader always declines. Every caching agent
+       must get one SnpInv, the reader must get the written line, forwarded
+       by the target in S after an accept and from memory in E otherwise,
+       and a later ReadUnique must snoop exactly the holders the model
+       gives.
+   * - ``top_stash_reset``
+     - Four rounds of eight WriteStashes on lines of several entry kinds,
+       with late data and late answers, and a reset 10 to 200 cycles after
+       the last. ``STASH_EN`` is cleared before the odd rounds and must read
+       1 after the reset. The same lines are then stashed again from
+       memory as it stands. Two more resets each send a WriteStash with the
+       first request credit, with an APB access whose setup phase is cycle
+       0: a read of ``FEATURE_CTRL`` and an accepted stash, then a write
+       that clears ``STASH_EN`` and a WriteStash served as a WritePartial.
+   * - ``top_stash_stream``
+     - Eight unloaded full-line WriteStashes to new lines, then a stream of
+       full-line WriteStashes to ``NUM_SETS*NUM_WAYS/2`` new lines (at most
+       2,000) from every I/O agent in turn, one per cycle while the request
+       queue holds fewer than four. Every one must be accepted, and the
+       stream must neither read nor write memory. The test prints the figures
+       below as ``PERF_INFO``.
+
+Every test runs at the three parameter sets.
+
+``top_stash_stream`` prints two figures, which have no target in the
+specification:
+
+- ``stash_to_target_data``, the mean over the eight unloaded WriteStashes of
+  the cycles from the WriteStash flit to the target's first CompData beat on
+  the home's ports, with the writer's data and the target's answer sent at
+  once,
+- ``stash_rate``, accepted stashes per cycle from the first WriteStash flit
+  of the stream to its last CompAck.
+
+With seed 1, ``make test`` measured these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - default
+     - min
+     - max
+   * - ``stash_to_target_data`` (cycles)
+     - 25
+     - 25
+     - 25
+   * - ``stash_rate`` (per cycle)
+     - 0.423
+     - 0.246
+     - 0.481
+
+At the minimum set the one I/O agent keeps at most 16 WriteStashes open and
+the slice has 14 request trackers. We have not measured which of the two
+limits the rate there.
+
+The stash cover points are ``cg_stash_offer``, the entry kind at the lookup
+(none, pointer S without and with the target, counted, clean owner, dirty
+owner, the target as owner) crossed with accepted or declined, the decline
+by choice or with a request of the line outstanding, and the mask crossed
+with accepted or declined, and ``cg_stash_fallback``, the reason a
+WriteStash was served without an offer (merge read error, ``STASH_EN`` clear,
+home-owned line) and its mask. We have not measured how many of their bins
+these tests reach.
+
 Performance tests
 -----------------
 
