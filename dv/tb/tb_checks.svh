@@ -458,7 +458,8 @@ endfunction
 // BOUNDS OF THE SPECIFICATION
 // Assumptions the testbench keeps, in cycles
 function automatic longint bound_ts();
-  return delay_max[IN_SNP] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] + answer_delay + 4 * NUM_AGENTS_TB + 64;
+  return delay_max[IN_SNP] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] + answer_delay + stash_answer_delay +
+      4 * NUM_AGENTS_TB + 64;
 endfunction
 
 function automatic longint bound_ta();
@@ -481,7 +482,8 @@ function automatic longint bound_x();
   b = 2 * NUM_TRK * NUM_CA * tc;
   s = b + bound_ts();
   m = NUM_TRK * (3 * tm + tr + tw + 2 * bound_ti());
-  return 3 * p + s + 3 * m + 2 * o + bound_ta() + NUM_TRK;
+  // a WriteStash adds its offer's turn, answer, CompData and CompAck
+  return 3 * p + 2 * s + 3 * m + 2 * o + 2 * bound_ta() + 2 * NUM_TRK;
 endfunction
 
 function automatic longint bound_victim_wait();
