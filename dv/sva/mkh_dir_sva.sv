@@ -46,6 +46,8 @@ module mkh_dir_sva #(
     vc_state,
     m_ecomp_valid,
     ecc_valid,
+    ecc_fatal,
+    fatal_now,
     ecc_syndrome,
     ram_wr_en,
     d2_read,
@@ -110,6 +112,8 @@ module mkh_dir_sva #(
   input wire [STATE_W-1:0] vc_state;
   input wire m_ecomp_valid;
   input wire ecc_valid;
+  input wire ecc_fatal;
+  input wire fatal_now;  // the op in D3 finds an uncorrectable way
   input wire [ECC_W-1:0] ecc_syndrome;
   input wire ram_wr_en;
   input wire d2_read;
@@ -304,8 +308,16 @@ module mkh_dir_sva #(
   a_stash_pass_source :
   assert property (@(posedge clk) disable iff (rst) stash_pass_fire |-> top_fire);
 
+  // A pass finds no entry only when an uncorrectable error has lost it.
+  reg fatal_seen_reg;
+  always @(posedge clk) begin
+    if (rst) fatal_seen_reg <= 1'b0;
+    else if (ecc_valid && ecc_fatal) fatal_seen_reg <= 1'b1;
+  end
+
   a_stash_pass_on_offer :
-  assert property (@(posedge clk) disable iff (rst) d3_confirm || d3_stash_free |-> d3_offered);
+  assert property (@(posedge clk) disable iff (rst) d3_confirm || d3_stash_free |-> d3_offered ||
+      !hit && (fatal_seen_reg || fatal_now));
 
   a_stash_confirm_target :
   assert property (@(posedge clk) disable iff (rst) d3_confirm && d3_offered |->
@@ -412,6 +424,8 @@ bind mkh_dir mkh_dir_sva #(
     .vc_state         (vc_state),
     .m_ecomp_valid    (m_ecomp_valid),
     .ecc_valid        (ecc_valid),
+    .ecc_fatal        (ecc_fatal),
+    .fatal_now        (|u_resolve.report_fatal),
     .ecc_syndrome     (ecc_syndrome),
     .ram_wr_en        (ram_wr_en),
     .d2_read          (d2_read_reg),

@@ -1846,6 +1846,24 @@ module tb_dir;
     stash_pass(DOP_STASH_CONFIRM, old_line, target, 0, pid);
     drain();
     expect_slot0(old_line, DIR_OWN, target, "confirmed after the victim");
+
+    // an offer lost to an uncorrectable error: the pass finds nothing and writes nothing
+    for (int round = 0; round < 2; round++) begin
+      set  = set + 1'b1;
+      line = make_line(1320, set);
+      stash(line, target, 0, sid);
+      drain();
+      inject(set, int'(outcome[sid].way), round, round + 2);
+      stash_pass(round ? DOP_STASH_FREE : DOP_STASH_CONFIRM, line, target, 0, pid);
+      drain();
+      expect_pass(pid, 1'b0, "pass on a lost offer");
+      if (!outcome[pid].ecc || !outcome[pid].ecc_fatal) fail("lost offer reported no fatal error");
+      expect_entry(line, DIR_INV, 0, "lost offer");
+      for (int i = locks.size() - 1; i >= 0; i--)
+      if (locks[i].set == set && locks[i].release_at == OFFER_HOLD) locks.delete(i);
+      refresh_req.push_back(set);
+      @(posedge clk);
+    end
   endtask
 
   // Evicts and passes right behind a stash lookup on one set, at each distance
