@@ -1401,7 +1401,10 @@ the test compare the data with the written line.
        owner, the target as clean and as dirty owner, and a home-owned line.
        At the minimum set the two pointer S kinds are counted, because one
        pointer cannot hold two sharers. The dirty owners give owner data,
-       the other kinds memory data.
+       the other kinds memory data. Each kind runs with the writer's data
+       ahead of the invalidation answers (snoops 60 cycles late) and behind
+       them (data ``60+2*NUM_CA`` cycles after the DBIDResp), and the test
+       checks from the ports that the order was the one intended.
    * - ``top_stash_read_error``
      - SLVERR and DECERR on the merge read, with no entry, pointer S with
        the target, counted S and the target as clean owner. No SnpStash,

@@ -211,6 +211,16 @@ function automatic longint last_answer(int htxn, longint from, longint to_cycle)
   return last;
 endfunction
 
+function automatic longint last_snoop_answer(int htxn, longint from, longint to_cycle);
+  longint last;
+  last = 0;
+  foreach (probe_answers[i])
+    if (probe_answers[i].htxn == htxn && probe_answers[i].kind < 2 && probe_answers[i].stamp >= from &&
+        probe_answers[i].stamp <= to_cycle && probe_answers[i].stamp > last)
+      last = probe_answers[i].stamp;
+  return last;
+endfunction
+
 function automatic longint last_write_beat(int htxn, int src, longint from);
   longint last;
   last = 0;
@@ -479,7 +489,8 @@ endtask
 task automatic test_stash_entry_kinds();
   longint line;
   int writer, target;
-  bit with_target;
+  bit with_target, data_first;
+  longint data_last, answer_last;
   stash_expect_t e;
   string label;
   mesh_quiet_knobs();
@@ -491,16 +502,33 @@ task automatic test_stash_entry_kinds();
         target = other_agent(-1);
         with_target = full == 1;
         stash_setup(kind, line, target, with_target);
-        label = $sformatf("%s, %s, %s", kind_name(kind, with_target), accept ? "accept" : "decline",
-                          full ? "full line" : "partial");
+        // snoops 60 cycles late, so the writer's data comes first, or the data late enough for a broadcast
+        data_first = accept == full;
+        label = $sformatf("%s, %s, %s, %s first", kind_name(kind, with_target), accept ? "accept" : "decline",
+                          full ? "full line" : "partial", data_first ? "data" : "answers");
         stash_knobs(accept);
         stash_answer_delay = accept && kind % 2 == 0 ? 40 : 0;
         stash_expect(writer, line, target, full ? '1 : partial_mask(), random_line(), accept, e);
         e.check_comp_early = stash_answer_delay > 0;
+        data_delay_min = data_first ? 0 : 60 + 2 * NUM_CA;
+        data_delay_max = data_delay_min;
+        delay_min[IN_SNP] = data_first ? 60 : 0;
+        delay_max[IN_SNP] = delay_min[IN_SNP];
         stash_start(e);
         stash_finish(e);
         stash_check(e, label);
+        if (e.offer && e.snoops > 1 && probes.exists(line)) begin
+          data_last = last_write_beat(probes[line].htxn, writer, reqs[e.key].first_send);
+          answer_last = last_snoop_answer(probes[line].htxn, reqs[e.key].first_send, probes[line].offer);
+          if ((data_last < answer_last) != data_first)
+            fail($sformatf("%s: last data beat in cycle %0d, last answer in cycle %0d", label, data_last - reset_end,
+                           answer_last - reset_end));
+        end
         stash_answer_delay = 0;
+        data_delay_min = 0;
+        data_delay_max = 4;
+        delay_min[IN_SNP] = 0;
+        delay_max[IN_SNP] = 0;
         stash_read_back(e, label);
       end
 endtask
