@@ -1404,7 +1404,12 @@ the test compare the data with the written line.
        the other kinds memory data. Each kind runs with the writer's data
        ahead of the invalidation answers (snoops 60 cycles late) and behind
        them (data ``60+2*NUM_CA`` cycles after the DBIDResp), and the test
-       checks from the ports that the order was the one intended.
+       checks from the ports that the order was the one intended. Six
+       chains follow, each of up to four WriteStashes to one line from
+       different I/O agents sent back to back with targets that accept half
+       the offers (one WriteStash at the minimum set, which has one I/O
+       agent). Each must be offered once, memory must be written once per
+       decline, and a reader must see the writes merged in send order.
    * - ``top_stash_read_error``
      - SLVERR and DECERR on the merge read, with no entry, pointer S with
        the target, counted S and the target as clean owner. No SnpStash,

@@ -531,6 +531,54 @@ task automatic test_stash_entry_kinds();
         delay_max[IN_SNP] = 0;
         stash_read_back(e, label);
       end
+  for (int round = 0; round < 6; round++) stash_chain(round);
+endtask
+
+// STASHES IN A CHAIN
+// WriteStashes of different writers to one line back to back, so each one after the first
+// finds the previous target as owner or no entry. Targets accept half the offers.
+task automatic stash_chain(int round);
+  longint line;
+  int keys[$];
+  int targets[$];
+  int declines_before, length, reader, key;
+  bit [511:0] expected;
+  bit [63:0] mask;
+  bit [511:0] data;
+  line_probe_t p;
+  string label;
+  line = fresh_line();
+  length = NUM_IO < 4 ? NUM_IO : 4;
+  label = $sformatf("chain of %0d WriteStashes, round %0d", length, round);
+  ref_latest(line, expected);
+  probes.delete(line);
+  stash_accept_rate = 500;
+  stash_force_decline = 0;
+  declines_before = stash_declines;
+  for (int i = 0; i < length; i++) begin
+    mask = i % 2 ? '1 : partial_mask();
+    data = random_line();
+    expected = merge_bytes(expected, mask, data);
+    targets.push_back(other_agent(-1));
+    keys.push_back(issue_stash(NUM_CA + i, line, targets[i], mask, data));
+  end
+  foreach (keys[i]) wait_stash(keys[i]);
+  wait_quiet();
+  wait_memory_quiet();
+  for (int i = 1; i < keys.size(); i++)
+    if (reqs[keys[i]].first_send <= reqs[keys[i-1]].first_send)
+      fail($sformatf("%s: WriteStash %0d left before the one issued ahead of it", label, i));
+  p = probe_of(line);
+  if (p.offers != length) fail($sformatf("%s: %0d offers, expected %0d", label, p.offers, length));
+  if (p.writes != stash_declines - declines_before)
+    fail($sformatf("%s: %0d memory writes, %0d declines", label, p.writes, stash_declines - declines_before));
+  reader = agent_outside(targets);
+  flow(reader, REQ_READ_SHARED, line, {label, ", read back"});
+  if (get_line(reader, line).data != expected)
+    fail($sformatf("%s: the reader got %h, expected the writes merged in order %h", label,
+                   get_line(reader, line).data, expected));
+  $display("  case %s: %0d accepted, %0d memory writes", label, length - (stash_declines - declines_before),
+           p.writes);
 endtask
 
 // MERGE READ ERROR
