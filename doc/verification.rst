@@ -1456,7 +1456,10 @@ the test compare the data with the written line.
        read, one partial write), and one done before the clear or sent 16
        cycles or more after the set must be offered and accepted. One near
        a write may take either outcome whole. ``FEATURE_CTRL`` reads back
-       each value.
+       each value. Then 17 trials in a quiet slice put the WriteStash flit
+       about 6 cycles before to 10 cycles after the cycle in which the
+       write that clears ``STASH_EN`` completes. Each outcome must be whole,
+       and the outcomes must switch once, from offered to WritePartial.
    * - ``top_stash_errors``
      - WriteStash from caching agents, to the first and last I/O agent, to
        targets up to the largest value of the field, outside the slice

@@ -923,6 +923,81 @@ typedef struct {
   bit [511:0] memory_before;
 } stream_stash_t;
 
+// cycle in which the last APB write of FEATURE_CTRL completed
+longint feature_write_cycle;
+
+always @(negedge clk)
+  if (!rst && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_paddr == STASH_CTRL_ADDR)
+    feature_write_cycle = now;
+
+// whole outcome of one WriteStash to a new line, offered and accepted or served as WritePartial
+function automatic void check_switched_stash(stream_stash_t s, int expect_offer, string label);
+  line_probe_t p;
+  p = probe_of(s.line);
+  if (p.offers > 1) fail($sformatf("%s: WriteStash of line %h offered %0d times", label, s.line, p.offers));
+  if (expect_offer >= 0 && p.offers != expect_offer)
+    fail($sformatf("%s: WriteStash sent in cycle %0d: %0d offers, expected %0d", label,
+                   reqs[s.key].send_cycle - reset_end, p.offers, expect_offer));
+  if (p.offers == 1) begin
+    if (p.answer != LST_M || p.writes_open != 0 || p.reads != (s.mask == '1 ? 0 : 1))
+      fail($sformatf("%s: offered WriteStash of line %h: answer %0d, reads %0d, writes %0d", label, s.line, p.answer,
+                     p.reads, p.writes_open));
+  end else begin
+    if (p.reads != 0 || p.writes != 1 || p.strobes != s.mask ||
+        merge_bytes('0, s.mask, p.written) != merge_bytes('0, s.mask, s.wdata))
+      fail($sformatf("%s: WriteStash of line %h served as WritePartial: reads %0d, writes %0d, strobes %h, expected %h",
+                     label, s.line, p.reads, p.writes, p.strobes, s.mask));
+    if (memory.read_line(s.line) != merge_bytes(s.memory_before, s.mask, s.wdata))
+      fail($sformatf("%s: WriteStash of line %h served as WritePartial left the wrong memory line", label, s.line));
+  end
+endfunction
+
+// In a quiet slice, one WriteStash per trial leaves about 6 cycles before to 10 cycles after
+// the APB write that clears STASH_EN. The outcome must switch once as the offset grows.
+task automatic stash_switch_sweep();
+  stream_stash_t s;
+  int offered[int];
+  int offset, first_partial, last_offered;
+  mesh_quiet_knobs();
+  stash_knobs(1);
+  first_partial = 1000;
+  last_offered = -1000;
+  for (int delay = 0; delay <= 16; delay++) begin
+    apb_write(STASH_CTRL_ADDR, STASH_CTRL_EN);
+    wait_quiet();
+    s.line = fresh_line();
+    s.mask = delay % 2 ? '1 : partial_mask();
+    s.wdata = random_line();
+    s.memory_before = memory.read_line(s.line);
+    probes.delete(s.line);
+    fork
+      begin
+        wait_cycles(6);
+        apb_write(STASH_CTRL_ADDR, '0);
+      end
+      begin
+        wait_cycles(delay);
+        s.key = issue_stash(io_agent(), s.line, other_agent(-1), s.mask, s.wdata);
+      end
+    join
+    wait_stash(s.key);
+    wait_quiet();
+    wait_memory_quiet();
+    offset = int'(reqs[s.key].send_cycle - feature_write_cycle);
+    offered[offset] = probe_of(s.line).offers;
+    check_switched_stash(s, -1, $sformatf("flit %0d cycles from the write", offset));
+    if (offered[offset] == 0 && offset < first_partial) first_partial = offset;
+    if (offered[offset] != 0 && offset > last_offered) last_offered = offset;
+  end
+  foreach (offered[o]) $display("  WriteStash flit %0d cycles from the write that clears STASH_EN: %s", o,
+                                offered[o] ? "offered" : "served as WritePartial");
+  if (last_offered >= first_partial)
+    fail($sformatf("a WriteStash %0d cycles from the write was offered, one %0d cycles from it was not", last_offered,
+                   first_partial));
+  if (first_partial == 1000 || last_offered == -1000) fail("the sweep did not reach both outcomes");
+  apb_write(STASH_CTRL_ADDR, STASH_CTRL_EN);
+endtask
+
 task automatic test_stash_disable();
   stream_stash_t sent[$];
   stream_stash_t s;
@@ -972,29 +1047,16 @@ task automatic test_stash_disable();
     expect_offer = -1;
     if (flit >= switched[2] + STASH_SWITCH_MARGIN || reqs[s.key].done_cycle < switched[1]) expect_offer = 1;
     else if (flit >= switched[1] + STASH_SWITCH_MARGIN && reqs[s.key].done_cycle < switched[2]) expect_offer = 0;
-    if (p.offers > 1) fail($sformatf("WriteStash of line %h offered %0d times", s.line, p.offers));
-    if (expect_offer >= 0 && p.offers != expect_offer)
-      fail($sformatf("WriteStash sent in cycle %0d, STASH_EN cleared in %0d and set in %0d: %0d offers", flit - reset_end,
-                     switched[1] - reset_end, switched[2] - reset_end, p.offers));
-    if (p.offers == 1) begin
-      offered++;
-      if (p.answer != LST_M || p.writes_open != 0 || p.reads != (s.mask == '1 ? 0 : 1))
-        fail($sformatf("offered WriteStash of line %h: answer %0d, reads %0d, writes %0d", s.line, p.answer, p.reads,
-                       p.writes_open));
-    end else begin
-      served_partial++;
-      if (p.reads != 0 || p.writes != 1 || p.strobes != s.mask ||
-          merge_bytes('0, s.mask, p.written) != merge_bytes('0, s.mask, s.wdata))
-        fail($sformatf("WriteStash of line %h served as WritePartial: reads %0d, writes %0d, strobes %h, expected %h",
-                       s.line, p.reads, p.writes, p.strobes, s.mask));
-      if (memory.read_line(s.line) != merge_bytes(s.memory_before, s.mask, s.wdata))
-        fail($sformatf("WriteStash of line %h served as WritePartial left the wrong memory line", s.line));
-    end
+    check_switched_stash(s, expect_offer, $sformatf("STASH_EN cleared in cycle %0d and set in %0d",
+                                                    switched[1] - reset_end, switched[2] - reset_end));
+    if (p.offers == 1) offered++;
+    else served_partial++;
     checked++;
   end
   $display("  %0d WriteStashes, %0d offered, %0d served as WritePartial, STASH_EN cleared in cycle %0d and set in %0d",
            checked, offered, served_partial, switched[1] - reset_end, switched[2] - reset_end);
   if (offered < 60 || served_partial < 30) fail("too few WriteStashes on either side of the switches");
+  stash_switch_sweep();
 endtask
 
 // REQUEST ERRORS
