@@ -154,6 +154,7 @@ module mkh_home #(
   // INTERNAL NETS
   wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   wire [TRK_W-1:0] cfg_high_reserve;
+  wire cfg_stash_en;
   wire admit_hold;
   wire rop_valid;
   wire rop_ready;
@@ -178,6 +179,7 @@ module mkh_home #(
   wire areq_granted;
   wire [AMO_OP_W-1:0] areq_amo_op;
   wire [AMO_SIZE_W-1:0] areq_amo_size;
+  wire [AGENT_W-1:0] areq_stash_tgt;
   wire rspi_valid;
   wire [RSPI_OP_W-1:0] rspi_opcode;
   wire [AGENT_W-1:0] rspi_src;
@@ -185,6 +187,8 @@ module mkh_home #(
   wire [LST_W-1:0] rspi_state;
   wire rspi_fwd;
   wire rspi_evicting;
+  wire [TXN_W-1:0] rspi_txn;
+  wire [AGENT_W-1:0] alloc_stash_tgt;
   wire dati_valid;
   wire [DATI_OP_W-1:0] dati_opcode;
   wire [AGENT_W-1:0] dati_src;
@@ -445,6 +449,7 @@ module mkh_home #(
       .m_areq_granted(areq_granted),
       .m_areq_amo_op(areq_amo_op),
       .m_areq_amo_size(areq_amo_size),
+      .m_areq_stash_tgt(areq_stash_tgt),
       .m_rspi_valid(rspi_valid),
       .m_rspi_opcode(rspi_opcode),
       .m_rspi_src(rspi_src),
@@ -452,6 +457,7 @@ module mkh_home #(
       .m_rspi_state(rspi_state),
       .m_rspi_fwd(rspi_fwd),
       .m_rspi_evicting(rspi_evicting),
+      .m_rspi_txn(rspi_txn),
       .m_dati_valid(dati_valid),
       .m_dati_opcode(dati_opcode),
       .m_dati_src(dati_src),
@@ -516,6 +522,7 @@ module mkh_home #(
       .init_done(init_done),
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
+      .cfg_stash_en(cfg_stash_en),
       .hold(admit_hold),
       .s_areq_valid(areq_valid),
       .s_areq_ready(areq_ready),
@@ -527,6 +534,7 @@ module mkh_home #(
       .s_areq_granted(areq_granted),
       .s_areq_amo_op(areq_amo_op),
       .s_areq_amo_size(areq_amo_size),
+      .s_areq_stash_tgt(areq_stash_tgt),
       .probe_line(probe_line),
       .probe_hit(probe_hit),
       .probe_tail(probe_tail),
@@ -543,6 +551,7 @@ module mkh_home #(
       .alloc_res(alloc_res),
       .alloc_amo_op(alloc_amo_op),
       .alloc_amo_size(alloc_amo_size),
+      .alloc_stash_tgt(alloc_stash_tgt),
       .alloc_pred_valid(alloc_pred_valid),
       .alloc_pred(alloc_pred),
       .m_aop_valid(aop_valid),
@@ -597,6 +606,7 @@ module mkh_home #(
       .alloc_amo_size(alloc_amo_size),
       .alloc_pred_valid(alloc_pred_valid),
       .alloc_pred(alloc_pred),
+      .alloc_stash_tgt(alloc_stash_tgt),
       .m_top_valid(top_valid),
       .m_top_ready(top_ready),
       .m_top_kind(top_kind),
@@ -638,11 +648,14 @@ module mkh_home #(
       .s_rspi_opcode(rspi_opcode),
       .s_rspi_src(rspi_src),
       .s_rspi_htxn(rspi_htxn),
+      .s_rspi_state(rspi_state),
+      .s_rspi_txn(rspi_txn),
       .s_dati_valid(dati_valid),
       .s_dati_src(dati_src),
       .s_dati_opcode(dati_opcode),
       .s_dati_htxn(dati_htxn),
       .s_dati_beat(dati_beat),
+      .s_dati_be(dati_be),
       .m_tjob_valid(tjob_valid),
       .m_tjob_ready(tjob_ready),
       .m_tjob_trk(tjob_trk),
@@ -1092,6 +1105,7 @@ module mkh_home #(
       .irq(irq),
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
+      .cfg_stash_en(cfg_stash_en),
       .admit_hold(admit_hold),
       .trk_free(trk_free),
       .vic_free(vic_free),
