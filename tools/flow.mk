@@ -2,6 +2,9 @@
 
 SIM := poppy sim
 SIM_CACHE = --cache $(BUILD)/sim_cache
+# The test step and the mutants run one simulation per core. Left to its default of
+# one thread per core, each run on a full machine waits on its slowest thread.
+SIM_THREADS := --threads 1
 SIM_TOP = --top
 SIM_SEED = --seed
 SIM_PARAM = -G
