@@ -16,14 +16,17 @@ export CFG_default CFG_min CFG_max CFG_pnr
 RTL_F := rtl/mkh_home.f
 MACROS := $(wildcard dv/macros/*.v)
 
-# step name, command: prints PASS or FAIL with the log's tail
+# step name, command: prints PASS or FAIL with the wall time, the load average at
+# the end and the log's tail
 define step
 	@mkdir -p $(BUILD)/logs
-	@if $(2) >$(BUILD)/logs/$(1).log 2>&1; then echo "PASS $(1)"; \
-	else echo "FAIL $(1) (log $(BUILD)/logs/$(1).log)"; tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
+	@start=$$(date +%s); if $(2) >$(BUILD)/logs/$(1).log 2>&1; then \
+	  echo "PASS $(1) in $$(($$(date +%s) - start)) s, load $$(cut -d ' ' -f 1 /proc/loadavg)"; \
+	else echo "FAIL $(1) after $$(($$(date +%s) - start)) s (log $(BUILD)/logs/$(1).log)"; \
+	  tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-slots formal-fill formal-setq formal-return formal-sva \
+.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-slots formal-fill formal-setq formal-return formal-sva \
   coverage coverage-build coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr \
   pnr pnr-summary mutants clean
 
@@ -44,7 +47,7 @@ lint-%:
 
 # TEST
 test:
-	@SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
+	@SIM="$(SIM) $(SIM_THREADS)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
 	  BUILD=$(BUILD) dv/regress.sh dv/regress.list
 
 # ELAB
@@ -133,7 +136,7 @@ pnr-summary:
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, for the units listed in dv/mutants/units.txt.
 mutants:
-	@SIM="$(SIM)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
+	@SIM="$(SIM) $(SIM_THREADS)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
 
 # MODELS (outside CI)
@@ -178,7 +181,7 @@ FORMAL_BG := $(BUILD)/formal-bg
 formal-start:
 	@mkdir -p $(FORMAL_BG)
 	@rm -f $(FORMAL_BG)/rc
-	@( $(MAKE) --no-print-directory -k -j7 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
+	@( $(MAKE) --no-print-directory -k -j8 formal >$(FORMAL_BG)/steps.txt 2>&1; echo $$? >$(FORMAL_BG)/rc ) & \
 	  echo $$! >$(FORMAL_BG)/pid
 
 formal-wait:
@@ -192,9 +195,15 @@ formal-enc:
 	$(call step,formal-sharer-enc-prove,$(call FORMAL_SBY,sharer_enc_prove,sharer_enc,prove))
 	$(call step,formal-sharer-enc-cover,$(call FORMAL_SBY,sharer_enc_cover,sharer_enc,cover))
 
-formal-dir:
+formal-dir: formal-dir-prove formal-dir-covers
+
+formal-dir-prove:
 	$(call step,formal-dir-induct,$(call FORMAL_SBY,dir_induct,dir,induct))
+
+formal-dir-covers:
 	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
+	$(call step,formal-dir-cover-victim,$(call FORMAL_SBY,dir_cover_victim,dir,cover_victim))
+	$(call step,formal-dir-cover-held,$(call FORMAL_SBY,dir_cover_held,dir,cover_held))
 
 formal-slots:
 	$(call step,formal-amo-slots-pair,$(call FORMAL_SBY,amo_slots_pair,amo_slots,pair))
@@ -216,6 +225,6 @@ formal-setq:
 	$(call step,formal-set-queue-cover,$(call FORMAL_SBY,setq_cover,setq,cover))
 
 formal-sva:
-	$(call step,formal-sva-1,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 1)
-	$(call step,formal-sva-2,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 2)
-	$(call step,formal-sva-3,$(SIM) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 3)
+	$(call step,formal-sva-1,$(SIM) $(SIM_THREADS) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 1)
+	$(call step,formal-sva-2,$(SIM) $(SIM_THREADS) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 2)
+	$(call step,formal-sva-3,$(SIM) $(SIM_THREADS) $(SIM_CACHE) -f formal/tb_formal.f $(SIM_TOP) tb_formal $(SIM_SEED) 3)

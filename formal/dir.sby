@@ -1,27 +1,35 @@
 [tasks]
 bmc
-cover
+cover covers
+cover_victim covers
+cover_held covers
 induct
 pdr
 
 [options]
 bmc: mode bmc
 bmc: depth 20
-cover: mode cover
-cover: depth 21
+covers: mode cover
+cover: depth 18
+cover_victim: skip 19
+cover_victim: depth 20
+cover_held: skip 20
+cover_held: depth 21
 induct: mode prove
 induct: depth 2
 pdr: mode prove
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+covers: smtbmc yices
 induct: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
 bmc: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
-cover: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
+cover: read_slang -D FORMAL -D COVER_GROUP -D COVER_ENTRY -I rtl --top mkh_dir_fv \
+cover_victim: read_slang -D FORMAL -D COVER_GROUP -D COVER_VICTIM -I rtl --top mkh_dir_fv \
+cover_held: read_slang -D FORMAL -D COVER_GROUP -D COVER_HELD -I rtl --top mkh_dir_fv \
 induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
 pdr: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
   rtl/mkh_ram_1r1w.v rtl/mkh_secded_enc.v rtl/mkh_secded_syn.v rtl/mkh_secded_cor.v \

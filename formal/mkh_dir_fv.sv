@@ -1139,13 +1139,25 @@ module mkh_dir_fv #(
 `endif
 
   // REACHABILITY
+  // A cover task may name one group, and otherwise gets all of them.
+`ifndef COVER_GROUP
+`define COVER_ENTRY
+`define COVER_VICTIM
+`define COVER_HELD
+`endif
+`ifdef COVER_ENTRY
   c_overflow: cover property (@(posedge clk) checking && seen_overflow);
   c_count_free: cover property (@(posedge clk) checking && seen_count_free);
   c_count_owner: cover property (@(posedge clk) checking && seen_count_owner);
   c_same_set: cover property (@(posedge clk) checking && seen_same_set);
   c_race: cover property (@(posedge clk) checking && seen_race);
+`endif
+`ifdef COVER_VICTIM
   c_victim: cover property (@(posedge clk) checking && seen_victim);
+`endif
+`ifdef COVER_HELD
   c_held_bounce: cover property (@(posedge clk) checking && seen_held_bounce);
+`endif
 `endif
 
 endmodule
