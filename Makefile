@@ -168,10 +168,11 @@ model-%:
 	$(call step,model-$*,timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*)
 
 # FORMAL
-# Each job stops at FORMAL_TIMEOUT seconds and then fails. The groups are
-# separate targets, so make -j can run them side by side.
+# Each job stops at FORMAL_TIMEOUT seconds of processor time, or four times as
+# much wall time, and then fails (dv/run_limited.sh). The groups are separate
+# targets, so make -j can run them side by side.
 FORMAL_TIMEOUT ?= 1800
-FORMAL_SBY = TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
+FORMAL_SBY = TMPDIR=/tmp dv/run_limited.sh $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
 
 formal: formal-enc formal-dir formal-slots formal-fill formal-setq formal-return formal-sva
 

@@ -18,7 +18,7 @@ run_one() {
   log="$out/runs/$name.$seed.log"
   # wall, user and system seconds of the run, beside its log
   TIMEFORMAT='%R %U %S'
-  { time timeout "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" +count_preload \
+  { time dv/run_limited.sh "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" +count_preload \
     +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1; } 2>"$out/runs/$name.$seed.time"
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
@@ -45,13 +45,13 @@ awk '$1 == "top" && $3 == "default" && $5 != "known" {print $2, $4 ($5 == "" ? "
 
 # TEN LONGEST RUNS
 limit=${TEST_TIMEOUT:-1200}
-echo "coverage runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load_start at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:" | tee "$out/longest.txt"
+echo "coverage runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s of CPU time, load average $load_start at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:" | tee "$out/longest.txt"
 for file in "$out"/runs/*.time; do
   [ -e "$file" ] || continue
   run=$(basename "$file" .time)
   read -r wall user sys <"$file" && echo "$wall $user $sys ${run%.*} ${run##*.}"
 done | sort -k 1,1 -g -r | head -n 10 | awk -v limit="$limit" '{
-  note = $1 > limit / 2 ? "  (over half the limit)" : ""
+  note = $2 + $3 > limit / 2 ? "  (over half the limit)" : ""
   printf "  %8.1f %8.1f  %s seed %s%s\n", $1, $2 + $3, $4, $5, note }' | tee -a "$out/longest.txt"
 
 grep -q '^PASS' "$out/runs.txt" || { echo "FAIL coverage: no run passed"; exit 1; }

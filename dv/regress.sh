@@ -17,16 +17,17 @@ for cfg in $(grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{print $3}' | sort -
   fi
 done
 
-# The ten longest runs by wall time, with the limit and the load they ran under.
+# The ten longest runs by wall time, with the limit and the load they ran under. The
+# limit counts processor seconds (dv/run_limited.sh).
 longest_runs() {
   local list=$1 dir=$2 limit=$3 jobs=$4 load=$5 suite name cfg seed wall user sys
-  echo "test runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s, load average $load at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:"
+  echo "test runs, longest by wall time, wall and CPU seconds, $jobs at a time, limit $limit s of CPU time, load average $load at the start and $(cut -d ' ' -f 1-3 /proc/loadavg) at the end:"
   while read -r suite name cfg seed _; do
     case $suite in ''|'#'*) continue ;; esac
     read -r wall user sys 2>/dev/null <"$dir/$suite.$name.$cfg.$seed.time" &&
       echo "$wall $user $sys $suite $name $cfg $seed"
   done <"$list" | sort -k 1,1 -g -r | head -n 10 | awk -v limit="$limit" '{
-    note = $1 > limit / 2 ? "  (over half the limit)" : ""
+    note = $2 + $3 > limit / 2 ? "  (over half the limit)" : ""
     printf "  %8.1f %8.1f  %s %s %s seed %s%s\n", $1, $2 + $3, $4, $5, $6, $7, note }'
 }
 
@@ -46,7 +47,7 @@ run_one() {
   # wall, user and system seconds of the run, beside its result
   TIMEFORMAT='%R %U %S'
   # shellcheck disable=SC2086
-  { time timeout "${TEST_TIMEOUT:-1200}" $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" \
+  { time dv/run_limited.sh "${TEST_TIMEOUT:-1200}" $SIM $SIM_CACHE $files $params --seed "$seed" +seed="$seed" \
     +test="$name" $extra >"$log" 2>&1; } 2>"$build/$suite.$name.$cfg.$seed.time"
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the RTL and runs its test.
 # A mutant is killed when its test fails (the cycle watchdog included); a build
-# error or a wall-clock time-out is no kill. Rows run JOBS at a time, each in a
+# error or a time-out (dv/run_limited.sh) is no kill. Rows run JOBS at a time, each in a
 # copy of its own, and are reported in table order.
 set -u
 table=$1
@@ -27,7 +27,7 @@ prove() {
   for job in "$@"; do
     file=${job%%:*}
     task=${job#*:}
-    TMPDIR=/tmp timeout 900 sby -f -d "$build/$id.proof.$(basename "$file" .sby).${task:-all}" "$file" $task \
+    TMPDIR=/tmp dv/run_limited.sh 900 sby -f -d "$build/$id.proof.$(basename "$file" .sby).${task:-all}" "$file" $task \
       >>"$build/$id.proof.log" 2>&1 || return 1
   done
 }
@@ -76,7 +76,7 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   else
     outcome=$(
       cd "$work" || { echo none; exit; }
-      if BUILD=out JOBS=1 timeout 1800 ./dv/regress.sh list >run.log 2>&1; then
+      if BUILD=out JOBS=1 ./dv/run_limited.sh 1800 ./dv/regress.sh list >run.log 2>&1; then
         echo survived
         exit
       fi
