@@ -1285,14 +1285,14 @@ module mkh_dir_fv #(
   c_count_owner: cover property (@(posedge clk) checking && seen_count_owner);
   c_same_set: cover property (@(posedge clk) checking && seen_same_set);
   c_race: cover property (@(posedge clk) checking && seen_race);
+  c_stash_evict: cover property (@(posedge clk) checking && seen_stash_evict);
+  c_stash_confirm: cover property (@(posedge clk) checking && seen_stash_confirm);
 `endif
 `ifdef COVER_VICTIM
   c_victim: cover property (@(posedge clk) checking && seen_victim);
 `endif
 `ifdef COVER_HELD
   c_held_bounce: cover property (@(posedge clk) checking && seen_held_bounce);
-  c_stash_evict: cover property (@(posedge clk) checking && seen_stash_evict);
-  c_stash_confirm: cover property (@(posedge clk) checking && seen_stash_confirm);
 `endif
 `endif
 
