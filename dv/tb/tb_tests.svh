@@ -538,7 +538,7 @@ task automatic test_bad_opcode();
   refuse(other_agent(-1), REQ_READ_ONCE, fresh_line());
   refuse(other_agent(-1), REQ_WRITE_PARTIAL, fresh_line());
   for (int op = REQ_READ_SHARED; op <= REQ_EVICT; op++) refuse(io_agent(), op, fresh_line());
-  for (int op = 9; op < 16; op++) begin
+  for (int op = REQ_WRITE_STASH + 1; op < 16; op++) begin
     refuse(other_agent(-1), op, fresh_line());
     refuse(io_agent(), op, fresh_line());
   end

@@ -7,7 +7,7 @@ localparam int REG_W1C = 2;
 localparam int REG_W1S = 3;
 localparam int REG_WC = 4;
 localparam int REG_RO_W1C = 5;  // FLUSH_STATUS: BUSY read only, DONE write 1 to clear
-localparam int NUM_REGS = 24;
+localparam int NUM_REGS = 25;
 localparam bit [31:0] COUNT_MAX = 32'hFFFF;
 localparam int RETRIES_PER_CLASS = 31;  // retried requests of one class an agent may have waiting
 localparam bit [31:0] IRQ_ALL = MKH_IRQ_ECC_CE_MASK | MKH_IRQ_ECC_UE_MASK | MKH_IRQ_AXI_RD_ERR_MASK |
@@ -75,6 +75,7 @@ function automatic void build_reg_table();
   add_reg("STATUS", MKH_STATUS, REG_RO, status_value(), MKH_STATUS_SLICE_ID_MASK | MKH_STATUS_INIT_DONE_MASK);
   add_reg("QOS", MKH_QOS, REG_RW, MKH_QOS_RESET, MKH_QOS_LOW_WEIGHT_MASK | MKH_QOS_HIGH_RESERVE_MASK,
           qos_writable());
+  add_reg("FEATURE_CTRL", MKH_FEATURE_CTRL, REG_RW, MKH_FEATURE_CTRL_RESET, MKH_FEATURE_CTRL_STASH_EN_MASK);
   add_reg("SCRUB_CTRL", MKH_SCRUB_CTRL, REG_RW, MKH_SCRUB_CTRL_RESET, MKH_SCRUB_CTRL_ENABLE_MASK |
           MKH_SCRUB_CTRL_INTERVAL_MASK);
   add_reg("SCRUB_STATUS", MKH_SCRUB_STATUS, REG_RO, 0, MKH_SCRUB_STATUS_NEXT_SET_MASK |
@@ -622,6 +623,7 @@ task automatic random_apb_access(bit under_traffic);
       else wdata[23:16] = 8'($urandom_range((NUM_TRK - 2) / 2, 0));
       qos_low_weight = int'(get_field(wdata, MKH_QOS_LOW_WEIGHT_MASK, MKH_QOS_LOW_WEIGHT_SHIFT));
     end
+    MKH_FEATURE_CTRL: if (under_traffic) wdata = shadow[index];
     MKH_SCRUB_CTRL: wdata[0] = 1'b0;
     MKH_ERR_INJECT: wdata[0] = 1'b0;
     MKH_FLUSH_CTRL: wdata[0] = 1'b0;
@@ -825,7 +827,7 @@ task automatic test_req_err_log();
   expect_irq_status(MKH_IRQ_REQ_ERR_MASK, "after a refusal");
   refuse_and_check(io_agent(), REQ_READ_SHARED, fresh_line() << OFFSET_W, MKH_REQ_ERR_CODE_OPCODE,
                    "ReadShared from an I/O agent");
-  for (int op = 9; op < 16; op++)
+  for (int op = REQ_WRITE_STASH + 1; op < 16; op++)
     refuse_and_check(op % 2 ? io_agent() : other_agent(-1), op, fresh_line() << OFFSET_W | 1,
                      MKH_REQ_ERR_CODE_OPCODE, $sformatf("opcode %0d", op));
   for (int op = REQ_READ_SHARED; op <= REQ_EVICT; op++)
