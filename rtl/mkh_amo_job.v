@@ -176,6 +176,65 @@ module mkh_amo_job #(
       .idx  (pick_idx)
   );
 
+  // KIND OF THE PICK
+  // The kind rides through find-first trees of its own, one mux level per
+  // index bit beside the index, so the index does not select it out of every
+  // tracker at the end of the path.
+  localparam PICK_N = 1 << TRK_W;
+  wire [PICK_N-1:0] pick_all;
+  wire [PICK_N*AJOB_W-1:0] pick_kinds;
+
+  generate
+    if (PICK_N > NUM_TRK) begin : g_pick_pad
+      assign pick_all   = {{(PICK_N - NUM_TRK) {1'b0}}, eligible};
+      assign pick_kinds = {{((PICK_N - NUM_TRK) * AJOB_W) {1'b0}}, req_kind_reg};
+    end else begin : g_pick_exact
+      assign pick_all   = eligible;
+      assign pick_kinds = req_kind_reg;
+    end
+  endgenerate
+
+  wire [PICK_N-1:0] pick_upper = pick_all & ({PICK_N{1'b1}} << base_reg);
+
+  // The full tree's found bit at the root repeats pick_found and goes unread.
+  // verilator lint_off UNUSEDSIGNAL
+  genvar level;
+  genvar node;
+  generate
+    for (level = 0; level <= TRK_W; level = level + 1) begin : g_kind_level
+      localparam NODES = PICK_N >> level;
+      wire [NODES-1:0] upper_found;
+      wire [NODES-1:0] all_found;
+      wire [NODES*AJOB_W-1:0] upper_kind;
+      wire [NODES*AJOB_W-1:0] all_kind;
+
+      if (level == 0) begin : g_leaf
+        assign upper_found = pick_upper;
+        assign all_found   = pick_all;
+        assign upper_kind  = pick_kinds;
+        assign all_kind    = pick_kinds;
+      end else begin : g_inner
+        for (node = 0; node < NODES; node = node + 1) begin : g_node
+          wire [1:0] upper_pair = g_kind_level[level-1].upper_found[2*node+:2];
+          wire [1:0] all_pair = g_kind_level[level-1].all_found[2*node+:2];
+          wire [2*AJOB_W-1:0] upper_kinds = g_kind_level[level-1].upper_kind[2*node*AJOB_W+:2*AJOB_W];
+          wire [2*AJOB_W-1:0] all_kinds = g_kind_level[level-1].all_kind[2*node*AJOB_W+:2*AJOB_W];
+
+          assign upper_found[node] = |upper_pair;
+          assign all_found[node] = |all_pair;
+          assign upper_kind[node*AJOB_W+:AJOB_W] = upper_pair[0] ? upper_kinds[0+:AJOB_W] :
+              upper_kinds[AJOB_W+:AJOB_W];
+          assign all_kind[node*AJOB_W+:AJOB_W] = all_pair[0] ? all_kinds[0+:AJOB_W] :
+              all_kinds[AJOB_W+:AJOB_W];
+        end
+      end
+    end
+  endgenerate
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [AJOB_W-1:0] pick_kind = g_kind_level[TRK_W].upper_found[0] ?
+      g_kind_level[TRK_W].upper_kind : g_kind_level[TRK_W].all_kind;
+
   // LOOKUP STAGES
   // The line stage reads the tracker's line, and the lookup stage probes the
   // resident lines and picks the free one for a fill.
@@ -216,7 +275,7 @@ module mkh_amo_job #(
   always @(posedge clk) begin
     if (start) begin
       line_trk_reg  <= pick_idx;
-      line_kind_reg <= req_kind_reg[pick_idx*AJOB_W+:AJOB_W];
+      line_kind_reg <= pick_kind;
     end
     if (look_free && line_valid_reg) begin
       trk_reg  <= line_trk_reg;
@@ -326,8 +385,8 @@ module mkh_amo_job #(
   wire credit_ok = credit_reg < SKID_DEPTH[CREDIT_W-1:0];
 
   assign m_erd_valid = cur_valid_reg && cur_to_home;
-  assign m_erd_trk = entry_trk_reg[cur_reg];
-  assign m_erd_beat = cur_beat_reg;
+  assign m_erd_trk   = entry_trk_reg[cur_reg];
+  assign m_erd_beat  = cur_beat_reg;
 
   // The issue block comes from registers alone, which keeps the exec pipeline's
   // busy lines off the issue pick. A read of a busy line blocks issue until its

@@ -15,6 +15,8 @@ module mkh_amo_job_sva #(
     job_done,
     start,
     pick_idx,
+    req_kind_reg,
+    pick_kind,
     line_valid_reg,
     line_trk_reg,
     look_valid_reg,
@@ -68,6 +70,8 @@ module mkh_amo_job_sva #(
   input wire [NUM_TRK-1:0] job_done;
   input wire start;
   input wire [TRK_W-1:0] pick_idx;
+  input wire [NUM_TRK*AJOB_W-1:0] req_kind_reg;
+  input wire [AJOB_W-1:0] pick_kind;
   input wire line_valid_reg;
   input wire [TRK_W-1:0] line_trk_reg;
   input wire look_valid_reg;
@@ -160,6 +164,10 @@ module mkh_amo_job_sva #(
     stages_match_open = 1'b1;
     for (int t = 0; t < NUM_TRK; t++) if (count[t] != (open_v[t] ? 1 : 0)) stages_match_open = 1'b0;
   endfunction
+
+  a_pick_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      start |-> pick_kind == req_kind_reg[pick_idx*AJOB_W+:AJOB_W]);
 
   a_start_once :
   assert property (@(posedge clk) disable iff (rst) start |-> !open_reg[pick_idx] && job_req[pick_idx]);
@@ -324,6 +332,8 @@ bind mkh_amo_job mkh_amo_job_sva #(
     .job_done        (job_done),
     .start           (start),
     .pick_idx        (pick_idx),
+    .req_kind_reg    (req_kind_reg),
+    .pick_kind       (pick_kind),
     .line_valid_reg  (line_valid_reg),
     .line_trk_reg    (line_trk_reg),
     .look_valid_reg  (look_valid_reg),
