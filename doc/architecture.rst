@@ -715,14 +715,19 @@ pipeline has five stages:
 - Issue (cycle 0) reads the row.
 - Load (1) picks the 128-bit lane of addr[4] and aligns the operand and the
   compare value.
-- Execute (2) runs the ALU. Add and compare work on each 64-bit half of the
-  lane in place, so no word is moved before or after the carries. A gap bit
-  between the two words of a half ends the carry of a 32-bit op and passes it
-  on for a 64-bit one, and in the difference the gap holds the low word's
-  borrow. MIN and MAX then take the borrow out of the op's word or double
-  word and compare the signs.
-- Commit (3) writes the op's *n* bytes and drives the result, so the result
-  latency is 3 cycles. Beat reads take 2 cycles.
+- Execute (2) runs the ALU on 8-bit blocks of the lane in place, so no word
+  is moved and no carry crosses a block edge in this stage. Each block gives
+  its sum without and with a carry in, with a generate and a propagate term.
+  For MIN and MAX the same terms are the borrows of old value minus operand,
+  and for CAS the block's masked equality.
+- Commit (3) chains the block terms within a word, or within a double word
+  for a 64-bit op, picks each block's sum, or the old or new lane for MIN,
+  MAX and CAS, then writes the op's *n* bytes and drives the result, so the
+  result latency is 3 cycles. Beat reads take 2 cycles. The add is split this
+  way because the forwarding loop from commit back to the ALU input met the
+  clock only when synthesis happened to build a fast adder. With the block
+  terms registered ahead of the chain, that loop holds one block's add,
+  whatever adder synthesis builds.
 - Retire (4) keeps the written lane one more cycle.
 
 An atomic one cycle behind another on the same lane takes the commit lane's
