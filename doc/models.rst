@@ -1039,12 +1039,15 @@ No run found a counterexample against the stashing rules of the
 architecture. The stashing fault copies show that both models reach the
 cases of review findings ST-1 and ST-2 and fail without their rules. The
 architecture leaves three points open, and the models decide them as
-follows. The interface should state the first two.
+follows.
 
 - A target with an Evict of the line outstanding answers SnpStash at once
-  with a decline. It does not hold the answer until the Evict's Comp, as it
-  holds its other snoop answers. The protocol model checks that no Evict of
-  the target is still pending when the offer goes out.
+  with a decline. The interface differs here: its agent rule 7 holds for
+  SnpStash too, so the target holds the answer until the Evict's Comp and
+  may accept after it. The model therefore leaves out an accept that follows
+  a late Evict Comp. The protocol model checks that no Evict of the target
+  is still pending when the offer goes out, so only the Comp can be on its
+  way. The caching agent models of the testbench follow the interface.
 - An Evict from any agent, not only from the target, gets its Comp and
   changes nothing on a stash-offered entry.
 - The confirm and free passes claim their way in D4 as a lookup does, so
