@@ -22,8 +22,9 @@ active-high reset ``rst``. There are no clock crossings.
 Build status
 ============
 
-The far-atomic engine and the RAS and configuration unit are both part of
-the current build, and every flow of this document is served.
+The far-atomic engine, the RAS and configuration unit and cache stashing
+are all part of the current build, and every flow of this document is
+served.
 
 Parameters
 ==========
