@@ -53,12 +53,12 @@ Results
      - sharer encoder
      - abc pdr
      - full proof, passes
-     - 20 s
+     - 54 to 105 s
    * - ``sharer_enc.sby cover``
      - sharer encoder
      - smtbmc yices, depth 12
      - all 6 cover points reached by step 6
-     - 5 s
+     - 15 to 30 s
    * - ``dir.sby induct``
      - directory pipeline, 2 ways
      - smtbmc bitwuzla, k-induction depth 2
@@ -76,34 +76,44 @@ Results
      - stopped
    * - ``dir.sby cover``
      - directory pipeline, 2 ways
-     - smtbmc yices, depth 21
-     - all 7 cover points reached, the first victim at step 19
-     - 5 min 30 s
+     - smtbmc yices, depth 18
+     - all 5 entry cover points reached by step 17
+     - 416 to 584 s
+   * - ``dir.sby cover_victim``
+     - directory pipeline, 2 ways
+     - smtbmc yices, step 19 only
+     - ``c_victim`` reached at step 19
+     - 392 to 478 s
+   * - ``dir.sby cover_held``
+     - directory pipeline, 2 ways
+     - smtbmc yices, step 20 only
+     - ``c_held_bounce`` reached at step 20
+     - 514 to 590 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof of ``a_line_once``, passes
-     - 3 min 27 s
+     - 205 to 423 s
    * - ``amo_slots.sby prove``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof, passes
-     - 15 min 0 s
+     - 46 min 11 s
    * - ``amo_slots.sby cover``
      - home buffer line table
      - smtbmc yices, depth 8
      - all 7 cover points reached by step 4
-     - 3 min 26 s
+     - 7 min 14 s
    * - ``mutants/amo_read_return.sby home``, ``data``
      - home buffer and data buffer read returns
      - abc pdr
      - full proof, passes
-     - 9 s and 10 s
+     - 16 to 24 s and 19 to 33 s
    * - ``mutants/amo_read_return.sby home_cover``, ``data_cover``
      - home buffer and data buffer read returns
      - smtbmc yices, depth 8
      - a return reached at step 3 and step 4
-     - 12 s and 20 s
+     - 13 to 26 s and 19 to 43 s
    * - ``fill_queue.sby bmc``
      - fill order, 4 trackers
      - abc bmc3
@@ -123,17 +133,17 @@ Results
      - set queues, 4 request trackers
      - smtbmc yices, k-induction depth 4
      - full proof, passes
-     - 17 s
+     - 184 to 387 s
    * - ``setq.sby cover``
      - set queues
      - smtbmc yices, depth 24
      - all 8 cover points reached, three waiters at step 9
-     - 1 min 34 s
+     - 42 min 41 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
      - passes, every scenario count above zero
-     - 2 to 6 s per seed
+     - 4 to 17 s per seed
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
@@ -141,23 +151,35 @@ issued at D0 writes its entry 4 cycles later. The bounded directory job
 therefore checks the D4 result of every sequence of up to 6 ops issued back
 to back after the sweep. It is kept as a cross-check of the induction.
 
-Run times are wall times on the shared machine (8 cores). The encoder
-and ``tb_formal`` rows come from ``make -j3 formal-enc formal-dir
-formal-sva`` at a load average of 80 to 110. The directory's induction and
-cover rows come from ``make formal-dir`` at a load average of 35 to 50,
-its bounded row from the same target before the induction replaced it, at
-about 60, and its pdr row from a single run at about 80. The fill order
-rows come from the ``sby`` commands of ``make formal-fill`` on the
-arrival-group unit, at a load average of 60 to 80, where the bounded job
-used 2 min 33 s of processor time. The line table rows come from ``make
-formal-slots``, rerun after the abstract table became a module of its own,
-and the read-return rows from ``make formal-return``, both at a load average
-of 55 to 88. At that load the table jobs got about a tenth of a core. The
-``prove`` job used 101 s of processor time, and the same job before the
-change used 91 s at the same load (639 s of wall time). The set queue rows
-come from ``make formal-setq`` at a load average of 55 to 70. A sequential
-``make formal`` needs the sum of the jobs, well past five minutes, most of
-it in the directory's jobs.
+Run times are wall times on the shared machine (8 cores). The rows of the
+jobs in ``make formal`` come from two ``.ci/run`` on clean checkouts, of
+commits ``f9ecbee`` and ``6d0ed13``, which differ in the time limits only,
+and give the range where both runs finished the job. There the proofs ran
+8 at a time beside the test step (8 simulations at a time), the coverage
+build and other work on the machine. Each step prints its wall time and the
+one-minute load average at its end, which was 41 to 155 for these jobs,
+most of it from the other work. The first run was stopped after 33
+minutes, so the line table's prove and cover rows and the set queue's cover
+row come from the second run alone. These three jobs ran past 1,800 s of
+wall time there and passed within the processor-time limit.
+
+The directory's induction and the fill order's bounded and cover rows keep
+their earlier figures. In the first run the induction and the bounded job
+were stopped at the wall limit of that commit, and in the second they had
+used about 2 minutes of processor time each after an hour and had no result
+yet when this table was written. The earlier figures come from ``make
+formal-dir`` at a load average of 35 to 50 for the induction, and from the
+``sby`` commands of ``make formal-fill`` on the arrival-group unit at 60 to
+80 for the fill order, where the bounded job used 2 min 33 s of processor
+time. The jobs outside ``make formal`` were not rerun. The directory's
+bounded row comes from ``make formal-dir`` before the induction replaced
+it, at a load average of about 60, its pdr row from a single run at about
+80, and the fill order's prove row from its ``sby`` command at 60 to 80.
+
+In ``make formal-dir`` at a load average of about 35, the three directory
+cover jobs took 41 s, 15 s and 16 s. The single job that they replace took
+5 min 30 s on the release RTL at a load average of 35 to 50. A sequential
+``make formal`` needs the sum of the jobs.
 
 Sharer encoder
 ==============
@@ -316,11 +338,23 @@ others reach overflow, a counted entry freed by an Evict, and counted to
 owned.
 
 A replacement needs the set full and the replaced way outside the claim window
-of the three ops ahead. The cover point ``c_victim`` shows the first victim
-created at step 19, and a bounce held by the set-queue answers
-(``c_held_bounce``) is first reached at step 20. The induction covers these,
-the Evict-on-victim case and ops issued after a victim is live at any depth.
-The testbench reaches each of them hundreds of times per seed.
+of the three ops ahead. The cover point ``c_victim`` shows a victim created
+at step 19, and ``c_held_bounce`` a bounce held by the set-queue answers at
+step 20. The induction covers these, the Evict-on-victim case and ops issued
+after a victim is live at any depth. The testbench reaches each of them
+hundreds of times per seed.
+
+Each of these two points has a cover task of its own that searches only its
+step (``cover_victim`` and ``cover_held``, sby option ``skip``). The five
+entry points stay in ``dir.sby cover``, which searches every step to depth
+18. One cover job over all seven points found the first victim at step 19
+and the first held bounce at step 20 on the release RTL. On the current RTL
+the same job reached the five entry points by step 17 within 4 minutes in
+``.ci/run``, then searched step 18 for over 25 minutes and was stopped at
+``FORMAL_TIMEOUT``. A rerun of it beside fewer jobs (load average 18 to 50)
+had waited over 5 minutes for the solver on step 18, 9 minutes in all, when
+we stopped it. Each of the two tasks needs one satisfiable query, and that
+neither point can be reached before its step is no longer checked.
 
 The bounded job runs abc bmc3 on the bit-level model, which the job script
 prepares by mapping memories and setting undefined bits to free values. At
@@ -805,15 +839,19 @@ Running
 =======
 
 ``make formal`` runs the six job files and the random testbench, in the
-groups ``formal-enc``, ``formal-dir``, ``formal-slots``, ``formal-fill``,
-``formal-setq``, ``formal-return`` and ``formal-sva``, which ``make -j``
-runs side by side. ``formal-dir`` runs the directory's induction and cover
-jobs. Each job writes its work folder below ``build/formal/`` and fails when
-it has no result after ``FORMAL_TIMEOUT`` seconds (1,800 by default), and
-an undecided induction step fails it. The directory's induction job had its
-own limit of 900 s, which it ran past beside the test step of ``.ci/run``,
-where its one solver thread shares 8 cores with the tests and the other
-proofs, so it now has the common limit. A failing job leaves its counterexample there as a VCD file,
+groups ``formal-enc``, ``formal-dir-prove``, ``formal-dir-covers``,
+``formal-slots``, ``formal-fill``, ``formal-setq``, ``formal-return`` and
+``formal-sva``, which ``make -j`` runs side by side (``.ci/run`` runs them
+8 at a time beside the test step). ``formal-dir`` names the directory's
+induction job and its three cover jobs. Each job writes its work folder below
+``build/formal/`` and fails when it has no result after ``FORMAL_TIMEOUT``
+seconds of processor time (1,800 by default) in any of its processes, or
+after four times as much wall time, and an undecided induction step fails
+it. The limit counts processor time because the machine is shared. In a
+``.ci/run`` at a load average of 85 to 126, most of it from other work on
+the machine, the directory's induction and the fill order's bounded job
+had used about 40 s of processor time each after 20 minutes and were
+stopped at 1,800 s of wall time. A failing job leaves its counterexample there as a VCD file,
 except the abc jobs whose scripts map memories, because their traces cannot
 be mapped back through that step. Their counterexamples are found again with
 the smtbmc cover or a bounded run of the same harness.

@@ -1594,13 +1594,18 @@ the changes below, on a clean machine of 8 cores, the test step took about
 70.5 minutes in all, and the coverage runs failed because
 ``top_ecc_count_saturate`` was stopped at the limit of 1,200 s per run.
 We aim at no run taking more than half its limit (600 s) under the load of
-CI.
+CI. The limit of a run counts processor time, with four times as much
+wall time as a second bound (``dv/run_limited.sh``), because on the shared
+machine a run's wall time depends mostly on what else runs there. A run
+stopped by the processor limit ends with status 152, one stopped by the
+wall limit with status 124.
 
 ``dv/regress.sh`` and ``dv/coverage_run.sh`` write the wall, user and
 system seconds of every run beside its result (``<line>.time``), and print
 the ten longest runs at the end of their step, with the runs at a time, the
 limit and the load average at the start and end of the step. A run over
-half its limit is marked in that table. The mark does not fail the step.
+half its limit of processor time is marked in that table. The mark does not
+fail the step.
 
 Longest runs
 ------------
@@ -1691,12 +1696,80 @@ Before the preload, ``top_ecc_count_saturate`` had taken 883 s (623 s of
 CPU time) in the coverage build. The saturating count unit bench takes
 about 1 s.
 
+Count saturation tests
+----------------------
+
+The two count saturation tests run about as many cycles at the maximum set
+as at the default set, because both sets have 4,096 directory sets and
+every count has 16 bits. We counted the cycles of each phase once, at seed
+1, with a copy of the tests that printed them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Phase
+     - Default set
+     - Maximum set
+   * - ``top_err_count_saturate``: reset, init sweep and 65,575 refusals
+     - 69,696
+     - 69,696
+   * - ``top_err_count_saturate``: 65,575 failed reads and as many failed
+       writes
+     - 288,965
+     - 265,537
+   * - ``top_ecc_count_saturate``: reset, init sweep and set-up
+     - 4,111
+     - 4,111
+   * - ``top_ecc_count_saturate``: 130,848 bulk injections
+     - 429,446
+     - 429,446
+   * - ``top_ecc_count_saturate``: scrub passes, events one at a time to
+       saturation and the checks after them
+     - 35,057
+     - 35,057
+
+The refusals come at one request a cycle, which is the request channel's
+rate, and every ECC event needs an APB write of ``ERR_INJECT`` of its own
+(3.3 cycles an injection with the count reads). Neither test spends
+noticeable time in the init sweep or in setting up the larger set:
+``top_reset_only`` at the maximum set takes 17 to 47 s of CPU time, its
+build included. A cycle at
+the maximum set costs about twice the CPU time of one at the default set
+(196 s against 100 to 128 s for the error test, on one thread, at a load
+average of 37 to 50). The 748 s of wall time in the last ``.ci/run`` were
+therefore mostly spent waiting, on the simulator's threads and on the other
+work of the machine (see Cuts).
+
+The failed reads and writes are issued at about 0.45 requests a cycle,
+because the loop tries one I/O agent per cycle. A loop that tries several,
+with the refusals sent between them, could bring the error test down
+toward the request channel's bound of about 197,000 cycles, some 45 %
+fewer. We have not made this change.
+
 Cuts
 ----
 
 Nothing was dropped: every line of ``dv/regress.list``, every parameter
 set, every mutant row and every check still runs. The following changes
 save time.
+
+- Every simulation of the test step, the mutants and ``tb_formal`` runs on
+  one simulator thread (``SIM_THREADS``). By default the simulator starts
+  one thread per core, and a run then waits on its slowest thread, which on
+  a full machine is often not running. ``top_err_count_saturate`` at the
+  maximum set took 424 s of wall time and 201 s of CPU time with the
+  default threads and 233 s and 196 s with one, side by side at a load
+  average of 37 to 50. In the ``.ci/run`` before the change it took 748 s.
+  On a machine where other work runs simulations of 8 threads each, a run
+  of one thread gets a smaller share of the cores, because the scheduler
+  shares them by thread. In the runs of Measured time below, the test
+  step's runs got a fifth to a third of a core each and the other
+  simulations about one core each.
+- The directory's cover job is split into three tasks, and ``make formal``
+  runs them beside the directory's induction (see "Manukau-HN formal
+  proofs", Directory pipeline). The single job had been stopped at its
+  limit of 1,800 s.
 
 - ``make ci`` starts the coverage build beside the test step
   (``coverage-start``) and waits for it before the coverage runs
@@ -1747,6 +1820,31 @@ its first 50 minutes, so the tests shared the cores with them (load average
 48 to 58 when read). The longest test run, ``top_err_count_saturate``
 at the maximum set, took 660 s of its 1,200 s limit. An earlier run on the RTL before the release changes, with nothing
 beside it, took 27 minutes 17 seconds.
+
+The ``.ci/run`` of the commit before the cuts of one simulator thread, the
+split directory cover job and processor-time limits took 65 minutes 24
+seconds on a clean checkout of 8 cores, at a load average of 40 to 53. 454
+steps passed, and the directory's cover job was stopped at its limit of
+1,800 s. The test step took about 48 minutes, and its longest runs were
+``top_err_count_saturate`` and ``top_ecc_count_saturate`` at the maximum
+set (748 and 729 s of wall time).
+
+Two ``.ci/run`` on clean checkouts with these cuts have not given a new
+time. The machine was shared with other work, at a one-minute load average
+of 33 to 126 in the first run and 74 to 155 in the second
+(``build/load.txt``), while CI itself keeps about 8 to 24 processes
+runnable. The first run, of commit ``f9ecbee``, was stopped after 33
+minutes, once the directory's induction and the fill order's bounded job
+had been stopped at the wall limit of 1,800 s then in force, with about
+40 s of processor time each. By then 39 of the 350 test lines had run and
+passed, and the three directory cover jobs had passed. In the second run,
+of commit ``6d0ed13``, the test step was ended by a signal from outside the
+run after about 53 minutes, when 53 of the 350 test lines had run and
+passed. The runs already started went on, and 74 lines had passed and none
+had failed after 80 minutes, when 17 of the 20 formal steps had passed with
+none failed. At that rate the test step alone would take several hours.
+The time with nothing else on the machine has not been measured since
+these cuts.
 
 Coverage
 ========
@@ -2532,7 +2630,8 @@ runs at the default set only.
      - all 251 bins hit
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
-     - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``,
+     - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``
+       (processor time),
        and each bounded proof has its depth stated in "Formal proofs"
      - all 18 steps passed, the fill order proof bounded at depth 16
    * - Mutants of ``dv/mutants/table.tsv``

@@ -231,12 +231,20 @@ None of these is a data corruption, a hang or a missing feature.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
-- `.ci/run` of the release commit took 57 minutes 36 seconds on 8 cores
-  (455 steps passed, none failed), against an aim of half an hour. The
-  layout and its equivalence check ran beside it for its first 50 minutes.
-  The run before the release changes took 27 minutes 17 seconds on a clean
-  checkout with nothing beside it, so the step has little margin even
-  alone.
+- `.ci/run` has no time below its aim of half an hour. The release
+  commit's run took 57 minutes 36 seconds on 8 cores with the layout beside
+  it, and a later run on a clean checkout 65 minutes 24 seconds at a load
+  average of 40 to 53, in which the directory's cover job failed at its
+  time limit. The simulations now run on one thread each, the directory's
+  cover job is split into three tasks, and every run limit counts
+  processor time. Two runs since then, on a machine at a one-minute load
+  average of 33 to 155 from other work, did not finish in the time they
+  were given. No test line failed in them. Two formal jobs of the first
+  run were stopped at the wall limit then in force, and the second run's
+  test step was ended by a signal from outside the run (see the
+  verification plan, Run time). The run before the release
+  changes took 27 minutes 17 seconds with nothing beside it, so CI has
+  little margin even alone.
 
 ## Running
 
