@@ -174,6 +174,10 @@ function automatic void traffic_defaults();
   stash_accept_rate = 500;
   stash_force_decline = 0;
   stash_answer_delay = 0;
+  // stash stress runs
+  void'($value$plusargs("weight_stash=%d", weight_stash));
+  void'($value$plusargs("stash_accept_rate=%d", stash_accept_rate));
+  void'($value$plusargs("stash_answer_delay=%d", stash_answer_delay));
   data_delay_max = 4;
   data_delay_min = 0;
   beat_gap_max = 0;
