@@ -1404,7 +1404,12 @@ the test compare the data with the written line.
        the other kinds memory data. Each kind runs with the writer's data
        ahead of the invalidation answers (snoops 60 cycles late) and behind
        them (data ``60+2*NUM_CA`` cycles after the DBIDResp), and the test
-       checks from the ports that the order was the one intended.
+       checks from the ports that the order was the one intended. Six
+       chains follow, each of up to four WriteStashes to one line from
+       different I/O agents sent back to back with targets that accept half
+       the offers (one WriteStash at the minimum set, which has one I/O
+       agent). Each must be offered once, memory must be written once per
+       decline, and a reader must see the writes merged in send order.
    * - ``top_stash_read_error``
      - SLVERR and DECERR on the merge read, with no entry, pointer S with
        the target, counted S and the target as clean owner. No SnpStash,
@@ -1451,7 +1456,10 @@ the test compare the data with the written line.
        read, one partial write), and one done before the clear or sent 16
        cycles or more after the set must be offered and accepted. One near
        a write may take either outcome whole. ``FEATURE_CTRL`` reads back
-       each value.
+       each value. Then 17 trials in a quiet slice put the WriteStash flit
+       about 6 cycles before to 10 cycles after the cycle in which the
+       write that clears ``STASH_EN`` completes. Each outcome must be whole,
+       and the outcomes must switch once, from offered to WritePartial.
    * - ``top_stash_errors``
      - WriteStash from caching agents, to the first and last I/O agent, to
        targets up to the largest value of the field, outside the slice
