@@ -1512,7 +1512,8 @@ specification:
 - ``stash_rate``, accepted stashes per cycle from the first WriteStash flit
   of the stream to its last CompAck.
 
-With seed 1, ``make test`` measured these:
+With seed 1, ``top_stash_stream`` measured these in the regression that
+``make test`` runs:
 
 .. list-table::
    :header-rows: 1
@@ -1527,7 +1528,7 @@ With seed 1, ``make test`` measured these:
      - 25
    * - ``stash_rate`` (per cycle)
      - 0.423
-     - 0.246
+     - 0.248
      - 0.481
 
 At the minimum set the one I/O agent keeps at most 16 WriteStashes open and
