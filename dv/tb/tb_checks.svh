@@ -251,6 +251,9 @@ function automatic void stash_port_response(msg_t m);
   end
   if (m.op == RSPO_COMP && key >= 0 && reqs[key].op == REQ_WRITE_STASH && m.status == STS_OK) begin
     if (reqs[key].stash_entry < 0) reqs[key].stash_entry = stash_entry_kind(key);
+    // Admission samples STASH_EN when it takes the request, which the port does not show,
+    // so a write of the bit after the request left allows service as a WritePartial.
+    if (stash_enable_writes != reqs[key].stash_epoch) reqs[key].stash_disabled = 1;
     // an offer seen first had the same check, and its own answer may be queued now
     if (!reqs[key].stash_seen && answers_open(reqs[key].rhtxn) > 0)
       fail($sformatf("response channel, Comp of WriteStash to agent %0d txn %0d with %0d invalidations unanswered",
