@@ -1461,11 +1461,7 @@ the test compare the data with the written line.
        write that clears ``STASH_EN`` completes. Each outcome must be whole,
        and the outcomes must switch once, from offered to WritePartial.
        The slice switches between the flits 2 and 1 cycles before that
-       cycle. The test is listed as a known issue at the three sets, because
-       the agent model's end check takes ``STASH_EN`` as it stood when the
-       flit left, while admission samples it a cycle or more later, and so
-       fails the two trials next to the write. Every check of the test
-       itself passes.
+       cycle.
    * - ``top_stash_errors``
      - WriteStash from caching agents, to the first and last I/O agent, to
        targets up to the largest value of the field, outside the slice
