@@ -1460,6 +1460,8 @@ the test compare the data with the written line.
        about 6 cycles before to 10 cycles after the cycle in which the
        write that clears ``STASH_EN`` completes. Each outcome must be whole,
        and the outcomes must switch once, from offered to WritePartial.
+       The slice switches between the flits 2 and 1 cycles before that
+       cycle.
    * - ``top_stash_errors``
      - WriteStash from caching agents, to the first and last I/O agent, to
        targets up to the largest value of the field, outside the slice
@@ -1512,7 +1514,8 @@ specification:
 - ``stash_rate``, accepted stashes per cycle from the first WriteStash flit
   of the stream to its last CompAck.
 
-With seed 1, ``make test`` measured these:
+With seed 1, ``top_stash_stream`` measured these in the regression that
+``make test`` runs:
 
 .. list-table::
    :header-rows: 1
@@ -1527,7 +1530,7 @@ With seed 1, ``make test`` measured these:
      - 25
    * - ``stash_rate`` (per cycle)
      - 0.423
-     - 0.246
+     - 0.248
      - 0.481
 
 At the minimum set the one I/O agent keeps at most 16 WriteStashes open and
