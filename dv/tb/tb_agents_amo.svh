@@ -10,7 +10,7 @@ typedef struct {
 bit [127:0] amo_operand[int];
 bit [127:0] amo_compare[int];
 amo_slot_t amo_queue[$];  // accepted atomics in line order, result not yet checked
-amo_slot_t partial_queue[$];  // accepted WritePartials, in port order, that may still be pending
+amo_slot_t partial_queue[$];  // accepted WritePartials still pending, in line order
 longint release_line[int];  // Evicts and WriteBacks that an atomic waits for, by request key
 longint counted_line = -1;  // line whose memory writes are counted
 int counted_writes;
@@ -188,6 +188,8 @@ endfunction
 // ORDER AT THE HOME
 // An atomic is in its line's order from the DBIDResp that accepts it. Every atomic ahead of
 // another one on the line has its DBIDResp on the port before the other's result.
+// DBIDResps to different agents may leave in any order, so atomics and WritePartials are
+// both queued by the cycle their request flit was on the port, which is the line's order.
 function automatic void amo_port_response(msg_t m);
   int key;
   amo_slot_t slot;
@@ -199,8 +201,11 @@ function automatic void amo_port_response(msg_t m);
   slot.key = key;
   slot.line = reqs[key].line;
   slot.stamp = reqs[key].send_cycle;
-  if ((reqs[key].op == REQ_WRITE_PARTIAL || reqs[key].op == REQ_WRITE_STASH) && ref_pending_writes(slot.line) > 0)
-    partial_queue.push_back(slot);
+  if ((reqs[key].op == REQ_WRITE_PARTIAL || reqs[key].op == REQ_WRITE_STASH) && ref_pending_writes(slot.line) > 0) begin
+    at = partial_queue.size();
+    while (at > 0 && partial_queue[at-1].stamp > slot.stamp) at--;
+    partial_queue.insert(at, slot);
+  end
   if (!is_atomic(reqs[key].op)) return;
   foreach (amo_queue[i])
     if (amo_queue[i].key == key) return;
