@@ -5,6 +5,10 @@ Candidate lines are the RTL lines on which one of the fixed operators applies.
 Lines are split into control and data pools and drawn with shuf from a fixed
 random source, half from each pool. Rows already in the table are kept; a new
 draw only adds rows.
+
+Usage: draw.py [--changed BASE] table seed rows tests.map rtl files...
+With --changed, only lines that the diff from commit BASE adds or rewrites are
+candidates (a change of white space alone does not count).
 """
 import hashlib
 import os
@@ -42,11 +46,25 @@ def split_line(line):
     return "", line
 
 
-def candidates(files):
+def changed_lines(base, path):
+    """Line numbers of the added side of the diff of one file from commit base."""
+    diff = subprocess.run(["git", "diff", "-U0", "-w", base, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidates(files, base=None):
     pool = {"control": [], "data": []}
     for path in files:
+        keep = changed_lines(base, path) if base else None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
+                if keep is not None and number not in keep:
+                    continue
                 head, line = split_line(text.rstrip("\n"))
                 if head is None:
                     continue
@@ -85,21 +103,33 @@ def draw(pool, count, seed_file):
 
 
 def main():
-    table, seed, total, test_map = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
-    files = sys.argv[5:]
+    args = sys.argv[1:]
+    base = None
+    if args[:1] == ["--changed"]:
+        base, args = args[1], args[2:]
+    table, seed, total, test_map = args[0], args[1], int(args[2]), args[3]
+    files = args[4:]
     seed_file = table + ".random"
     random_source(seed, seed_file)
     rows = []
     if os.path.exists(table):
         with open(table) as handle:
             rows = [r.rstrip("\n").split("\t") for r in handle if r.strip() and not r.startswith("#")]
+    # a row's line may have moved since its draw, so its text marks it taken too
     taken = {r[1] for r in rows}
+    taken_text = {(r[1].rsplit(":", 1)[0], r[4]) for r in rows}
     tests = dict(line.split(None, 1) for line in open(test_map).read().split("\n")
                  if line.strip() and not line.startswith("#"))
-    pool = candidates(files)
+    pool = candidates(files, base)
+
+    def free(place):
+        path, number = place.rsplit(":", 1)
+        text = open(path).read().split("\n")[int(number) - 1].strip()
+        return place not in taken and (path, text) not in taken_text
+
     half = total // 2
-    drawn = draw([p for p in pool["control"] if p not in taken], half, seed_file)
-    drawn += draw([p for p in pool["data"] if p not in taken], total - half, seed_file)
+    drawn = draw([p for p in pool["control"] if free(p)], half, seed_file)
+    drawn += draw([p for p in pool["data"] if free(p)], total - half, seed_file)
     next_id = len(rows) + 1
     with open(table, "a") as out:
         if not rows:
