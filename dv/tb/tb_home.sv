@@ -219,6 +219,7 @@ module tb_home #(
   `include "tb_tests_amo_stream.svh"
   `include "tb_tests_setq.svh"
   `include "tb_tests_stash.svh"
+  `include "tb_tests_stash_mut.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP

@@ -1459,6 +1459,7 @@ task automatic run_test();
     "top_amo_apb_gates": test_amo_apb_gates();
     "top_set_head_release_window": test_set_head_release_window();
     "top_set_queue_readonce_victim": test_set_queue_readonce_victim();
+    "top_stash_victim_turn": test_stash_victim_turn();
     default: begin
       bit found;
       run_test_amo(test_name, found);
