@@ -1809,11 +1809,11 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 95 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 115 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 65 more
-were added for the units that joined later, each set committed before any
-run:
+which one of its operators applies, half from control lines, and 85 more
+were added for the units that joined later and for the lines that release
+1.1 changed, each set committed before any run:
 
 - four for the RAS unit (M31 to M34, in proportion to its 101 of 779
   candidate lines),
@@ -1832,7 +1832,9 @@ run:
   prefix OR, the SECDED encoder and the SECDED corrector (M72 to M91, seed
   words ``unit-rest-<unit>``), the last units that had no rows,
 - two each for the memory port and the RAS unit (M92 to M95, seed words
-  ``gone-line-<unit>``), whose rows M05 and M32 had lost their lines.
+  ``gone-line-<unit>``), whose rows M05 and M32 had lost their lines,
+- twenty over the lines that release 1.1 added or rewrote (M96 to M115,
+  seed word ``release-1.1-changed``, see Release 1.1 below).
 
 Before the ALU draws the script skipped every declaration line. It now also
 takes a net declared with its assignment (``wire x = ...``) and mutates only
@@ -2074,10 +2076,107 @@ As a check of each check, every new miter failed on a copy with a real
 change (the first way bit of the walk cleared, one write data bit
 inverted, M84's fault in the arbiter). Those copies are not kept.
 
-The table now stands as below. The results of M01 to M71 are those of the
-runs described above. They were not run again with the response turn
-checker, which can only add kills. ``mkh_secded_syn.v`` and ``mkh_home.v``
-have no candidate line and no rows.
+Release 1.1
+-----------
+
+Release 1.1 added cache stashing (the tracker's stash unit
+``mkh_trk_stash.v`` and changes to the tracker, its entries, admission, the
+mesh port, the snoop engine, the directory pipeline and the RAS unit) and
+rebuilt the far-atomic ALU around 8-bit blocks whose carries the commit
+stage chains. ``draw.py --changed e690194`` keeps only the candidate lines
+on the added side of ``git diff -U0 -w`` from the release 1.0 commit, so a
+line whose white space alone changed is not drawn, and it skips lines whose
+text is already in the table. Of the 129 such lines (50 control, 79 data),
+the draw took ten of each with the seed word ``release-1.1-changed`` (M96
+to M115). The rows were committed before any of them ran. For this draw
+``dv/mutants/tests.map`` sends the stash units (the tracker, its entries,
+its stash unit, the snoop engine, admission and the mesh port) to the
+twelve stash tests and ``top_random``, the directory pipeline units to
+``dir_stash``, ``dir_stash_evict``, ``dir_random`` and three stash tests,
+and the far-atomic exec to its unit tests and the two top-level ALU tests,
+all at the minimum set. The tracker's stash unit joined
+``dv/mutants/units.txt``.
+
+Before the run, the old rows were checked against the new RTL:
+
+- M55's whole-lane compare went with the block ALU and is listed in
+  ``dv/mutants/gone.tsv``. The compare lives on as a per-block test of the
+  masked difference against zero, which has no row.
+- The texts of M08, M13 and M33 occur twice in their files, so their rows
+  name their new line numbers. Each was matched to its line of release 1.0
+  by the lines around it.
+- No other row lost its line. Every other moved row was found by its
+  unique text.
+
+``make mutants BUILD=build-closure JOBS=3`` ran over all 115 rows on commit
+``40747fe`` (the release 1.1 RTL of the stash branches). The new test and
+the row changes below were committed while it ran and reached only rows
+that do not use them. It ran at a load average
+of 90 to 140 from the other work on the machine. It took 65 minutes and
+reported 91 rows killed, 8 proved equivalent (the proofs of M18, M21, M29,
+M60, M71, M81, M83 and M85 all passed again), 2 waived, 10 gone and 4
+survived, with no row left without a result. The four survivors were
+handled as follows:
+
+- M84 (the round-robin arbiter moving its pointer on any request) survived
+  ``top_random`` at the minimum set, which had killed it in release 1.0.
+  The random mix now includes WriteStash, so the run differs, and why it no
+  longer reaches a credit stall with the pointer walking was not looked at.
+  ``top_random_backpressure`` at the minimum set kills it with
+  ``a_rsp_round_robin`` and passes on the RTL, and the row now names both
+  tests.
+- M99 lets a victim snoop job leave the tracker whenever the snoop engine is
+  ready, so when a victim job and a stash offer wait in the same cycle and
+  the offer has the turn, the victim job is lost. Its sharers are never
+  invalidated and the victim holds its line for good. None of its 13 tests
+  failed on it. ``top_stash_victim_turn``
+  (``dv/tb/tb_tests_stash_mut.svh``) fills a set with shared lines and sends
+  a miss there and a full-line WriteStash to another set at offsets of -16
+  to 4 cycles, ending each round with a second victim so that the next
+  meeting gives the offer the turn. It then writes every line that went
+  through the full set from another agent and loads every copy left. On
+  M99 the write to the victim's line never completes and the stale copy
+  fails its load. The test passes on the RTL at the minimum and default
+  sets. It was not run at the maximum set, so it has no line there. A
+  monitor in a scratch copy of the testbench (not kept) saw the two jobs
+  meet with the offer's turn once in the run at the minimum set, so the
+  kill rests on a single meeting and can be lost to a timing change. The
+  testbench cannot see the meeting at the ports, so nothing checks that it
+  still happens.
+- M103 sets the CompData state field of the two victim slots of the
+  tracker's CompData output stage. The tracker ties those slots' requests
+  to zero and reads the field nowhere else.
+  ``formal/mutants/cd_idle.sby`` proves the stage's grants, held bits and
+  valid equal, and its index and data equal while valid, for any payload
+  in the idle slots, at the widths of the three sets. The data buffer
+  queues the request only while valid. As a check of the check, the miter
+  fails at the minimum set when the idle slots may request. The row is
+  listed in ``dv/mutants/proved.tsv``.
+- M113 makes the snoop engine treat the first victim tracker's job as a
+  request tracker's, which also writes it to that tracker's row of the
+  request-job RAM. Victim jobs issue from their own registers and request
+  trackers read only their own rows, so the row is never read and the
+  mutant looks equivalent. No proof was written, because it needs a miter
+  of the snoop engine with both job RAMs. It is open, listed in
+  ``dv/mutants/open.tsv``, and no waiver is left for it.
+
+M84, M99 and M103 then ran again with their present tests and proof
+through ``dv/mutants/run.sh`` on a table holding only these rows, on the
+same RTL with the new test (commit ``5d5071d``). M84 and M99 were killed
+and M103 was proved equivalent. So the table stands at 93 rows killed, 9
+proved equivalent, 2 waived, 10 gone and 1 open (M113). ``make mutants``
+over the whole table has not been run since. It reports M113 as a known
+issue from ``dv/mutants/open.tsv`` and does not fail on it. The reasons of
+the two waivers (M13 and M25) were not checked again against the stash
+changes.
+
+Results
+-------
+
+The table now stands as below, from the ``make mutants`` run of release
+1.1 and the run of M84, M99 and M103 that followed it.
+``mkh_secded_syn.v`` and ``mkh_home.v`` have no candidate line and no
+rows.
 
 .. list-table:: Rows by unit
    :header-rows: 1
@@ -2091,8 +2190,8 @@ have no candidate line and no rows.
      - Open
      - Gone
    * - ``mkh_admit.v``
-     - 2
-     - 2
+     - 3
+     - 3
      - 0
      - 0
      - 0
@@ -2106,14 +2205,14 @@ have no candidate line and no rows.
      - 0
    * - ``mkh_amo_alu.v``
      - 8
-     - 3
+     - 2
      - 0
      - 0
      - 0
-     - 5
+     - 6
    * - ``mkh_amo_exec.v``
-     - 6
-     - 6
+     - 8
+     - 8
      - 0
      - 0
      - 0
@@ -2135,9 +2234,9 @@ have no candidate line and no rows.
    * - ``mkh_amo_job.v``
      - 4
      - 3
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
      - 0
    * - ``mkh_amo_slots.v``
      - 3
@@ -2161,8 +2260,8 @@ have no candidate line and no rows.
      - 0
      - 0
    * - ``mkh_dir_commit.v``
+     - 2
      - 1
-     - 0
      - 0
      - 1
      - 0
@@ -2175,8 +2274,8 @@ have no candidate line and no rows.
      - 0
      - 0
    * - ``mkh_dir_resolve.v``
-     - 1
-     - 1
+     - 2
+     - 2
      - 0
      - 0
      - 0
@@ -2211,10 +2310,10 @@ have no candidate line and no rows.
      - 1
    * - ``mkh_mesh_port.v``
      - 2
-     - 1
+     - 2
      - 0
      - 0
-     - 1
+     - 0
      - 0
    * - ``mkh_plru.v``
      - 2
@@ -2287,22 +2386,22 @@ have no candidate line and no rows.
      - 0
      - 0
    * - ``mkh_snoop_eng.v``
+     - 7
      - 5
-     - 4
      - 0
      - 1
-     - 0
+     - 1
      - 0
    * - ``mkh_trk.v``
+     - 3
+     - 2
      - 1
-     - 1
-     - 0
      - 0
      - 0
      - 0
    * - ``mkh_trk_entry.v``
-     - 9
-     - 7
+     - 14
+     - 12
      - 2
      - 0
      - 0
@@ -2314,6 +2413,13 @@ have no candidate line and no rows.
      - 0
      - 0
      - 0
+   * - ``mkh_trk_stash.v``
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+     - 0
    * - ``mkh_victim_eng.v``
      - 3
      - 2
@@ -2322,12 +2428,12 @@ have no candidate line and no rows.
      - 0
      - 0
    * - All units
-     - 95
-     - 75
-     - 7
-     - 2
-     - 2
+     - 115
+     - 93
      - 9
+     - 2
+     - 1
+     - 10
 
 .. list-table:: Rows by class
    :header-rows: 1
@@ -2341,19 +2447,19 @@ have no candidate line and no rows.
      - Open
      - Gone
    * - Control
-     - 46
-     - 39
-     - 0
+     - 56
+     - 48
+     - 1
      - 1
      - 0
      - 6
    * - Data
-     - 49
-     - 36
-     - 7
+     - 59
+     - 45
+     - 8
      - 1
-     - 2
-     - 3
+     - 1
+     - 4
 
 The rows M72 to M95 ran twice through ``dv/mutants/run.sh`` on a table of
 these rows only. The first run, three rows at a time and before M74 and M84
@@ -2362,8 +2468,8 @@ simulation per row (208 s together). The second run, one row at a time on a
 machine at a load average of about 80, settled every row as in the tables
 above in 908 s. Its simulations took 660 s of wall time and 243 s of CPU
 time, and the proofs of M81, M83 and M85 took 15, 68 and 11 s, each row's
-tasks one after the other. ``make mutants`` has not been run over the whole
-table since these rows were added.
+tasks one after the other. The whole table ran again in ``make mutants``
+for release 1.1 (see Release 1.1).
 
 Notes on single rows:
 
