@@ -1798,6 +1798,20 @@ port change above and runs in ``make coverage`` again.
      - 1042 of 1044 (99.8 %)
      - 251 of 251
 
+For release 1.1 we started ``make coverage BUILD=build-closure`` on commit
+``76f6c08`` (the merged stash branches, before ``top_stash_victim_turn``),
+with three compile jobs and two runs at a time. Its build step failed: the
+kernel killed the compiler for memory while it compiled the testbench's test
+coroutine (a 120 MB C++ file at ``-O0``) on a machine whose 24 GB were
+shared with other runs. We restarted that compile in the same folder with
+the generated makefile and one job, and it had not finished when these
+notes were written. So no line, branch or cover-bin figure exists for
+release 1.1, and the figures above are those of release 1.0. In particular
+the new stash lines and branches (the added side of
+``git diff -U0 -w e690194 -- rtl``) and the stash cover bins of
+``cg_stash_offer`` and ``cg_stash_fallback`` have not been measured, and
+``dv/coverage_exclusions.tsv`` has no stash entry.
+
 Line and branch coverage is counted on ``rtl/`` only (``dv/coverage.vlt``).
 The bin not hit in the first run is a SnpInv to an agent with a WriteBack
 outstanding (``inv_x_write_back``). It needs the WriteBack to leave the
