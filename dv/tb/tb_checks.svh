@@ -251,6 +251,9 @@ function automatic void stash_port_response(msg_t m);
   end
   if (m.op == RSPO_COMP && key >= 0 && reqs[key].op == REQ_WRITE_STASH && m.status == STS_OK) begin
     if (reqs[key].stash_entry < 0) reqs[key].stash_entry = stash_entry_kind(key);
+    // Admission samples STASH_EN when it takes the request, which the port does not show,
+    // so a write of the bit after the request left allows service as a WritePartial.
+    if (stash_enable_writes != reqs[key].stash_epoch) reqs[key].stash_disabled = 1;
     // an offer seen first had the same check, and its own answer may be queued now
     if (!reqs[key].stash_seen && answers_open(reqs[key].rhtxn) > 0)
       fail($sformatf("response channel, Comp of WriteStash to agent %0d txn %0d with %0d invalidations unanswered",
@@ -458,7 +461,8 @@ endfunction
 // BOUNDS OF THE SPECIFICATION
 // Assumptions the testbench keeps, in cycles
 function automatic longint bound_ts();
-  return delay_max[IN_SNP] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] + answer_delay + 4 * NUM_AGENTS_TB + 64;
+  return delay_max[IN_SNP] + delay_max[IN_RSP] + send_delay_max[OUT_RSP] + answer_delay + stash_answer_delay +
+      4 * NUM_AGENTS_TB + 64;
 endfunction
 
 function automatic longint bound_ta();
@@ -481,7 +485,8 @@ function automatic longint bound_x();
   b = 2 * NUM_TRK * NUM_CA * tc;
   s = b + bound_ts();
   m = NUM_TRK * (3 * tm + tr + tw + 2 * bound_ti());
-  return 3 * p + s + 3 * m + 2 * o + bound_ta() + NUM_TRK;
+  // a WriteStash adds its offer's turn, answer, CompData and CompAck
+  return 3 * p + 2 * s + 3 * m + 2 * o + 2 * bound_ta() + 2 * NUM_TRK;
 endfunction
 
 function automatic longint bound_victim_wait();
