@@ -2284,9 +2284,10 @@ mesh port, the snoop engine, the directory pipeline and the RAS unit) and
 rebuilt the far-atomic ALU around 8-bit blocks whose carries the commit
 stage chains. ``draw.py --changed e690194`` keeps only the candidate lines
 on the added side of ``git diff -U0 -w`` from the release 1.0 commit, so a
-line whose white space alone changed is not drawn, and it skips lines whose
-text is already in the table. Of the 129 such lines (50 control, 79 data),
-the draw took ten of each with the seed word ``release-1.1-changed`` (M96
+line whose white space alone changed is not drawn. The draw also skips a
+line whose text is already a row of the table, so a row that moved is not
+drawn twice. Of the 129 changed candidate lines (50 control, 79 data), 125
+were free (48 and 77), and the draw took ten of each with the seed word ``release-1.1-changed`` (M96
 to M115). The rows were committed before any of them ran. For this draw
 ``dv/mutants/tests.map`` sends the stash units (the tracker, its entries,
 its stash unit, the snoop engine, admission and the mesh port) to the
@@ -2367,7 +2368,9 @@ proved equivalent, 2 waived, 10 gone and 1 open (M113). ``make mutants``
 over the whole table has not been run since. It reports M113 as a known
 issue from ``dv/mutants/open.tsv`` and does not fail on it. The reasons of
 the two waivers (M13 and M25) were not checked again against the stash
-changes.
+changes. The stash branches merged after these runs changed the far-atomic
+job unit (``mkh_amo_job.v``) only. M58 to M61 still find their lines there
+but have not run on the changed unit.
 
 Results
 -------
