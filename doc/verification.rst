@@ -1990,9 +1990,9 @@ kernel killed the compiler for memory while it compiled the testbench's test
 coroutine (a 120 MB C++ file at ``-O0``) on a machine whose 24 GB were
 shared with other runs. We restarted that compile in the same folder with
 the generated makefile and one job, and stopped it unfinished after 24
-minutes to free its 3 GB for the other builds on the machine. So no line, branch or cover-bin figure exists for
-release 1.1, and the figures above are those of release 1.0. In particular
-the new stash lines and branches (the added side of
+minutes to free its 3 GB for the other builds on the machine. So no line,
+branch or cover-bin figure exists for release 1.1, and the figures above
+and in the README come from earlier RTL. In particular the new stash lines and branches (the added side of
 ``git diff -U0 -w e690194 -- rtl``) and the stash cover bins of
 ``cg_stash_offer`` and ``cg_stash_fallback`` have not been measured, and
 ``dv/coverage_exclusions.tsv`` has no stash entry.
