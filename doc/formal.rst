@@ -356,6 +356,49 @@ had waited over 5 minutes for the solver on step 18, 9 minutes in all, when
 we stopped it. Each of the two tasks needs one satisfiable query, and that
 neither point can be reached before its step is no longer checked.
 
+Stash offers
+------------
+
+The harness also issues WriteStash lookups for a caching agent target T and
+the tracker's confirm and free passes on the offered line. It keeps the
+stash line lock that the trackers give, so while an offer stands no other
+lookup, remove or clear of the line is issued, and a pass is issued only
+after its lookup, once. Evicts of any agent stay free. The model writes the
+stash-offered state with T in slot 0 at the lookup, owner T at the confirm
+and an invalid entry at the free, and leaves an offered entry alone on an
+Evict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_stash_pass``
+     - A confirm or free pass is never bounced and reports the way exactly
+       when it finds its offer.
+   * - ``a_stash_memory``
+     - A stash lookup asks for no memory read or write.
+   * - ``a_claim_held``
+     - A lookup that would claim a way on a set held by another tracker's
+       queue is bounced.
+   * - ``a_lock``
+     - No lookup, remove or clear in flight reaches an offered line (lemma
+       of the induction).
+
+The slot properties above (``a_pointer_exact``, ``a_owner_form``,
+``a_frees_at_zero``, ``a_no_lost_update``) cover the offered state as every
+other state. ``a_claim_held`` is the directory's side of the held set, which
+the set queue proof takes as given (see "What the proofs leave out"). The
+cover points ``c_stash_evict`` (an Evict of the line in D3 right behind the
+stash lookup, on the offered entry) and ``c_stash_confirm`` are in the entry
+group of ``dir.sby cover``. In the sharer encoder harness the offer is made
+as D3 makes it, and ``a_offer_targets``, ``a_offer_quiet`` and
+``a_offer_written`` state that the offer's snoop job reaches every holder
+with no requester left out, that an offered entry names no member and no
+snoop target, and that the offer writes the offered state in owner form.
+The set queue harness takes the trackers' stash pass ports, with the lemma
+``l_pass_kind`` that a fix-up pass never carries the lookup kind.
+
 The bounded job runs abc bmc3 on the bit-level model, which the job script
 prepares by mapping memories and setting undefined bits to free values. At
 depth 20 smtbmc with boolector had not finished step 18 after 15 minutes on
@@ -634,11 +677,10 @@ What the proofs leave out
   a directory state. It runs at 4 request trackers and 4 sets only, without
   atomics queued on a resident line. The directory proof still takes the
   set-queue answers as free inputs within what the queues can give.
-- The directory's side of the held set. The set queue proof models the
-  bounce of a claim on a held set from ``mkh_dir_resolve``, while the
-  directory proof checks only that every bounce has a cause. No proof shows
-  that the directory bounces every such claim, so ``a_setq_claim`` rests on
-  that rule as read from the RTL and on ``a_set_claim_head`` in simulation.
+- The link between the two held-set proofs. The directory proof shows
+  that every claim on a held set is bounced (``a_claim_held``), with the
+  set-queue answers as free inputs, and the set queue proof takes that
+  bounce as given. The two are not composed in one proof.
 - The far-atomic engine outside the line table and the fill order: the job
   unit's data moves, the issue stage, the ALU and the recall and flush
   sequences. The promises that the two proofs assume are asserted in
