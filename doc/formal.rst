@@ -346,7 +346,7 @@ hundreds of times per seed.
 
 Each of these two points has a cover task of its own that searches only its
 step (``cover_victim`` and ``cover_held``, sby option ``skip``). The five
-entry points stay in ``dir.sby cover``, which searches every step to depth
+entry points and the two stash points stay in ``dir.sby cover``, which searches every step to depth
 18. One cover job over all seven points found the first victim at step 19
 and the first held bounce at step 20 on the release RTL. On the current RTL
 the same job reached the five entry points by step 17 within 4 minutes in
