@@ -77,7 +77,7 @@ Results
    * - ``dir.sby cover``
      - directory pipeline, 2 ways
      - smtbmc yices, depth 18
-     - all 5 entry cover points reached by step 17
+     - all 5 entry and 2 stash cover points reached by step 17
      - 416 to 584 s
    * - ``dir.sby cover_victim``
      - directory pipeline, 2 ways
