@@ -50,9 +50,8 @@ reads its ECC events, admission's refusals and the memory port's errors.
 - Trackers with a line address CAM, wait chains in arrival order, line locks,
   a queue per set for lookups that wait for a way or a victim tracker, so the
   oldest one gets the way that frees, and every flow of the specification for
-  ReadShared, ReadUnique, Upgrade, WriteBack, Evict, ReadOnce, WritePartial
-  and the atomics, including
-  forwarding from the owner, the not-forwarded fallback, the was-evicting
+  ReadShared, ReadUnique, Upgrade, WriteBack, Evict, ReadOnce, WritePartial,
+  WriteStash and the atomics, including forwarding from the owner, the not-forwarded fallback, the was-evicting
   fix-up and read-error removal (`mkh_trk`).
 - Victim engine: the two reserved victim trackers invalidate, recall and
   write back replaced directory entries and home-owned lines, and a freed
@@ -78,6 +77,15 @@ reads its ECC events, admission's refusals and the memory port's errors.
 - Line data buffer with requester-byte merge (`mkh_dbuf`) and an AXI4 memory
   port with up to `MAX_RD` reads outstanding and per-line ordering
   (`mkh_mem_port`).
+- Cache stashing of I/O writes: a WriteStash names a caching agent, the
+  target, which is offered the written line in M with SnpStash and may
+  accept it (CompData M, no memory write) or decline it (the line goes to
+  memory). The directory keeps a stash-offered state that Evicts leave
+  alone, request trackers send the offer through the snoop engine's tracker
+  job input in turn with the victim trackers, the data buffer merges memory
+  data under the writer's bytes, and `FEATURE_CTRL.STASH_EN` turns the
+  feature off, when a WriteStash is served as a WritePartial
+  (`mkh_trk_stash`, `mkh_trk`, `mkh_dir_resolve`, `mkh_admit`).
 
 The documents are in `doc/`: the interface specification
 (`doc/interface.rst`), the microarchitecture, the register map, the design
