@@ -46,7 +46,7 @@ Map
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D48_0100
+     - 0x4D48_0101
      - Block identification and version
    * - 0x004
      - ``PARAM0``
@@ -194,7 +194,7 @@ Identification and parameters
    * - ``ID``
      - [7:0]
      - ``MINOR``
-     - 0
+     - 1
    * - ``PARAM0``
      - [8:0]
      - ``NUM_CA``

@@ -156,7 +156,7 @@ module mkh_ras #(
   localparam [WORD_W-1:0] R_IRQ_ENABLE = 10'h021;
 
   // FIELDS
-  localparam [31:0] ID_VALUE = 32'h4D48_0100;
+  localparam [31:0] ID_VALUE = 32'h4D48_0101;
   localparam CNT_BITS = 16;
   localparam LOG_SET_W = 12;
   localparam LOG_WAY_W = 4;

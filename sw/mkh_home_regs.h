@@ -29,7 +29,7 @@
 #define MKH_IRQ_ENABLE            0x084u
 
 /* RESET VALUES */
-#define MKH_ID_RESET              0x4D480100u
+#define MKH_ID_RESET              0x4D480101u
 #define MKH_QOS_RESET             0x00020004u
 #define MKH_FEATURE_CTRL_RESET    0x00000001u
 #define MKH_SCRUB_CTRL_RESET      0x00000400u
