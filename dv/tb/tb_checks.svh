@@ -173,7 +173,6 @@ int stash_aw_keys[$];  // WriteStash key of each memory write whose data has not
 bit [63:0] stash_w_masks[$];  // WSTRB of each memory write's data not yet paired with its AW
 bit [63:0] stash_w_mask;
 int stash_w_beat;
-localparam bit [APB_ADDR_W-1:0] FEATURE_CTRL_ADDR = 12'h014;
 
 function automatic void stash_port_reset();
   for (int i = 0; i < NUM_TRK; i++) begin
@@ -287,7 +286,7 @@ always @(posedge clk) begin
     stash_enabled = STASH_EN_RESET;
   end else begin
     if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && !s_apb_pslverr &&
-        s_apb_paddr == FEATURE_CTRL_ADDR) begin
+        s_apb_paddr == MKH_FEATURE_CTRL[APB_ADDR_W-1:0]) begin
       stash_enabled = s_apb_pwdata[0];
       stash_enable_writes++;
     end

@@ -203,10 +203,11 @@ function automatic void ras_monitor_reset();
 endfunction
 
 // expected refusal code, or -1 for a request that passes the checks
-function automatic int refusal_code(int agent, int op, longint addr);
-  if (op > REQ_ATOMIC_CAS || agent >= NUM_AGENTS_TB) return MKH_REQ_ERR_CODE_OPCODE;
+function automatic int refusal_code(int agent, int op, longint addr, int stash_tgt);
+  if (op > REQ_WRITE_STASH || agent >= NUM_AGENTS_TB) return MKH_REQ_ERR_CODE_OPCODE;
   if (agent < NUM_CA && (op == REQ_READ_ONCE || op == REQ_WRITE_PARTIAL)) return MKH_REQ_ERR_CODE_OPCODE;
   if (agent >= NUM_CA && op <= REQ_EVICT) return MKH_REQ_ERR_CODE_OPCODE;
+  if (op == REQ_WRITE_STASH && (agent < NUM_CA || stash_tgt >= NUM_CA)) return MKH_REQ_ERR_CODE_STASH;
   if (!in_slice(addr)) return MKH_REQ_ERR_CODE_ADDR;
   if (op == REQ_ATOMIC_ALU || op == REQ_ATOMIC_CAS) return MKH_REQ_ERR_CODE_ATOMIC;
   return -1;
@@ -246,8 +247,9 @@ always @(negedge clk) begin
       key = req_key(int'(m_rsp_flit[RSPO_TGT_LSB+:AGENT_W]), int'(m_rsp_flit[RSPO_TXN_LSB+:TXN_W]));
       if (op == RSPO_COMP && status == STS_REQ_ERR && reqs.exists(key)) begin
         req_fails++;
-        req_events.push_back('{reqs[key].agent, reqs[key].txn, refusal_code(reqs[key].agent, reqs[key].op,
-                                                                             reqs[key].addr), reqs[key].addr, now});
+        req_events.push_back('{reqs[key].agent, reqs[key].txn,
+                               refusal_code(reqs[key].agent, reqs[key].op, reqs[key].addr, reqs[key].stash_tgt),
+                               reqs[key].addr, now});
         if (req_events.size() > 64) void'(req_events.pop_front());
       end
       if (flush_watch && new_in_flush.exists(key)) begin

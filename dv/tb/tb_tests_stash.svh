@@ -1,9 +1,5 @@
 // Directed tests of cache stashing.
 
-// FEATURE CONTROL
-localparam bit [APB_ADDR_W-1:0] STASH_CTRL_ADDR = 12'h014;  // FEATURE_CTRL
-localparam bit [31:0] STASH_CTRL_EN = 32'h1;  // STASH_EN
-
 // PORT PROBES
 // What the ports showed of the last WriteStash of each line. Sampled on the falling edge,
 // so a stamp is the cycle in which the flit or handshake is on the port.
@@ -927,7 +923,7 @@ typedef struct {
 longint feature_write_cycle;
 
 always @(negedge clk)
-  if (!rst && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_paddr == STASH_CTRL_ADDR)
+  if (!rst && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_paddr == MKH_FEATURE_CTRL)
     feature_write_cycle = now;
 
 // whole outcome of one WriteStash to a new line, offered and accepted or served as WritePartial
@@ -963,7 +959,7 @@ task automatic stash_switch_sweep();
   first_partial = 1000;
   last_offered = -1000;
   for (int delay = 0; delay <= 16; delay++) begin
-    apb_write(STASH_CTRL_ADDR, STASH_CTRL_EN);
+    apb_write(MKH_FEATURE_CTRL, MKH_FEATURE_CTRL_STASH_EN_MASK);
     wait_quiet();
     s.line = fresh_line();
     s.mask = delay % 2 ? '1 : partial_mask();
@@ -973,7 +969,7 @@ task automatic stash_switch_sweep();
     fork
       begin
         wait_cycles(6);
-        apb_write(STASH_CTRL_ADDR, '0);
+        apb_write(MKH_FEATURE_CTRL, '0);
       end
       begin
         wait_cycles(delay);
@@ -995,7 +991,7 @@ task automatic stash_switch_sweep();
     fail($sformatf("a WriteStash %0d cycles from the write was offered, one %0d cycles from it was not", last_offered,
                    first_partial));
   if (first_partial == 1000 || last_offered == -1000) fail("the sweep did not reach both outcomes");
-  apb_write(STASH_CTRL_ADDR, STASH_CTRL_EN);
+  apb_write(MKH_FEATURE_CTRL, MKH_FEATURE_CTRL_STASH_EN_MASK);
 endtask
 
 task automatic test_stash_disable();
@@ -1009,15 +1005,17 @@ task automatic test_stash_disable();
   mesh_defaults();
   stash_knobs(1);
   set_pool_random(32, 8);
-  apb_read(STASH_CTRL_ADDR, value);
-  if (value !== STASH_CTRL_EN) fail($sformatf("FEATURE_CTRL reads %h after reset, expected %h", value, STASH_CTRL_EN));
+  apb_read(MKH_FEATURE_CTRL, value);
+  if (value !== MKH_FEATURE_CTRL_STASH_EN_MASK)
+    fail($sformatf("FEATURE_CTRL reads %h after reset, expected %h", value, MKH_FEATURE_CTRL_STASH_EN_MASK));
   traffic_on = 1;
   for (int phase = 0; phase < 3; phase++) begin
     if (phase > 0) begin
-      apb_write(STASH_CTRL_ADDR, phase == 1 ? '0 : STASH_CTRL_EN);
+      apb_write(MKH_FEATURE_CTRL, phase == 1 ? '0 : MKH_FEATURE_CTRL_STASH_EN_MASK);
       switched[phase] = now;
-      apb_read(STASH_CTRL_ADDR, value);
-      if (value !== (phase == 1 ? '0 : STASH_CTRL_EN)) fail($sformatf("FEATURE_CTRL reads %h in phase %0d", value, phase));
+      apb_read(MKH_FEATURE_CTRL, value);
+      if (value !== (phase == 1 ? '0 : MKH_FEATURE_CTRL_STASH_EN_MASK))
+        fail($sformatf("FEATURE_CTRL reads %h in phase %0d", value, phase));
     end
     for (int i = 0; i < 60; i++) begin
       s.line = fresh_line();
@@ -1127,10 +1125,10 @@ task automatic test_stash_errors();
   stash_refuse(io_agent(), other_agent(-1), "WriteStash outside the slice", 0, 1);
 
   // with STASH_EN clear the same checks apply
-  apb_write(STASH_CTRL_ADDR, '0);
+  apb_write(MKH_FEATURE_CTRL, '0);
   stash_refuse(other_agent(-1), other_agent(-1), "WriteStash from a caching agent, STASH_EN clear");
   stash_refuse(io_agent(), NUM_CA + $urandom_range(limit - NUM_CA, 0), "WriteStash to a target above NUM_CA, STASH_EN clear");
-  apb_write(STASH_CTRL_ADDR, STASH_CTRL_EN);
+  apb_write(MKH_FEATURE_CTRL, MKH_FEATURE_CTRL_STASH_EN_MASK);
 
   // a good one after them
   stash_knobs(1);
@@ -1309,7 +1307,7 @@ task automatic test_stash_reset();
       stash_setup(kind, lines[i], targets[i], 1);
     end
     // STASH_EN is left clear in odd rounds, for the reset to set again
-    if (round % 2) apb_write(STASH_CTRL_ADDR, '0);
+    if (round % 2) apb_write(MKH_FEATURE_CTRL, '0);
     stash_accept_rate = 700;
     stash_force_decline = 0;
     stash_answer_delay = 60;
@@ -1323,8 +1321,9 @@ task automatic test_stash_reset();
     reset_fabric();
     stash_answer_delay = 0;
     data_delay_max = 4;
-    apb_read(STASH_CTRL_ADDR, value);
-    if (value !== STASH_CTRL_EN) fail($sformatf("round %0d: FEATURE_CTRL reads %h after the reset", round, value));
+    apb_read(MKH_FEATURE_CTRL, value);
+    if (value !== MKH_FEATURE_CTRL_STASH_EN_MASK)
+      fail($sformatf("round %0d: FEATURE_CTRL reads %h after the reset", round, value));
 
     // the lines again, with no entry left
     foreach (lines[i]) begin
@@ -1348,9 +1347,10 @@ task automatic test_stash_reset();
     reset_pulse(2);
     resync_model();
     ras_monitor_reset();
-    if (round == 0) apb_read(STASH_CTRL_ADDR, value);
-    else apb_write(STASH_CTRL_ADDR, '0);
-    if (round == 0 && value !== STASH_CTRL_EN) fail($sformatf("FEATURE_CTRL read in cycle 0 gave %h", value));
+    if (round == 0) apb_read(MKH_FEATURE_CTRL, value);
+    else apb_write(MKH_FEATURE_CTRL, '0);
+    if (round == 0 && value !== MKH_FEATURE_CTRL_STASH_EN_MASK)
+      fail($sformatf("FEATURE_CTRL read in cycle 0 gave %h", value));
     label = $sformatf("WriteStash on the first request credit, STASH_EN %0d", 1 - round);
     stash_knobs(1);
     stash_expect(io_agent(), lines[0], other_agent(-1), partial_mask(), random_line(), 1, e);
@@ -1369,7 +1369,7 @@ task automatic test_stash_reset();
       fail($sformatf("%s: sent in cycle %0d", label, reqs[e.key].first_send - reset_end));
     stash_check(e, label);
     stash_read_back(e, label);
-    if (round == 1) apb_write(STASH_CTRL_ADDR, STASH_CTRL_EN);
+    if (round == 1) apb_write(MKH_FEATURE_CTRL, MKH_FEATURE_CTRL_STASH_EN_MASK);
   end
 endtask
 
