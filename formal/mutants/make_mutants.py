@@ -10,6 +10,9 @@ MUTANTS = {
     "m81": ("mkh_plru", "victim_way = {WAY_W{1'b0}};", "victim_way = {WAY_W{1'b1}};"),
     "m83": ("mkh_ram_1r1w", "wr_data_row = {ROW_W{1'b0}};", "wr_data_row = {ROW_W{1'b1}};"),
     "m85": ("mkh_rr_arb", "mask_reg <= {N{1'b1}};", "mask_reg <= {N{1'b0}};"),
+    "m113": ("mkh_snoop_eng", "wire tjob_vic = s_tjob_trk >= VIC_FIRST;", "wire tjob_vic = s_tjob_trk > VIC_FIRST;"),
+    # a real fault beside M113, for the miter's check that it can fail
+    "m113_read": ("mkh_snoop_eng", "wire issue_vic = issue_trk_reg >= VIC_FIRST;", "wire issue_vic = issue_trk_reg > VIC_FIRST;"),
 }
 
 

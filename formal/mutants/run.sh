@@ -42,3 +42,8 @@ done
 for task in n2 n3 n4 n16; do
   sby -f -d "$out/arb_reset_$task" formal/mutants/arb_reset.sby "$task"
 done
+
+# M113
+for task in min read_fault; do
+  sby -f -d "$out/snoop_vic_job_$task" formal/mutants/snoop_vic_job.sby "$task"
+done
