@@ -1084,6 +1084,29 @@ cycle, and the data buffer's engine output queue filled by every RAM read.
 The cover tasks reach a return at step 3 (home buffer) and step 4 (data
 buffer).
 
+M113 turns the victim test of the snoop engine's job input from ``>=`` to
+``>``, so a job of the first victim tracker is also written to that
+tracker's row of the request-job RAM (``u_rjob_ram``). The issue stage
+takes a victim's job from ``vic_job_reg`` and reads the RAM's data only for
+a request tracker, so the row is written but never used.
+``snoop_vic_job.sby`` runs the original and the mutant of ``mkh_snoop_eng``
+with both job RAMs behind ``mkh_ram_1r1w`` and compares every output in
+every cycle. pdr did not close it (one run was stopped at frame 4 after
+about 6 minutes), so the miter also asserts that every register and RAM row
+is equal in both copies, except that RAM row and the RAM's read data while
+``issue_trk_reg`` names the first victim tracker. smtbmc with yices then
+proves all assertions by induction at depth 2, at the miter size above
+(task ``min``, about 4 minutes). The script maps the indexed part-selects
+first and gives the undefined bits of an out-of-range index free values in
+each copy, because the AIGER model takes no undefined constants. At the
+miter size every index stays in range, as read from the RTL. Task ``default`` (the default set, with the
+job RAM in register files) was stopped by a 330 s limit with the base case
+still at step 1 and the induction step unanswered, so it has no result and
+is not listed for the mutant. Task ``read_fault`` checks the check: on a copy
+whose issue stage takes the first victim tracker for a request tracker, the
+output assertion fails at step 4, and sby counts that expected failure as a
+pass.
+
 Results
 -------
 

@@ -2355,10 +2355,13 @@ handled as follows:
 - M113 makes the snoop engine treat the first victim tracker's job as a
   request tracker's, which also writes it to that tracker's row of the
   request-job RAM. Victim jobs issue from their own registers and request
-  trackers read only their own rows, so the row is never read and the
-  mutant looks equivalent. No proof was written, because it needs a miter
-  of the snoop engine with both job RAMs. It is open, listed in
-  ``dv/mutants/open.tsv``, and no waiver is left for it.
+  trackers read only their own rows, so the row is never read.
+  ``formal/mutants/snoop_vic_job.sby`` proves the snoop engine's outputs
+  equal to the mutant's by induction at the miter size of "Manukau-HN formal
+  proofs" (Equivalent mutants). The default set did not finish and has no
+  result. The miter fails, as it must, when the issue stage takes the first
+  victim tracker for a request tracker. The row moved from
+  ``dv/mutants/open.tsv`` to ``dv/mutants/proved.tsv``.
 
 M84, M99 and M103 then ran again with their present tests and proof
 through ``dv/mutants/run.sh`` on a table holding only these rows, on the
@@ -2372,11 +2375,18 @@ changes. The stash branches merged after these runs changed the far-atomic
 job unit (``mkh_amo_job.v``) only. M58 to M61 still find their lines there
 but have not run on the changed unit.
 
+M113 then ran alone through ``dv/mutants/run.sh`` with its proof, from a
+table holding only that row. All 13 of its tests passed on the mutant at the
+minimum set, and both proof tasks passed (224 s for ``min``, 195 s for
+``read_fault``), so the row came out proved equivalent. The table now
+stands at 93 rows killed, 10 proved equivalent, 2 waived, 10 gone and none
+open. ``make mutants`` over the whole table has not been run since.
+
 Results
 -------
 
 The table now stands as below, from the ``make mutants`` run of release
-1.1 and the run of M84, M99 and M103 that followed it.
+1.1 and the runs of M84, M99, M103 and M113 that followed it.
 ``mkh_secded_syn.v`` and ``mkh_home.v`` have no candidate line and no
 rows.
 
@@ -2590,9 +2600,9 @@ rows.
    * - ``mkh_snoop_eng.v``
      - 7
      - 5
+     - 1
+     - 1
      - 0
-     - 1
-     - 1
      - 0
    * - ``mkh_trk.v``
      - 3
@@ -2632,9 +2642,9 @@ rows.
    * - All units
      - 115
      - 93
-     - 9
+     - 10
      - 2
-     - 1
+     - 0
      - 10
 
 .. list-table:: Rows by class
@@ -2658,9 +2668,9 @@ rows.
    * - Data
      - 59
      - 45
-     - 8
+     - 9
      - 1
-     - 1
+     - 0
      - 4
 
 The rows M72 to M95 ran twice through ``dv/mutants/run.sh`` on a table of
