@@ -922,11 +922,12 @@ coverage build's warning options). We did not run ``make coverage``.
 Equivalent mutants
 ==================
 
-Eight mutants of the mutation run survive every test. We try to prove them
+Ten mutants of the mutation runs survive every test. We try to prove them
 equivalent to the design instead of killing them with a new test. The
 proofs are SymbiYosys jobs rather than eqy or mcy runs, because five of them
 need an assumption about the unit's environment, which eqy's partitioned
-checks cannot take. All eight close.
+checks cannot take. All ten close. M103 and M113 come from the release 1.1
+draw.
 
 .. list-table::
    :header-rows: 1
@@ -958,6 +959,12 @@ checks cannot take. All eight close.
    * - M85
      - ``mkh_rr_arb.v``, reset value of the round-robin mask
      - ``mask_reg <= {N{1'b1}}`` becomes all zeros
+   * - M103
+     - ``mkh_trk.v``, CompData state of the victim slots
+     - ``{(NUM_VIC * LST_W) {1'b0}}`` becomes all ones
+   * - M113
+     - ``mkh_snoop_eng.v``, victim test of a tracker job
+     - ``s_tjob_trk >= VIC_FIRST`` becomes ``>``
 
 ``formal/mutants/make_mutants.py`` writes each mutant as a renamed copy of its
 file below ``build/mutproof/src``, and stops if the original line is not found
