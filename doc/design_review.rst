@@ -447,16 +447,15 @@ no test could catch.
 Cache stashing
 ==============
 
-One reviewer who had no part in the stashing plan of release 1.1 read the
-requirements, the plan and the release 1.0 specification, and worked cases
-through them. Findings ST-1 to ST-4 come from that review. Their fixes are in
+Findings ST-1 to ST-4 come from the review of the stashing plan of
+release 1.1, made from the requirements, the plan and the release 1.0
+specification alone, with cases worked through them. Their fixes are in
 the sections Cache stashing, Agent obligations, Where requests meet and
 Bounds of "Manukau-HN interface" and in the stashing section of "Manukau-HN
 architecture".
 
-The stashing RTL, the model changes and the tests named below are not yet in
-the build, so none of these checks has run. Each row names the test or run
-that must cover it.
+Every test named below passes in ``make test`` at the default, minimum and
+maximum parameter sets, and the models named pass in ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -496,10 +495,11 @@ that must cover it.
      - From its accept until its CompAck the stash counts as the target's
        outstanding request of the line, and the target sends no request of
        the line in between (agent rules 1 and 18).
-     - The protocol model in ``make model`` with target requests after an
-       accept, the caching agent model's assertion that no request of the
-       line leaves between an accept and its CompAck, and
-       ``top_stash_target_request``
+     - The protocol model's stash run in ``make model``, in which the
+       target's request waits behind the stash and the target declines (a
+       copy of the model that lets it accept loses W's write), the caching
+       agent model's check that no request of the line leaves between an
+       accept and its CompAck, and ``top_stash_target_request``
    * - ST-3
      - A partial WriteStash miss on line A and then a ReadShared miss on
        line B wait in the queue of a full set, A first. Both take ways in

@@ -92,22 +92,26 @@ The documents are in `doc/`: the interface specification
 review table, the models, the formal proofs and the test plan. Which tool
 runs each step is in `tools/README.rst`.
 
-## Release 1.0
+## Release 1.1
 
-Release 1.0 is the block of the requirements with every feature listed
-above, at the three parameter sets. The ID register reads 0x4D48_0100
-(version 1.0), as the register map and `sw/mkh_home_regs.h` give it. Every
-figure below was measured on commit `e690194` and its RTL, which the full-size synthesis
-and the layout ran on as commit `6ba81ec` (the two differ only in documents and in
-the time limit of one proof). The sign-off table, with each check, its make
-target and its result, is in the verification plan (`doc/verification.rst`,
-Sign-off). No known issue is a data corruption, a hang or a missing
-feature.
+Release 1.1 adds cache stashing of I/O writes to release 1.0 (commit
+`e690194`), at the three parameter sets, with every figure of release 1.0
+still holding. The ID register reads 0x4D48_0101 (version 1.1), as the
+register map and `sw/mkh_home_regs.h` give it. The figures below were
+measured on the RTL of commit `f3bea76` (synthesis and layout) and on
+commit `8048600` (tests, elaboration, lint and formal), which has the same
+RTL and testbench as the release commit. Later commits change only
+documents and the equivalence proof of one mutant. The sign-off table, with
+each check, its make target and its result, is in the verification plan
+(`doc/verification.rst`, Sign-off), and it says which checks had not run
+to their end on this commit. No known issue is a data corruption or a
+hang.
 
 ## Measured results
 
-Measured by `make test` (performance tests, seed 1) in the `.ci/run` of
-the release commit, in which all 341 lines of `dv/regress.list` passed.
+Measured by `make test` (performance tests, seed 1) in a `.ci/run` of
+commit `8048600` on a clean checkout, in which all 385 lines of
+`dv/regress.list` passed, none marked `known`.
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
@@ -117,66 +121,63 @@ the release commit, in which all 341 lines of `dv/regress.list` passed.
 | AXI R busy, random read misses, 40-cycle memory | at least 90 % | 100 % | 24.6 % | 100 % |
 | Atomic throughput, 64 agents adding to one resident line | at least 0.5 per cycle | 0.969 | not run | not run |
 | Atomic misses to distinct lines (`top_amo_miss_stream`), information | none | 0.050 lines per cycle, mean 1,278 cycles | 0.050, mean 178 | 0.050, mean 1,278 |
+| Accepted WriteStash flit to the target's first CompData beat (`top_stash_stream`), information | none | 25 cycles | 25 | 25 |
+| Accepted stashes to distinct lines, no AXI write (`top_stash_stream`), information | none | 0.423 per cycle | 0.248 | 0.481 |
 
 The minimum set has 16 trackers, 14 reads in flight and 256 directory
 entries, and its two throughput figures are printed as information. The
 atomic throughput test (`top_amo_throughput`) runs at the default set only.
 
-Measured by `make coverage` (top-level tests at the default set, Verilator)
-in the same `.ci/run`: RTL lines 2,319 of 2,323 (99.8 %), branches
-1,160 of 1,164 (99.7 %) and all 251 cover bins that are not excluded,
-against a goal of 90 %. Every file is at 96 % or more of its lines and
-branches (the lowest are `mkh_amo_alu.v` at 30 of 31 lines and
-`mkh_trk_oarb.v` at 111 of 114 branches). The exclusions and their reasons
-are in `dv/coverage_exclusions.tsv`. The coverage runs of the count
-saturation tests start the counts close to 0xFFFF (`+count_preload`), and
-`make test` counts them from zero.
+Measured by `make formal` in the same `.ci/run`: every proof, cover and
+bench step passes. The directory's slot allocation, now with the
+stash-offered state and its passes, the directory's bounce of a claim on a
+held set, the home buffer line table, the set queues, the sharer encoder
+and the buffers' read returns are proved for every reachable state, and
+the fill order is proved to depth 16 (see "Formal proofs").
 
-Measured by `make mutants` in the same `.ci/run`: 95 rows in
-`dv/mutants/table.tsv`, of which 76 are killed by their tests, 8 are proved
-equivalent, 2 are waived with their reasons and 9 have lost their line or
-do not build. No row is open.
+Measured by `make mutants` (`dv/mutants/table.tsv`, 115 rows, 20 of them
+drawn over the lines that release 1.1 changed) in a run of commit
+`40747fe` and reruns of the rows that changed after it: 93 killed by
+their tests, 10 proved equivalent, 2 waived with their reasons and 10 with
+a lost line. No row is open. Coverage (`make coverage`) was last measured
+on release 1.0 (lines 99.8 %, branches 99.7 %, all 251 bins). Neither the
+whole mutant table nor the coverage of release 1.1 had finished in a run on
+this commit when these figures were written (see Known issues).
 
-Measured by `make formal` in the same `.ci/run`: all 18 proof, cover and bench steps pass.
-The directory's slot allocation, the home buffer line table, the set
-queues, the sharer encoder and the buffers' read returns are proved for
-every reachable state, and the fill order is proved to depth 16 (see
-"Formal proofs").
-
-Measured by `make model` on an idle machine (the model files are unchanged
-since): every model passes, in 241 s for the four checks (protocol 51 s,
-pipeline 54 s, its liveness pass 3 s, set queue 33 s of verifier time).
+Measured by `make model` (six checks, four verifier threads, at a load
+average of 81 to 116 from other work): every model passes within its
+five-minute limit. Verifier time: protocol 90 s, protocol with stashing
+105 s, pipeline 154 s, its liveness pass 21 s, pipeline with stashing 1 s,
+set queue 41 s.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
-period) on the release RTL: 298,039 cells, 44,879 registers and 1,106
-register-file macros in 294,664 square microns. The clock is met with a
-worst setup slack of +2.5 ps and no failing endpoint, and the layout
-estimate is +17.5 ps. A run of the same RTL from another clean build folder
-gave the same figures. The worst path is the far-atomic engine's commit
-lane adder.
+period) on the release RTL: 321,527 cells, 49,955 registers and 1,106
+register-file macros in 297,947 square microns. The clock is met with a
+worst setup slack of +38.3 ps and no failing endpoint, and the layout
+estimate is +5.7 ps. The worst path runs through the home buffer line
+table. The far-atomic engine's commit lane, which release 1.0 met by
++2.5 ps, is not among the 20 worst endpoints, and `make synth-unit
+UNIT=mkh_amo_exec` gives the unit +782.0 ps.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads) on the release
-RTL: the layout routes every net with no router violation, 247,948
-standard cells and 158 register-file macros, 178,459 square microns of die
-at 37.7 % utilization. Worst setup and hold slack are +214.0 and +27.2 ps at
-the slow corner and +744.2 and +15.8 ps at the fast corner. `make equiv-pnr` proved the routed netlist equal to the
-RTL, and `make gates-pnr` (`top_flows` and `top_amo_apb_gates`) and `make
-gates-pnr-reset` (`top_reset_only` from unknown state) passed on the
-netlist of `make synth-pnr`, all on the release RTL.
+RTL: the layout routes every net with no router violation, 261,739
+standard cells and 158 register-file macros, 183,609 square microns of die
+at 37.5 % utilization. Worst setup and hold slack are +292.0 and +8.7 ps at
+the slow corner and +756.0 and +17.3 ps at the fast corner.
+EQUIV_PLACEHOLDER
 
 ## Known issues
 
 None of these is a data corruption, a hang or a missing feature.
 
-- Full-size synthesis meets the clock by +2.5 ps (`make synth`), and the
-  worst path is the far-atomic engine's commit lane adder, which synthesis
-  builds as a ripple because its own layout estimate finds time to spare.
-  That path has come out between -21.0 and +59.0 ps in runs of versions of
-  this RTL that differed only in other units, so an unrelated change can
-  turn it negative. The job unit's fill order first missed the clock by
-  191.4 ps and now has +165 ps, after its group state was taken off the
-  pick path.
+- Full-size synthesis meets the clock by +38.3 ps (`make synth`), and the
+  worst path now runs through the home buffer line table. Paths of the
+  far-atomic engine have come out between -21.0 and +164 ps in runs of
+  versions of the RTL that differed only in other units, so an unrelated
+  change can still cost tens of picoseconds. The commit lane adder is no
+  longer near the edge: its block carries are chained after a register, and
+  `make synth-unit UNIT=mkh_amo_exec` gives it +782.0 ps.
 - The far-atomic job unit is pipelined, but a stream of atomic misses is
   paced by the engine's single replacement in flight (about 19 cycles per
   line, of which the job unit takes some 12 for the victim's copy and the
@@ -190,22 +191,30 @@ None of these is a data corruption, a hang or a missing feature.
   AXI R busy (24.6 %) figures are below the targets, which are met at the
   default and maximum sets. The minimum set has 16 trackers and 14 reads in
   flight, so it cannot keep a 40-cycle memory busy.
-- The Murphi models are cut to stay within five minutes (241 s for all four
-  checks of `make model` on an idle machine), and the drain property of the
-  pipeline model is checked at two lines only, where no miss creates a
-  victim. The set queue model has one set and leaves out the victim tracker
-  reservation. No model contains the fill order or the flush (see
-  "Protocol and pipeline models").
+- The Murphi models are cut to stay within five minutes, and the drain
+  property of the pipeline model is checked at two lines only, where no
+  miss creates a victim. The set queue model has one set and leaves out the
+  victim tracker reservation and stashing. No model contains the fill order
+  or the flush. The stashing runs leave out the caching agents' atomics,
+  the I/O agent's ReadOnce and WritePartial and the full-line WriteStash
+  (checked only in a run of the whole protocol model by hand, 463 s), the
+  pipeline's stash run has one agent at three lines, and the protocol
+  model's target declines at once with an Evict outstanding where the
+  interface holds its answer for the Evict's Comp (see "Protocol and
+  pipeline models").
 - The fill order proof at 4 trackers is bounded at depth 16, because its
   full proof (abc pdr) had no result after 15 minutes. The set queue proof
   is complete but bounds a waiter's wait in accepted lookups, not cycles,
   takes the directory's choices as free inputs, and rests on the
-  directory's bounce of a claim on a held set, which no proof shows (the
-  simulation assertion `a_set_claim_head` checks it). No formal proof
+  directory's bounce of a claim on a held set. The directory proof now
+  shows that bounce (`a_claim_held`) with the set-queue answers as free
+  inputs, but the two proofs are not composed. No formal proof
   covers the rest of the far-atomic engine or the RAS unit, whose
   properties run only as assertions in simulation. The directory's
   induction step takes about 3 minutes of one solver thread and depends on
-  bitwuzla, with which alone it closes.
+  bitwuzla, with which alone it closes. The equivalence proof of mutant
+  M113 closes at the miter size (8 caching agents, 16 trackers) and gave no
+  result at the default set within 330 s.
 - The fill order promise rests on every fill request reaching the job unit
   four cycles after the fill's ready cycle at the ports. The checker
   `mkh_fill_ready_sva` guards this in every simulation, but no proof does.
@@ -239,6 +248,23 @@ None of these is a data corruption, a hang or a missing feature.
 - Without its fix, `top_amo_replace_leaving` fails only through the atomic
   checker's assertions. At the ports the faulty case differs from a legal
   race by one cycle.
+- The round-robin turn between a request tracker's SnpStash offer and a
+  victim tracker's job at the snoop engine's job input is reached by
+  `top_stash_victim_turn` only, which a probe saw meet the two with the
+  offer's turn once per run. The random tests did not make the two wait in
+  one cycle. Mutant M99 (a victim job dropped on the offer's turn) is killed
+  by that test alone.
+- The caching agent models never run out of room, so a decline because the
+  target cannot place the line shows up only as a random decline. At the
+  minimum set, with one I/O agent, the random mix makes some 10 offers per
+  run.
+- Two overlapping partial writes of one line whose DBIDResps leave out of
+  arrival order met a testbench fault (the atomic model queued them by
+  DBIDResp), which is fixed, but no directed test makes that order.
+- A declined stash's tracker keeps its busy-way claim until its memory
+  write is taken, after the free pass has made the way invalid, so for that
+  time the way counts as busy. No test measures what this costs a miss of
+  the same set.
 - `.ci/run` has no time below its aim of half an hour. The release
   commit's run took 57 minutes 36 seconds on 8 cores with the layout beside
   it, and a later run on a clean checkout 65 minutes 24 seconds at a load
