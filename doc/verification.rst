@@ -2889,6 +2889,11 @@ layout, equivalence and gate-level runs are outside CI and must be started
 by hand on the release commit. No known issue of a release may be a data
 corruption or a hang.
 
+The results below are those of release 1.1: tests, lint, elaboration and
+formal from the ``.ci/run`` of commit ``8048600`` on a clean checkout, and
+synthesis and layout on the RTL of ``f3bea76``, which is the same. The
+release 1.0 results are in the history of this file at commit ``e690194``.
+
 The two latency targets are checked at the three sets. The acceptance and
 R busy targets are checked at the default and maximum sets and printed as
 information at the minimum set (see Runs), and the atomic throughput test
@@ -2905,12 +2910,12 @@ runs at the default set only.
    * - Lint, Verilator ``-Wall`` and slang at the three sets
      - ``make lint``
      - Both tools pass, every waiver with its reason
-     - passed at the three sets (``.ci/run`` of ``e690194``)
+     - passed at the three sets
    * - Unit and top-level tests at the three sets
      - ``make test``
      - Every line of ``dv/regress.list`` passes, apart from lines marked
        ``known``, which must be listed known issues
-     - all 341 lines passed, none marked ``known``
+     - all 385 lines passed, none marked ``known``
    * - Read-miss flit to ARVALID
      - ``make test`` (``top_latency``)
      - At most 8 cycles
@@ -2940,31 +2945,37 @@ runs at the default set only.
      - ``make coverage``
      - At least 90 % of lines and 90 % of branches, every exclusion with
        its reason
-     - lines 2,319 of 2,323 (99.8 %), branches 1,160 of 1,164 (99.7 %),
-       every file at 96 % or more
+     - not finished on release 1.1 when this table was written (the build
+       ran beside the test step for over 45 minutes). Release 1.0: lines
+       2,319 of 2,323 (99.8 %), branches 1,160 of 1,164 (99.7 %)
    * - Cover points
      - ``make coverage``
      - Every bin hit that is not excluded
-     - all 251 bins hit
+     - not finished on release 1.1 (see above). Release 1.0: all 251 bins
+       hit
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``
        (processor time),
        and each bounded proof has its depth stated in "Formal proofs"
-     - all 18 steps passed, the fill order proof bounded at depth 16
+     - all 20 steps passed, the fill order proof bounded at depth 16
    * - Mutants of ``dv/mutants/table.tsv``
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - 76 killed, 8 proved equivalent, 2 waived (M13, M25), 9 gone, none open
+     - 115 rows: 93 killed, 10 proved equivalent, 2 waived (M13, M25), 10
+       gone, none open (``make mutants`` of ``40747fe`` and reruns of the rows
+       that changed after it, see Mutants)
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
-     - passed, 241 s for the four checks on an idle machine (model files unchanged since ``e389be9``, where they ran)
+     - passed, six checks each within the limit at a load average of 81 to
+       116 (protocol 90 s, protocol with stashing 105 s, pipeline 154 s,
+       liveness 21 s, pipeline with stashing 1 s, set queue 41 s)
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
-     - met, worst setup slack +2.5 ps, no failing endpoint, no timing exception (RTL of ``6ba81ec``, the same as the release commit's)
+     - met, worst setup slack +38.3 ps, no failing endpoint, no timing exception
    * - Layout at the pnr set, routing
      - ``make pnr``
      - Every net routed, no router violation
@@ -2973,29 +2984,31 @@ runs at the default set only.
      - ``make pnr``
      - No negative setup or hold slack at the same clock, with minimum and
        maximum delays on every port
-     - setup +214.0 ps, hold +27.2 ps
+     - setup +292.0 ps, hold +8.7 ps
    * - Layout at the pnr set, fast corner (``BC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock
-     - setup +744.2 ps, hold +15.8 ps
+     - setup +756.0 ps, hold +17.3 ps
    * - Equivalence of the routed netlist with the RTL
      - ``make equiv-pnr``
      - Proved equal (exit code 0)
-     - proved equal
+     - not finished when this table was written (release 1.0: proved equal)
    * - Gate-level test of the synthesized netlist at the pnr set
      - ``make gates-pnr``
      - ``top_flows`` and ``top_amo_apb_gates`` pass
-     - both passed
+     - not run yet on release 1.1 (release 1.0: both passed)
    * - Gate-level reset from unknown state
      - ``make gates-pnr-reset``
      - Every control output known when the slice leaves reset, from
        unknown register values
-     - passed
+     - not run yet on release 1.1 (release 1.0: passed)
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: 57 min 36 s, 455 steps passed and none failed, with the
-       layout and its equivalence check running beside it for 50 minutes
+     - not met: the ``.ci/run`` of ``8048600`` had taken 46 minutes to the
+       end of its test step (385 lines, load average 35 to 60, with the
+       layout beside it), and its mutant and coverage steps had not
+       finished when this table was written
 
 Not covered yet
 ===============

@@ -97,7 +97,10 @@ runs each step is in `tools/README.rst`.
 Release 1.1 adds cache stashing of I/O writes to release 1.0 (commit
 `e690194`), at the three parameter sets, with every figure of release 1.0
 still holding. The ID register reads 0x4D48_0101 (version 1.1), as the
-register map and `sw/mkh_home_regs.h` give it. The figures below were
+register map and `sw/mkh_home_regs.h` give it. Its sign-off is not
+complete: the equivalence check of the routed netlist, the gate-level
+runs, the coverage of release 1.1 and a run of the whole mutant table on
+this commit had not finished when this section was written. The figures below were
 measured on the RTL of commit `f3bea76` (synthesis and layout) and on
 commit `8048600` (tests, elaboration, lint and formal), which has the same
 RTL and testbench as the release commit. Later commits change only
@@ -165,7 +168,8 @@ RTL: the layout routes every net with no router violation, 261,739
 standard cells and 158 register-file macros, 183,609 square microns of die
 at 37.5 % utilization. Worst setup and hold slack are +292.0 and +8.7 ps at
 the slow corner and +756.0 and +17.3 ps at the fast corner.
-EQUIV_PLACEHOLDER
+`make equiv-pnr`, `make gates-pnr` and `make gates-pnr-reset` had not
+finished on this layout when these figures were written.
 
 ## Known issues
 
@@ -265,20 +269,19 @@ None of these is a data corruption, a hang or a missing feature.
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
-- `.ci/run` has no time below its aim of half an hour. The release
+- `.ci/run` has no time below its aim of half an hour. The release 1.0
   commit's run took 57 minutes 36 seconds on 8 cores with the layout beside
   it, and a later run on a clean checkout 65 minutes 24 seconds at a load
   average of 40 to 53, in which the directory's cover job failed at its
   time limit. The simulations now run on one thread each, the directory's
-  cover job is split into three tasks, and every run limit counts
-  processor time. Two runs since then, on a machine at a one-minute load
-  average of 33 to 155 from other work, did not finish in the time they
-  were given. No test line failed in them. Two formal jobs of the first
-  run were stopped at the wall limit then in force, and the second run's
-  test step was ended by a signal from outside the run (see the
-  verification plan, Run time). The run before the release
-  changes took 27 minutes 17 seconds with nothing beside it, so CI has
-  little margin even alone.
+  cover job is split into three tasks (206, 102 and 135 s in the run below),
+  and every run limit counts processor time. The `.ci/run` of commit
+  `8048600` on a clean checkout, with the layout beside it and a load
+  average of 35 to 60, reached the end of its test step (385 lines, all
+  passed) after 46 minutes, with every formal step passed, and its mutant
+  and coverage steps had not finished when this was written. No run has
+  yet passed twice in a row on clean checkouts with its time measured
+  alone, so the CI time of release 1.1 is open.
 
 ## Running
 
