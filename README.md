@@ -269,6 +269,11 @@ None of these is a data corruption, a hang or a missing feature.
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
+- The sign-off of release 1.1 is not complete. `make equiv-pnr`, `make
+  gates-pnr` and `make gates-pnr-reset` on its layout, `make coverage` of
+  its RTL and a run of the whole mutant table on its commit had not
+  finished when this list was written, so no coverage figure of the
+  stash's lines and cover bins exists yet.
 - `.ci/run` has no time below its aim of half an hour. The release 1.0
   commit's run took 57 minutes 36 seconds on 8 cores with the layout beside
   it, and a later run on a clean checkout 65 minutes 24 seconds at a load
