@@ -2963,9 +2963,10 @@ runs at the default set only.
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - 115 rows: 93 killed, 10 proved equivalent, 2 waived (M13, M25), 10
-       gone, none open (``make mutants`` of ``40747fe`` and reruns of the rows
-       that changed after it, see Mutants)
+     - 115 rows: 93 killed, 9 proved equivalent, 2 waived (M13, M25), 10
+       gone and M113 open in the ``.ci/run`` of ``8048600``. M113 was proved
+       equivalent after it (``dv/mutants/run.sh`` on that row), so none is
+       open
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
@@ -3007,8 +3008,8 @@ runs at the default set only.
      - At most half an hour for all steps
      - not met: the ``.ci/run`` of ``8048600`` had taken 46 minutes to the
        end of its test step (385 lines, load average 35 to 60, with the
-       layout beside it), and its mutant and coverage steps had not
-       finished when this table was written
+       layout beside it) and about 62 to the end of its mutant step, and
+       its coverage build had not finished when this table was written
 
 Not covered yet
 ===============

@@ -99,8 +99,8 @@ Release 1.1 adds cache stashing of I/O writes to release 1.0 (commit
 still holding. The ID register reads 0x4D48_0101 (version 1.1), as the
 register map and `sw/mkh_home_regs.h` give it. Its sign-off is not
 complete: the equivalence check of the routed netlist, the gate-level
-runs, the coverage of release 1.1 and a run of the whole mutant table on
-this commit had not finished when this section was written. The figures below were
+runs and the coverage of release 1.1 had not finished when this section
+was written. The figures below were
 measured on the RTL of commit `f3bea76` (synthesis and layout) and on
 commit `8048600` (tests, elaboration, lint and formal), which has the same
 RTL and testbench as the release commit. Later commits change only
@@ -139,13 +139,14 @@ and the buffers' read returns are proved for every reachable state, and
 the fill order is proved to depth 16 (see "Formal proofs").
 
 Measured by `make mutants` (`dv/mutants/table.tsv`, 115 rows, 20 of them
-drawn over the lines that release 1.1 changed) in a run of commit
-`40747fe` and reruns of the rows that changed after it: 93 killed by
-their tests, 10 proved equivalent, 2 waived with their reasons and 10 with
-a lost line. No row is open. Coverage (`make coverage`) was last measured
-on release 1.0 (lines 99.8 %, branches 99.7 %, all 251 bins). Neither the
-whole mutant table nor the coverage of release 1.1 had finished in a run on
-this commit when these figures were written (see Known issues).
+drawn over the lines that release 1.1 changed) in the same `.ci/run`: 93
+killed by their tests, 9 proved equivalent, 2 waived with their reasons,
+10 with a lost line, and M113 open at that commit. M113 has since been
+proved equivalent (`formal/mutants/snoop_vic_job.sby`, at the miter size),
+and `dv/mutants/run.sh` on that row alone reports it proved, so no row is
+open. Coverage (`make coverage`) was last measured on release 1.0 (lines
+99.8 %, branches 99.7 %, all 251 bins), and its run of release 1.1 had not
+finished when these figures were written (see Known issues).
 
 Measured by `make model` (six checks, four verifier threads, at a load
 average of 81 to 116 from other work): every model passes within its
@@ -270,10 +271,9 @@ None of these is a data corruption, a hang or a missing feature.
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
 - The sign-off of release 1.1 is not complete. `make equiv-pnr`, `make
-  gates-pnr` and `make gates-pnr-reset` on its layout, `make coverage` of
-  its RTL and a run of the whole mutant table on its commit had not
-  finished when this list was written, so no coverage figure of the
-  stash's lines and cover bins exists yet.
+  gates-pnr` and `make gates-pnr-reset` on its layout and `make coverage`
+  of its RTL had not finished when this list was written, so no coverage
+  figure of the stash's lines and cover bins exists yet.
 - `.ci/run` has no time below its aim of half an hour. The release 1.0
   commit's run took 57 minutes 36 seconds on 8 cores with the layout beside
   it, and a later run on a clean checkout 65 minutes 24 seconds at a load
@@ -283,8 +283,9 @@ None of these is a data corruption, a hang or a missing feature.
   and every run limit counts processor time. The `.ci/run` of commit
   `8048600` on a clean checkout, with the layout beside it and a load
   average of 35 to 60, reached the end of its test step (385 lines, all
-  passed) after 46 minutes, with every formal step passed, and its mutant
-  and coverage steps had not finished when this was written. No run has
+  passed) after 46 minutes, with every formal step passed, finished its
+  mutant step about 16 minutes later, and its coverage build had not
+  finished after an hour when this was written. No run has
   yet passed twice in a row on clean checkouts with its time measured
   alone, so the CI time of release 1.1 is open.
 
