@@ -306,7 +306,7 @@ loops, undriven and multiply driven nets at the three sets), `make mutants`
 (the deliberate one-line faults of `dv/mutants/table.tsv` against their
 tests), `make coverage` and `make formal` (the SymbiYosys proofs and their
 simulation bench). Outside CI, `make model` runs the three Murphi models
-(Debian package `rumur`) in four checks, `make synth` the full-size synthesis and `make pnr`
+(Debian package `rumur`) in six checks, `make synth` the full-size synthesis and `make pnr`
 the layout at the reduced size, with `make equiv-pnr`, `make gates-pnr` and
 `make gates-pnr-reset` after it. The simulator, synthesis and elaboration
 commands are in `tools/`.
