@@ -137,6 +137,10 @@ module mkh_trk_stash #(
 
   wire pass_res = res_me && ((res_kind == DOP_STASH_CONFIRM) || (res_kind == DOP_STASH_FREE));
 
+  // TARGET ANSWER
+  wire answer_in = rspi_snp_me && job_sent_reg && !ans_reg;
+  wire accept_in = answer_in && (rspi_state == LST_M);
+
   always @(posedge clk) begin
     if (rst || alloc_me) begin
       full0_reg <= 1'b0;
@@ -161,9 +165,9 @@ module mkh_trk_stash #(
       if (job_grant) begin
         job_sent_reg <= 1'b1;
       end
-      if (rspi_snp_me && job_sent_reg && !ans_reg) begin
+      if (answer_in) begin
         ans_reg <= 1'b1;
-        accept_reg <= rspi_state == LST_M;
+        accept_reg <= accept_in;
       end
       if (top_grant && pass_req) begin
         pass_sent_reg <= 1'b1;
@@ -183,7 +187,7 @@ module mkh_trk_stash #(
     end else if (alloc_me) begin
       tgt_reg <= alloc_stash_tgt;
       txn_reg <= {TXN_W{1'b0}};
-    end else if (rspi_snp_me && job_sent_reg && !ans_reg && (rspi_state == LST_M)) begin
+    end else if (accept_in) begin
       txn_reg <= rspi_txn;
     end
   end
