@@ -87,10 +87,11 @@ reads its ECC events, admission's refusals and the memory port's errors.
   feature off, when a WriteStash is served as a WritePartial
   (`mkh_trk_stash`, `mkh_trk`, `mkh_dir_resolve`, `mkh_admit`).
 
-The documents are in `doc/`: the interface specification
-(`doc/interface.rst`), the microarchitecture, the register map, the design
-review table, the models, the formal proofs and the test plan. Which tool
-runs each step is in `tools/README.rst`.
+The documents are in `doc/`: the specification "Manukau-HN interface",
+"Manukau-HN architecture", "Manukau-HN registers", "Manukau-HN design
+review", "Protocol and pipeline models", "Formal proofs" and the test plan
+"Manukau-HN top-level verification". Which tool runs each step is in
+`tools/README.rst`.
 
 ## Release 1.1
 
@@ -102,13 +103,15 @@ complete: the equivalence check of the routed netlist, the gate-level
 runs and the coverage of release 1.1 had not finished when this section
 was written. The figures below were
 measured on the RTL of commit `f3bea76` (synthesis and layout) and on
-commit `8048600` (tests, elaboration, lint and formal), which has the same
-RTL and testbench as the release commit. Later commits change only
-documents and the equivalence proof of one mutant. The sign-off table, with
-each check, its make target and its result, is in the verification plan
-(`doc/verification.rst`, Sign-off), and it says which checks had not run
-to their end on this commit. No known issue is a data corruption or a
-hang.
+commit `8048600` (tests, elaboration, lint and formal), whose RTL is the
+same. Later commits change documents, the equivalence proof of one mutant
+and, in `d4a4997`, the tracker's stash unit (`mkh_trk_stash`), where the
+target's answer and accept conditions became named nets. That edit keeps
+the same logic as far as we read it, but no test, synthesis, layout or
+proof has run on it. The sign-off table, with each check, its make target
+and its result, is in "Manukau-HN top-level verification", section
+Sign-off, and it says which checks had not run to their end. No known
+issue is a data corruption or a hang.
 
 ## Measured results
 
@@ -241,7 +244,8 @@ None of these is a data corruption, a hang or a missing feature.
   never completes, not a slow one. Only a request alone in the slice
   (`top_completion_bound`, reads and invalidating ReadUniques) is held to a
   close bound, and the design latencies of these close bounds were set from
-  measurements with a margin of a few cycles (see the verification plan).
+  measurements with a margin of a few cycles (see "Manukau-HN top-level
+  verification", Bounds and watchdogs).
 - While the entry of a home buffer line stays held, the line is named for
   replacement again after every replacement that the directory takes, so
   each such replacement can cost one refused op and its hold. The
@@ -299,9 +303,10 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang at the default, minimum and
 maximum parameter sets), `make test` (every line of `dv/regress.list`: the
-directory and far-atomic exec unit tests and the top-level tests, each at
-the three sets because the corners change widths, pointer overflow and
-counted mode, and a few random tests at more seeds), `make elab` (latches,
+directory, far-atomic exec and saturating count unit tests and the
+top-level tests, nearly all at the three sets because the corners change
+widths, pointer overflow and counted mode, and a few random tests at more
+seeds), `make elab` (latches,
 loops, undriven and multiply driven nets at the three sets), `make mutants`
 (the deliberate one-line faults of `dv/mutants/table.tsv` against their
 tests), `make coverage` and `make formal` (the SymbiYosys proofs and their
