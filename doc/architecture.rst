@@ -743,7 +743,7 @@ Cache stashing
 Stashing adds one flow to the request trackers and a few fields, ops and
 paths to the units around them. The flow is specified in "Manukau-HN
 interface", section Cache stashing. This section is the design that the
-stashing RTL follows, and that RTL is not yet in the build.
+stashing RTL follows.
 
 - Mesh port. The request unpack adds ``stash_tgt`` and the response unpack
   adds ``txn``, at the offsets of ``mkh_defs.vh``. No outgoing flit changes.
@@ -851,8 +851,10 @@ sees the new victim. The flush victim is selected beside the replacement
 victim and merged after the D4 registers, so the flush adds no logic to the
 way select path of D3.
 
-``make synth-unit UNIT=mkh_ras`` meets 2.5 ns at the default size with 498 ps
-of slack and no failing endpoint (2,124 cells, 483 registers).
+On the release 1.0 RTL, ``make synth-unit UNIT=mkh_ras`` met 2.5 ns at the
+default size with 498 ps of slack and no failing endpoint (2,124 cells, 483
+registers). No run on the release 1.1 RTL, which added ``FEATURE_CTRL``,
+is recorded.
 
 Reset and init
 ==============
@@ -904,8 +906,11 @@ and one more data bit would need 8.
      - 16 Kbit
      - 4 of 64x64
 
-Synthesis counts 29,980 registers at the default size (``make synth``),
-mostly tracker, admission and data buffer state.
+Synthesis counted 29,980 registers at the default size (``make synth``) in
+an early build without the far-atomic engine and the RAS unit, mostly
+tracker, admission and data buffer state. On the release 1.1 RTL ``make
+synth`` counts 49,955 registers, and we have not broken that count down by
+unit.
 
 ``mkh_ram_1r1w`` is the only module that knows about macros. An array of up
 to 4,096 bits stays in flops. A larger one is tiled from the PDK's 1R1W
