@@ -9,11 +9,10 @@ A second review of the revised plan found SR-1 to SR-5. A third review, of
 the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
 fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 to BR-4
 come from comparing stated bounds with the figures that their tests measure. Every fix
-below is part of "Manukau-HN interface" and "Manukau-HN architecture". Rows
-that say "not fixed" stand in the README's known issues. Every test named in
-the first table without that mark passes in ``make test`` at the default,
-minimum and maximum parameter sets. The review of cache stashing has a table
-of its own at the end.
+below is part of "Manukau-HN interface" and "Manukau-HN architecture". Every
+test named in the first table passes in ``make test`` at the default,
+minimum and maximum parameter sets, unless its row names fewer sets. The
+review of cache stashing has a table of its own at the end.
 
 JU-1 was found in the RTL of the far-atomic job unit, against the rule that
 no one-request-at-a-time state machine sits where throughput is specified.
@@ -125,8 +124,9 @@ no test could catch.
        stage. D1 is data out and syndromes, D2 correction, single-way
        patching, tag compare and membership, D3 way select, encoder, decode
        and new row, D4 encode and write.
-     - ``make synth`` (met, worst slack +59.0 ps in the far-atomic
-       engine's commit lane, and none of the 20 worst endpoints in the
+     - ``make synth`` (met on the release 1.1 RTL with a worst slack of
+       +38.3 ps, on a path through the home buffer line table. On release
+       1.0 it met by +59.0 ps, with none of the 20 worst endpoints in the
        directory pipeline), ``top_latency``,
        ``dir_same_set_back_to_back``, ``dir_alloc_free_race``
    * - DR-10
@@ -138,9 +138,10 @@ no test could catch.
        forward only between consecutive ops on the same word, and send the
        old value straight to the data-out queue.
      - ``top_amo_throughput`` (default set only), ``top_amo_same_word``,
-       ``make synth-unit UNIT=mkh_amo`` (met, worst slack +234.9 ps) and
-       ``make synth-unit UNIT=mkh_amo_exec`` (met, worst slack +237.5 ps, on
-       the path into the commit lane)
+       ``make synth-unit UNIT=mkh_amo`` (met, worst slack +234.9 ps, on RTL
+       before release 1.0, with no later run recorded) and ``make synth-unit
+       UNIT=mkh_amo_exec`` (met, worst slack +782.0 ps on the release 1.1
+       RTL, whose commit lane chains its block carries after a register)
    * - DR-11
      - At 512 sets the tag is 29 bits, so an entry is 60 data and 8 check
        bits, a row 1,103 bits, and the directory needs 18 macro columns, not
@@ -329,8 +330,10 @@ no test could catch.
        information and has no limit on it.
        ``top_amo_copy_behind_queue`` sends fills past a recalled line with a
        long queue, but it passes on the serial job unit as well, because a
-       recall asks for its copy only once it heads the line's queue. No test
-       yet holds a copy in its entry while fills pass it.
+       recall asks for its copy only once it heads the line's queue.
+       ``top_amo_copy_pass`` holds a copy or merge in its entry while a
+       fill of another line completes, and requires the job checker's flag
+       ``copy_pass_seen`` at its end.
    * - BR-1
      - The stated flush bound was about 7,000 times the measured flush at
        the minimum set (13.6 million cycles against 1,958), because every
