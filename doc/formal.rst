@@ -900,7 +900,7 @@ the smtbmc cover or a bounded run of the same harness.
 
 The checkers ``mkh_amo_slots_sva`` and ``mkh_fill_queue_order_sva`` run in
 every top-level test. The arrival-order form of ``mkh_fill_queue_order_sva``
-ran in the 84 ``top_amo_`` lines of ``dv/regress.list`` at the three sets,
+ran in the 84 ``top_amo_`` lines that ``dv/regress.list`` then held at the three sets,
 and all pass. On the earlier job unit we ran ``top_amo_random`` (default set, seeds 1 and 6,
 and minimum set), ``top_amo_replace``, ``top_amo_recall`` and
 ``top_busy_set_bound`` at the default set with them, and all six pass. The
@@ -910,7 +910,7 @@ property fail whenever a fill was queued. This was not repeated for the
 arrival groups.
 
 Since the abstract table became a module of its own, we ran the 29
-``top_amo_`` lines of ``dv/regress.list`` at the default set and
+``top_amo_`` lines that ``dv/regress.list`` then held at the default set and
 ``top_amo_random``, ``top_amo_replace`` and ``top_amo_copy_behind_queue``
 at the minimum and maximum sets, with ``top_amo_recall_queued`` at the
 minimum set. All 36 pass in the simulator. In a copy of the table module
@@ -1112,6 +1112,17 @@ original and the mutant with ``req_hi`` tied the same way, with the pick stage
 off (``direct``) and on (``staged``, and ``wide`` at 64 requesters). With
 ``req_hi`` left free, pdr finds a counterexample at step 1.
 
+M103 sets the CompData state field of the two victim slots in the payload of
+the tracker's CompData output stage. The tracker ties the CompData requests
+of those slots to zero and reads the field nowhere else. ``cd_idle.sby``
+runs two copies of the unmodified ``mkh_trk_oarb`` with the victim slots'
+requests tied to zero and their payloads free and different in each copy,
+and proves the grants, held bits and valid equal, and the class, index and
+data equal while valid. This holds for any payload in those slots, the
+mutant's included. The tasks ``min``, ``default`` and ``max`` run at the
+widths of the three sets. That the data buffer queues the request only
+while it is valid is read from the RTL.
+
 M60 resets the round-robin base of the job unit's beat pick
 (``next_base_reg``) to the last table entry instead of the first. The base
 is read only in a cycle in which a job starts its beats (``cur_start``),
@@ -1272,6 +1283,9 @@ Results
      - full proof, passes
      - 7 s and 18 s
 
+The proofs of M81, M83, M85, M103 and M113 have no row here. Their results
+are given in "Manukau-HN top-level verification", section Mutants.
+
 The M60 rows are wall times of ``dv/mutants/run.sh`` on a table that holds
 only M60, which runs the row as ``make mutants`` does. The mutant survived
 ``top_amo_miss_flows`` at the minimum set and all four jobs passed, at a
@@ -1307,8 +1321,13 @@ The jobs run from the repository root and write their work folders below
    sby -f -d build/mutproof/amo_return_data formal/mutants/amo_read_return.sby data
 
 ``formal/mutants/run.sh`` runs all of them but the pdr job on ``ptr_slot``,
-which does not finish, and the four M60 jobs, which it does not list.
+which does not finish, and the four M60 jobs, which it does not list. It
+also runs the proofs of M81, M83, M85 and M113 (``plru_start.sby``,
+``ram_pad.sby``, ``arb_reset.sby`` and ``snoop_vic_job.sby``, each with
+every task that ``dv/mutants/proved.tsv`` names), but not ``cd_idle.sby``
+of M103.
 ``make formal-return`` (part of ``make formal``) runs the two read-return
-proofs and their cover tasks, and ``make mutants`` runs all four M60 jobs
-through ``dv/mutants/proved.tsv``. Yosys's abc can hang with a long ``TMPDIR``, so the
+proofs and their cover tasks, and ``make mutants`` runs the jobs of every
+row of ``dv/mutants/proved.tsv`` whose mutant survives its tests, the four
+M60 jobs and the three tasks of ``cd_idle.sby`` included. Yosys's abc can hang with a long ``TMPDIR``, so the
 script sets it to ``/tmp``.
