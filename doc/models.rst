@@ -766,9 +766,9 @@ Decisions
 ~~~~~~~~~
 
 - A release counts from the head's last issue, so a way that frees while the
-  head's lookup is between D1 and D4 still replays it. The architecture says
-  only that the head replays on a release. Read as a release while the head
-  waits, the rule hangs the set (see Findings).
+  head's lookup is between D1 and D4 still replays it. The architecture now
+  states this rule. Read as a release while the head waits, the rule hangs
+  the set (see Findings).
 - A tracker in the queue that a line chain wakes (after a victim of its own
   line) goes back to waiting in the queue and replays only as the head. If it
   replayed at once, a ReadOnce behind the head whose entry the victim had
@@ -986,8 +986,8 @@ Findings
 The far-atomic text of the architecture first left four cases open, and a
 model run failed in each until a rule was added. The architecture has since
 closed each case, and the models check the rule on the right. The last row
-is the set queue's, and its rule is not yet in the architecture. The set
-queue model checks the rule on the right.
+is the set queue's, whose rule the architecture has since taken in as
+well.
 
 .. list-table::
    :header-rows: 1
@@ -1032,14 +1032,15 @@ queue model checks the rule on the right.
        every later way-claiming lookup of the set behind it.
      - Set queue model in which only a release while the head waits replays
        it: deadlock after 58,314 states
-     - Not yet stated. The model counts a release from the head's last
-       issue, and the architecture should say so.
+     - A release counts from the head's last issue, so a way that frees
+       while the head's replay is in the pipeline makes it replay again
+       once that replay bounces.
 
 No run found a counterexample against the stashing rules of the
 architecture. The stashing fault copies show that both models reach the
 cases of review findings ST-1 and ST-2 and fail without their rules. The
-architecture leaves three points open, and the models decide them as
-follows.
+models decide the three points below. The architecture and the interface
+have since stated the second one as well.
 
 - A target with an Evict of the line outstanding answers SnpStash at once
   with a decline. The interface differs here: its agent rule 7 holds for
@@ -1062,8 +1063,7 @@ the shortest traces that the models found for the review findings when the
 fix was removed, and turn each atomic finding and the chain of review finding
 TR-2 into a test. Two cases come from the set queue model, the first from
 its finding and the second from its decision on woken trackers. The last
-two replay the traces of the stashing fault copies. No test exists yet for
-them. The testbench must check each outcome.
+two replay the traces of the stashing fault copies.
 
 .. list-table::
    :header-rows: 1
@@ -1178,7 +1178,10 @@ them. The testbench must check each outcome.
        forwarded by A. After a decline the entry is free and memory holds
        the merged line. With the rule removed, the Evict frees the entry
        and the tracker holds a line with no entry, so an accepting A would
-       hold M unseen by the directory.
+       hold M unseen by the directory. ``top_stash_evict_race`` sends the
+       target's Evict of an E copy from 4 cycles before to 10 cycles after
+       the WriteStash, and ``dir_stash_evict`` requires an Evict to reach D3
+       at each distance of one to four cycles behind its lookup.
    * - Target accepting with its own ReadShared waiting (ST-2)
      - Line X has no entry. The I/O agent sends a partial WriteStash of X
        with target A, and A then sends ReadShared of X, which waits behind
@@ -1188,4 +1191,6 @@ them. The testbench must check each outcome.
        gets CompData E with the writer's bytes. With the rule removed, A
        accepts and installs the line in M, and its ReadShared then finds A
        as owner and is answered from memory, which still holds the old
-       line.
+       line. ``top_stash_target_request`` sends the target's ReadShared,
+       ReadUnique or Upgrade 1 to 4 cycles behind the WriteStash and
+       requires a decline.
