@@ -627,7 +627,7 @@ Directed tests
        memory or snoop traffic
    * - ``top_bad_opcode``
      - I/O opcodes from caching agents, caching opcodes from I/O agents, and
-       opcodes 9 to 15 from both
+       opcodes 10 to 15 from both
    * - ``top_atomic_error``
      - AtomicAlu with amo_op 9 to 15 or amo_size 128 bits or code 3,
        AtomicCas with code 3, and misaligned addresses of every size, from
@@ -802,10 +802,7 @@ Far atomics above, and every line ends with the memory comparison.
      - The least recently used home-buffer line has every other way of its
        set held by a late snoop answer. An atomic to a new line forces its
        replacement while a miss in its set is sent 0 to 2 cycles later. The
-       line must be written to memory exactly once, 3 rounds. Listed as a
-       known issue. The test fills the home buffer to 32 lines before the
-       race, and the slice writes the line back as soon as the 32nd line is
-       filled, so the race counts no write.
+       line must be written to memory exactly once, 3 rounds.
    * - ``top_amo_replace_once``
      - What the interface promises in the race of ``top_amo_replace_race``.
        A sacrificial line is filled first, then the line, then new lines one
@@ -1151,7 +1148,7 @@ table.
        count apart, writes to the address registers, and EXOKAY counting as
        success.
    * - ``top_req_err_log``
-     - Refusals of each code: opcodes a kind may not send, opcodes 9 to 15,
+     - Refusals of codes 0 to 2: opcodes a kind may not send, opcodes 10 to 15,
        every kind outside the slice, misaligned atomics. Combined faults
        check the order (opcode before address before atomic). Log, address,
        count, clears and ``REQ_ERR``.
@@ -1301,10 +1298,10 @@ table.
        read and failed write, each counted once. It runs at the minimum set
        only.
 
-The flush test issues atomics as well when it runs with ``+amo``. In the
-current build every atomic is refused, no line is home owned and the flush's
-engine step ends at once, so the write-back of home-owned lines is not
-exercised yet. Only the part without ``+amo`` is in the regression list.
+``top_flush`` issues atomics as well when it runs with ``+amo``. Only the
+part without ``+amo`` is in the regression list, so ``make test`` does not
+flush under random atomic traffic. The write-back of home-owned lines by a
+flush is checked by ``top_flush_bound``.
 
 The tests from ``top_ecc_count_saturate`` to ``top_ecc_log_clears`` mostly
 corrupt a way that an Evict frees, so the faulty code word is an invalid
@@ -1501,8 +1498,31 @@ the test compare the data with the written line.
        queue holds fewer than four. Every one must be accepted, and the
        stream must neither read nor write memory. The test prints the figures
        below as ``PERF_INFO``.
+   * - ``top_stash_victim_turn``
+     - Written for mutant M99 (see Mutants). Each round fills one set with
+       shared lines and sends a ReadShared miss there, which replaces a
+       line, and a full-line WriteStash to a shared line of another set,
+       from 16 cycles before to 4 cycles after the miss. The second of the
+       two passes has the target among the sharers. A second miss in the
+       full set ends each round with a victim job. Then another agent
+       writes every line that went through the full set, and every copy
+       still held elsewhere is loaded, so a lost victim SnpInv leaves a
+       stale copy or a line that never completes.
 
-Every test runs at the three parameter sets.
+Every test runs at the three parameter sets, except ``top_stash_victim_turn``,
+which runs at the default and minimum sets.
+
+The directory unit bench has two stash tests, run at the three sets.
+``dir_stash`` makes a stash lookup on every entry kind, closes it with a
+confirm or a free pass and checks the reply, the snoop job and the entry
+after each step. It also covers a stash miss that replaces a line, a stash
+on a set with every way held (``BNC_SET_BUSY``), one with no victim tracker
+(``BNC_NO_VICTIM``), one on a live victim's line (``BNC_VICTIM_MATCH``),
+and an offer lost to an uncorrectable ECC error, whose pass writes nothing.
+``dir_stash_evict`` sends the target's Evict right behind the stash lookup
+and right ahead of it, and a pass right behind its lookup, at gaps of 0 to
+5 cycles. An Evict must reach D3 at each distance of 1 to 4 cycles behind
+its lookup, get its Comp and leave the offered entry unchanged.
 
 ``top_stash_stream`` prints two figures, which have no target in the
 specification:
@@ -1602,11 +1622,11 @@ latency targets apply at every parameter set.
 Parameter sets
 ==============
 
-Every test runs at the three sets below. The default set is the one the
-targets are stated for. The minimum set reaches pointer overflow with one
-pointer, replacement with four ways and 64 sets, retries with 14 request
-trackers and the ``MAX_RD`` limit. The maximum set runs 256 caching agents,
-so broadcasts are long, and 128 trackers.
+Every test runs at the three sets below, apart from the few that Runs names.
+The default set is the one the targets are stated for. The minimum set
+reaches pointer overflow with one pointer, replacement with four ways and 64
+sets, retries with 14 request trackers and the ``MAX_RD`` limit. The maximum
+set runs 256 caching agents, so broadcasts are long, and 128 trackers.
 
 .. list-table::
    :header-rows: 1
@@ -1690,8 +1710,11 @@ Cross bins that the protocol cannot produce are excluded in
 - Evicts retried.
 
 The exclusions of atomic bins and of logic that waited for the far-atomic
-engine were removed when the engine came into the build. Whether its bins
-and the new ``cg_atomic`` are reached has not been measured yet.
+engine were removed when the engine came into the build. The coverage run
+of release 1.0 (see Sign-off) counted the bins of ``cg_atomic`` with the
+others.
+The stash covergroups ``cg_stash_offer`` and ``cg_stash_fallback`` are
+described under Cache stashing tests.
 
 Running
 =======
@@ -1709,16 +1732,18 @@ Runs
 
 ``make test`` runs every line of ``dv/regress.list``. Every top-level test
 and every directory and far-atomic exec unit test runs at the default,
-minimum and maximum parameter sets with seed 1 (two seeds for
-``dir_random``, ``top_amo_throughput`` and the saturating count unit
-bench at the default set only and
-``top_err_count_clear`` at the minimum set only), and a
-few random tests run again with other seeds, among them seed 6 of
-``top_amo_random`` at the default set. Seed 3 of ``top_random_backpressure``
-first showed that the model counted an evicting copy as a reader, and it
-stays in the list. Lines marked ``known`` are listed known issues, which are
-reported but do not fail the run. The results of the last full run, and the
-performance figures with their targets, are in the README.
+minimum and maximum parameter sets with seed 1, with these exceptions:
+``amo_smoke``, ``top_amo_throughput`` and the saturating count unit bench
+run at the default set only, ``top_err_count_clear`` at the minimum set
+only, and ``top_stash_victim_turn`` at the default and minimum sets.
+``top_amo_apb_gates`` also runs at the layout set. A few random tests run
+again with other seeds, among them seed 2 of ``dir_random`` at the default
+and minimum sets and seed 6 of ``top_amo_random`` at the default set. Seed 3
+of ``top_random_backpressure`` first showed that the model counted an
+evicting copy as a reader, and it stays in the list. Lines marked ``known``
+are listed known issues, which are reported but do not fail the run. The
+results of the last full run, and the performance figures with their
+targets, are in the README.
 
 Seed 6 of ``top_amo_random`` first showed a stale write of an owner's dirty
 line after an atomic fill, now fixed (the owner's data stays in the home
@@ -1738,12 +1763,13 @@ flight and 256 directory entries the minimum set does not reach them, and the
 README lists that as a known issue.
 
 With the job unit's fill order by arrival groups, the 84 ``top_amo_`` lines
-of ``dv/regress.list`` (default, minimum and maximum sets, and the one line
-of the layout set) ran in the simulator through ``dv/regress.sh``, three at a
-time, and all pass. No unit bench instantiates the job unit. The fill order
-checkers and the job unit checker pass Verilator's lint with ``--timing``
-and ``--assert`` but have not run in a Verilator build, and whether the
-top-level tests reach their cover points was not measured.
+that ``dv/regress.list`` then held (default, minimum and maximum sets, and
+the one line of the layout set) ran in the simulator through
+``dv/regress.sh``, three at a time, and all pass. No unit bench instantiates
+the job unit. The fill order checkers and the job unit checker pass
+Verilator's lint with ``--timing`` and ``--assert`` but have not run in a
+Verilator build, and whether the top-level tests reach their cover points
+was not measured.
 
 The arrival groups add no cycle to a fill that finds a free line. At the
 default set with seed 1, ``top_amo_miss_stream`` gave 0.050 fills per cycle
@@ -2054,9 +2080,10 @@ process number of make, or ``COV_DIR``), and ``build/coverage/latest``
 points to the last one started. The step stops with a failure if its folder
 holds a marker of a run whose make is still alive.
 
-The last ``make coverage`` run (in ``.ci/run``, on the RTL with the RAS unit
-and the far-atomic engine, every default-set top-level test passing under
-Verilator) measured the first row below. The second row comes from the
+The first ``make coverage`` run on the RTL with the RAS unit and the
+far-atomic engine (in ``.ci/run``, every default-set top-level test passing
+under Verilator) measured the first row below. The coverage of release 1.0,
+measured later, is in Sign-off. The second row comes from the
 steps of ``make coverage`` run one by one (the same Verilator build, then
 ``dv/coverage_run.sh`` and ``dv/coverage.py``), after the data buffer fix
 for operand beats and with the tests of ``dv/tb/tb_tests_amo2.svh``. Of its
@@ -2464,14 +2491,15 @@ handled as follows:
 M84, M99 and M103 then ran again with their present tests and proof
 through ``dv/mutants/run.sh`` on a table holding only these rows, on the
 same RTL with the new test (commit ``5d5071d``). M84 and M99 were killed
-and M103 was proved equivalent. So the table stands at 93 rows killed, 9
+and M103 was proved equivalent. So the table stood at 93 rows killed, 9
 proved equivalent, 2 waived, 10 gone and 1 open (M113). ``make mutants``
-over the whole table has not been run since. It reports M113 as a known
-issue from ``dv/mutants/open.tsv`` and does not fail on it. The reasons of
-the two waivers (M13 and M25) were not checked again against the stash
-changes. The stash branches merged after these runs changed the far-atomic
-job unit (``mkh_amo_job.v``) only. M58 to M61 still find their lines there
-but have not run on the changed unit.
+reports an open row as a known issue from ``dv/mutants/open.tsv`` and does
+not fail on it. The reasons of the two waivers (M13 and M25) were not
+checked again against the stash changes. The stash branches merged after
+these runs changed the far-atomic job unit (``mkh_amo_job.v``) only. The
+whole table, M58 to M61 on the changed unit included, then ran in ``make
+mutants`` in the ``.ci/run`` of ``8048600`` with the same counts (see
+Sign-off).
 
 M113 then ran alone through ``dv/mutants/run.sh`` with its proof, from a
 table holding only that row. All 13 of its tests passed on the mutant at the
@@ -2867,7 +2895,8 @@ of the netlist starts unknown.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
 
-All three passed on the RTL with the RAS unit and the far-atomic engine.
+All three passed on release 1.0. On release 1.1 they had no result when
+this was written (see Sign-off).
 The two gate-level runs also passed with ``GATES_NETLIST`` naming the routed
 netlist (``6_final.v``), with the clock tree and buffers of the layout. As a
 check of the check, a copy of the netlist with one input of the gate that
@@ -2892,7 +2921,9 @@ corruption or a hang.
 The results below are those of release 1.1: tests, lint, elaboration and
 formal from the ``.ci/run`` of commit ``8048600`` on a clean checkout, and
 synthesis and layout on the RTL of ``f3bea76``, which is the same. The
-release 1.0 results are in the history of this file at commit ``e690194``.
+RTL edit of ``d4a4997`` in the tracker's stash unit came after these runs,
+and no check below has run on it. The release 1.0 results are in the
+history of this file at commit ``05a0868``.
 
 The two latency targets are checked at the three sets. The acceptance and
 R busy targets are checked at the default and maximum sets and printed as
