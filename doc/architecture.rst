@@ -374,8 +374,9 @@ decode, the CAM probe and the allocation start from flops and not from the
 buffer's read multiplexer. The copy is loaded as the entry becomes the head,
 from the input flit when the buffer is empty, and costs no cycle.
 
-- It checks the source and opcode against the source kind, the slice bits,
-  and the atomic operation, size and alignment, in that order. A failure gets Comp
+- It checks the source and opcode against the source kind, the source and
+  target of a WriteStash, the slice bits, and the atomic operation, size and
+  alignment, in that order. A failure gets Comp
   with ``STS_REQ_ERR`` and is logged.
 - An Evict goes straight to the directory as ``DOP_EVICT``, after reserving a
   place in the Evict completion queue (``ECOMP_DEPTH`` = 8 places, freed by

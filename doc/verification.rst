@@ -1821,11 +1821,12 @@ fail the step.
 Longest runs
 ------------
 
-The tables come from the ``.ci/run`` of the current RTL on a clean checkout
-of 8 cores, where the test step ran 8 lines at a time beside the coverage
-build and the proofs (load average 2 at its start and 31 at its end) and the
-coverage runs ran 8 at a time (load average 12 at their start and 8 at
-their end). No run came within half of its 1,200 s limit.
+The tables come from a ``.ci/run`` made before release 1.0, on a clean
+checkout of 8 cores, where the test step ran 8 lines at a time beside the
+coverage build and the proofs (load average 2 at its start and 31 at its
+end) and the coverage runs ran 8 at a time (load average 12 at their start
+and 8 at their end). No run came within half of its 1,200 s limit. The
+longest runs of release 1.1 are not recorded here.
 
 .. list-table:: Test step
    :header-rows: 1
