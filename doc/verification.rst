@@ -619,6 +619,26 @@ Directed tests
        and writes (WriteBack, WritePartial) that enter while a read or write of
        their line is open. It needs at least 40 of each and at least 10 dirty
        answers to victim snoops.
+   * - ``top_partial_dbid_order``
+     - Partial writes whose DBIDResps leave out of request order. ReadOnce
+       misses whose memory reads are held fill every request tracker, and the
+       response credits are held once Evicts have spent those the home has.
+       Each request then takes the one tracker that a released read frees.
+       Filler writes of other lines take the four places of the response path
+       that keep arrival order, and the writes of the case follow on trackers
+       below and above the fillers' in an index order that no round-robin
+       rotation gives back, each followed by a ReadShared or ReadOnce of its
+       line. Cases: one I/O agent writing four lines with WritePartial and
+       WriteStash, four I/O agents writing one line (all WritePartial, then
+       all WriteStash), and two lines with two writers each, one agent
+       writing both. The masks of one line overlap pairwise in some bytes and
+       not in others, and every WriteStash is declined. A case fails unless
+       some DBIDResp left behind that of a later write, of its own line where
+       the line has several writers. Every read must return the writes ahead
+       of it in request order, the Comps of a line must leave in that order,
+       and memory must end with all of them. The one-line cases need four
+       I/O agents and the two-line case three, so at the minimum set only the
+       first case runs.
    * - ``top_retry_qos``
      - Three times ``NUM_TRK`` requests in both classes against a 300-cycle
        memory, checked by the grant mirror
