@@ -2514,7 +2514,7 @@ own step times are constants.
      - One home-owned victim. ``Jc`` = 8 is the copy and release job of the
        far-atomic engine.
    * - ``Fd``
-     - (``C`` + 1) (``X`` + ``Y`` + ``P``) + ``V`` + ``P`` + 8
+     - (``C`` + 1) (``X`` + ``Y`` + ``Q`` + ``A`` + ``P``) + ``V`` + ``P`` + 8
      - Drain. Admission gives no request a tracker, so the trackers busy at
        ``START`` finish within the completion bound of their requests, and
        the victims they created within ``V`` after that. The drain ends
@@ -2571,11 +2571,10 @@ or not it carries ``granted``, and no CreditGrant is sent until the flush
 ends. Its retry to grant bound (``Gh`` or ``Gl``, with *j* its place among
 the agent's retries of its class) therefore counts from the end of the
 flush, and it completes within ``F`` + ``G`` + (``C`` + 1) (``X`` + ``Y`` +
-``P``) of the cycle in which it reached the home, not counting the time the
-agent takes to resend it. A request that held a tracker when the flush began
-is not delayed by it, because flush ops take only directory cycles that no
-other source wants. Like the completion bound, these bounds exclude repeated
-bounces on a fully busy set (see below).
+``Q`` + ``A`` + ``P``) of the cycle in which it reached the home, not
+counting the time the agent takes to resend it. A request that held a
+tracker when the flush began is not delayed by it, because flush ops take
+only directory cycles that no other source wants.
 
 Directory entry
 ===============

@@ -515,17 +515,6 @@ function automatic longint bound_evict();
   return 8 * (2 * NUM_TRK + 8) + 9 * 3 * NUM_TRK * mesh_tc();
 endfunction
 
-// request completion without retries and without the held-set term, as the interface states it
-function automatic longint bound_stated_completion();
-  longint x, y, p, c, na;
-  x = bound_x();
-  p = 2 * NUM_TRK + 8;
-  y = ((NUM_TRK - 2 + 1) / 2) * (x + p);
-  na = NUM_AGENTS_TB;
-  c = (na < NUM_TRK - 2 ? na : NUM_TRK - 2) + 1;
-  return (c + 1) * (x + y + p);
-endfunction
-
 // retry to grant of the j-th pending high-class retry of an agent
 function automatic longint bound_grant_high(int rank);
   longint x, y, p, o;

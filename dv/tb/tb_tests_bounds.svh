@@ -589,7 +589,7 @@ task automatic test_flush_bound();
     if (reqs[key].retries == 0) fail($sformatf("%s: request of agent %0d txn %0d sent during the flush was not retried",
                                               label, reqs[key].agent, reqs[key].txn));
     spent = reqs[key].done_cycle - sent_at[key];
-    limit = stated + bound_grant_high(reqs[key].retry_rank) + bound_stated_completion();
+    limit = stated + bound_grant_high(reqs[key].retry_rank) + bound_request(0);
     if (spent > worst) begin
       worst = spent;
       worst_limit = limit;
@@ -617,7 +617,7 @@ function automatic longint flush_bound_stated();
   ve = FLUSH_KS + 2 * NUM_CA * (tc + 1) + ts + FLUSH_KW + 3 * tm + tw;
   vh = FLUSH_KH + FLUSH_JC + 3 * tm + tw;
   entries = longint'(NUM_SETS) * NUM_WAYS;
-  drain = bound_stated_completion() + bound_x() + 2 * NUM_TRK + 8 + FLUSH_SETTLE;
+  drain = bound_request(0) + bound_x() + 2 * NUM_TRK + 8 + FLUSH_SETTLE;
   home = AMO_LINES * (flush_pass() + 9) + (AMO_LINES * (vh + flush_pass() + 10)) / 2 + vh + flush_pass() + 10 +
       FLUSH_SETTLE;
   walk = 3 * NUM_SETS + entries * FLUSH_LW + (entries * ve) / 2 + 8 + FLUSH_SETTLE;  // Evicts in every other cycle
