@@ -166,15 +166,17 @@ endfunction
 // STASH MONITORS
 // The WriteStash that a tracker serves is known from its DBIDResp on the port. It is
 // forgotten once the stash has ended (the target's CompAck has left, or the memory write
-// after a decline or a failed merge read has been taken), or when the tracker replies to
-// another request.
+// after a decline or a failed merge read has been taken), when the tracker sends another
+// request its DBIDResp, or when it sends CompData to a request sent after that DBIDResp.
 msg_t htxn_snoops[NUM_TRK][$];  // recent snoops per tracker
+longint stash_writer_stamp[int];  // cycle of the WriteStash's DBIDResp by htxn
 int stash_aw_keys[$];  // WriteStash key of each memory write whose data has not been paired, or -1
 bit [63:0] stash_w_masks[$];  // WSTRB of each memory write's data not yet paired with its AW
 bit [63:0] stash_w_mask;
 int stash_w_beat;
 
 function automatic void stash_port_reset();
+  stash_writer_stamp.delete();
   for (int i = 0; i < NUM_TRK; i++) begin
     htxn_snoops[i].delete();
     htxn_dirty[i] = 0;
@@ -245,8 +247,10 @@ function automatic void stash_port_response(msg_t m);
   int key;
   key = waiting_request(m);
   if (m.op == RSPO_DBID || m.op == RSPO_COMP_DBID) begin
-    if (key >= 0 && reqs[key].op == REQ_WRITE_STASH && !reqs[key].expect_error) stash_writer[m.htxn] = key;
-    else stash_writer.delete(m.htxn);
+    if (key >= 0 && reqs[key].op == REQ_WRITE_STASH && !reqs[key].expect_error) begin
+      stash_writer[m.htxn] = key;
+      stash_writer_stamp[m.htxn] = m.stamp;
+    end else stash_writer.delete(m.htxn);
   end
   if (m.op == RSPO_COMP && key >= 0 && reqs[key].op == REQ_WRITE_STASH && m.status == STS_OK) begin
     if (reqs[key].stash_entry < 0) reqs[key].stash_entry = stash_entry_kind(key);
@@ -274,7 +278,11 @@ function automatic void stash_port_data(msg_t m);
     field_value(message, "be", m.be, ALL_BYTES);
     return;
   end
-  if (m.beat == 0) stash_writer.delete(m.htxn);
+  // A tracker can be given its next request, and send that DBIDResp, a cycle before the
+  // CompData of its last ReadOnce is on the port. Only CompData of a request sent after the
+  // DBIDResp shows that the stash is over.
+  if (m.beat == 0 && !(key >= 0 && stash_writer.exists(m.htxn) && reqs[key].send_cycle < stash_writer_stamp[m.htxn]))
+    stash_writer.delete(m.htxn);
   if (m.state == LST_M && !(key >= 0 && (reqs[key].op == REQ_READ_UNIQUE || reqs[key].op == REQ_UPGRADE)))
     fail($sformatf("data channel, CompData M to agent %0d txn %0d, which accepted no stash", m.tgt, m.txn));
 endfunction
