@@ -40,7 +40,11 @@ assignments. Tests run in one initial block and act on falling edges.
        from the write-back buffer, resend after CreditGrant, and send
        CompAck. An atomic is sent only from I, after the agent's own Evict or
        WriteBack of the line has completed. A test can hold the snoop answers
-       for one line in the agent's queue until it releases them.
+       for one line in the agent's queue until it releases them. A test can
+       also give every agent room for a few lines of the traffic pool
+       (``agent_cache_lines``, no limit by default). A full agent then sends
+       the Evict or WriteBack of an idle line just ahead of a new read, and
+       a full stash target declines.
    * - I/O agents
      - ``NUM_IO`` models issuing ReadOnce, WritePartial with random or full
        byte enables, and atomics, and WriteData after DBIDResp with a chosen
@@ -1081,6 +1085,11 @@ Random tests
      - Long mesh delays, credit holds, two mesh credits per channel, slow
        answers and write data, random memory latency and ready, R gaps and B
        delays up to 300 cycles
+   * - ``top_agent_capacity``
+     - 32 lines in 8 sets, eight caching agents with room for three lines
+       each, one I/O request in four a WriteStash, 20,000 cycles. The run
+       fails if an agent ever holds more than three lines, or if it saw no
+       Evict, no WriteBack or no stash decline for want of room
 
 Atomics take part in every random test above. One atomic in eight is
 malformed and must be refused.
@@ -1540,10 +1549,10 @@ limits the rate there.
 The stash cover points are ``cg_stash_offer``, the entry kind at the lookup
 (none, pointer S without and with the target, counted, clean owner, dirty
 owner, the target as owner) crossed with accepted or declined, the decline
-by choice or with a request of the line outstanding, and the mask crossed
-with accepted or declined, and ``cg_stash_fallback``, the reason a
-WriteStash was served without an offer (merge read error, ``STASH_EN`` clear,
-home-owned line) and its mask. We have not measured how many of their bins
+by choice, with a request of the line outstanding or for want of room, and
+the mask crossed with accepted or declined, and ``cg_stash_fallback``, the
+reason a WriteStash was served without an offer (merge read error,
+``STASH_EN`` clear, home-owned line) and its mask. We have not measured how many of their bins
 these tests reach.
 
 Performance tests

@@ -26,6 +26,7 @@ int weight_stash;  // per mille of random I/O requests that are WriteStash
 int stash_accept_rate;  // per mille of offers accepted where the target may accept
 int stash_force_decline;  // every target declines
 int stash_answer_delay;  // cycles before a target answers SnpStash
+int agent_cache_lines;  // lines of the pool each caching agent can hold, 0 for no limit
 longint pool[$];  // lines random traffic uses
 
 longint watched_line = -1;  // +watch=LINE prints the life of one line
@@ -59,6 +60,12 @@ int stash_forced_declines;  // declines with a request of the line outstanding
 bit stash_enabled = STASH_EN_RESET;  // FEATURE_CTRL.STASH_EN as last written
 int stash_enable_writes;
 longint htxn_dirty[NUM_TRK];  // cycle of the last SnpRespData beat 1 per tracker
+
+// CAPACITY STATE
+int capacity_evictions;  // Evicts and WriteBacks sent to make room
+int capacity_write_backs;
+int capacity_declines;  // SnpStash declined for want of room
+int capacity_no_victim;  // reads given up because every held line was busy
 
 localparam bit [31:0] ALL_BYTES = 32'hffff_ffff;
 
@@ -178,6 +185,8 @@ function automatic void traffic_defaults();
   void'($value$plusargs("weight_stash=%d", weight_stash));
   void'($value$plusargs("stash_accept_rate=%d", stash_accept_rate));
   void'($value$plusargs("stash_answer_delay=%d", stash_answer_delay));
+  agent_cache_lines = 0;
+  void'($value$plusargs("agent_cache_lines=%d", agent_cache_lines));
   data_delay_max = 4;
   data_delay_min = 0;
   beat_gap_max = 0;
@@ -646,13 +655,15 @@ function automatic void stash_decide(int agent, msg_t m);
   cline_t c;
   req_t r;
   int busy;
+  bit full;
   int txn;
   int accept;
   int writer;
   c = get_line(agent, m.line);
   writer = stash_writer.exists(m.htxn) ? stash_writer[m.htxn] : -1;
   busy = c.busy_txn >= 0 || c.evict_out || c.wb_out || c.held;
-  accept = !busy && !stash_force_decline && $urandom_range(999, 0) < stash_accept_rate;
+  full = !busy && !stash_force_decline && !has_room(agent);
+  accept = !busy && !full && !stash_force_decline && $urandom_range(999, 0) < stash_accept_rate;
 
   // a free txn of the target's own
   txn = next_txn[agent];
@@ -662,7 +673,7 @@ function automatic void stash_decide(int agent, msg_t m);
     txn = (txn + 1) % 256;
   end
   note(m.line, $sformatf("agent %0d %s the stash of htxn %0d%s", agent, accept ? "accepts" : "declines", m.htxn,
-                         busy ? " with a request outstanding" : ""));
+                         busy ? " with a request outstanding" : full ? " for want of room" : ""));
 
   if (accept) begin
     next_txn[agent] = (txn + 1) % 256;
@@ -688,12 +699,13 @@ function automatic void stash_decide(int agent, msg_t m);
   end else begin
     stash_declines++;
     if (busy) stash_forced_declines++;
+    if (full) capacity_declines++;
     if (ref_stash_decline(m.line, agent) != 0)
       fail($sformatf("agent %0d declined an offer of line %h that the model does not hold open", agent, m.line));
   end
   if (writer >= 0 && reqs.exists(writer)) begin
     reqs[writer].stash_outcome = accept ? STASH_ACCEPTED : STASH_DECLINED;
-    sample_stash_offer(reqs[writer].stash_entry, accept ? 0 : busy ? 2 : 1, reqs[writer].wmask == '1);
+    sample_stash_offer(reqs[writer].stash_entry, accept ? 0 : busy ? 2 : full ? 3 : 1, reqs[writer].wmask == '1);
   end
   send_stash_answer(agent, m, accept ? LST_M : LST_I, accept ? txn : 0);
 endfunction
@@ -1094,6 +1106,7 @@ function automatic void random_operation();
       if (outstanding[agent] >= max_outstanding) return;
       total = weight_read_shared + weight_read_unique + weight_atomic;
       pick = $urandom_range(total - 1, 0);
+      if (pick < weight_read_shared + weight_read_unique && !make_room(agent)) return;
       if (pick < weight_read_shared) void'(issue(agent, REQ_READ_SHARED, line));
       else if (pick < weight_read_shared + weight_read_unique) void'(issue(agent, REQ_READ_UNIQUE, line));
       else random_atomic(agent, line);
@@ -1117,11 +1130,76 @@ function automatic void random_operation();
   endcase
 endfunction
 
+// CACHE CAPACITY
+// A line takes room in its agent from the request or accepted stash that fills it
+// until its Evict or WriteBack is sent. The copy then waits outside the cache for the
+// reply. Only lines of the pool are counted, so directed tests that set a capacity
+// must use pool lines.
+function automatic bit takes_room(int agent, cline_t c);
+  int op;
+  if (c.evict_out || c.wb_out) return 0;
+  if (c.state != LST_I) return 1;
+  if (c.busy_txn < 0 || !reqs.exists(req_key(agent, c.busy_txn))) return 0;
+  op = reqs[req_key(agent, c.busy_txn)].op;
+  return op == REQ_READ_SHARED || op == REQ_READ_UNIQUE || op == REQ_UPGRADE || op == OP_STASH_FILL;
+endfunction
+
+function automatic int lines_held(int agent);
+  int count;
+  count = 0;
+  foreach (pool[i])
+    if (takes_room(agent, get_line(agent, pool[i]))) count++;
+  if (agent_cache_lines > 0 && count > agent_cache_lines)
+    fail($sformatf("testbench let agent %0d hold %0d lines, over its capacity of %0d", agent, count,
+                   agent_cache_lines));
+  return count;
+endfunction
+
+function automatic bit has_room(int agent);
+  return agent_cache_lines <= 0 || lines_held(agent) < agent_cache_lines;
+endfunction
+
+// A full agent sends the Evict or WriteBack of one idle line that it holds, and the
+// new request may follow at once. Returns whether the agent has room and a free
+// request slot for it.
+function automatic bit make_room(int agent);
+  longint victims[$];
+  longint victim;
+  cline_t c;
+  if (has_room(agent)) return 1;
+
+  foreach (pool[i]) begin
+    c = get_line(agent, pool[i]);
+    if (c.state != LST_I && c.busy_txn < 0 && !c.evict_out && !c.wb_out && !c.held) victims.push_back(pool[i]);
+  end
+  if (victims.size() == 0) begin
+    capacity_no_victim++;
+    return 0;
+  end
+
+  victim = victims[$urandom_range(victims.size() - 1, 0)];
+  c = get_line(agent, victim);
+  void'(issue(agent, c.state == LST_M ? REQ_WRITE_BACK : REQ_EVICT, victim));
+  capacity_evictions++;
+  if (c.state == LST_M) capacity_write_backs++;
+  note(victim, $sformatf("agent %0d evicts the line to make room", agent));
+  return outstanding[agent] < max_outstanding;
+endfunction
+
+function automatic void capacity_report();
+  if (agent_cache_lines <= 0) return;
+  $display("capacity %0d lines per agent: evictions %0d (WriteBack %0d, Evict %0d), stash declines %0d",
+           agent_cache_lines, capacity_evictions, capacity_write_backs, capacity_evictions - capacity_write_backs,
+           capacity_declines);
+  $display("reads given up with every held line busy %0d", capacity_no_victim);
+endfunction
+
 // END OF TEST CHECKS
 function automatic int copies_check();
   int bad;
   bad = 0;
   stash_end_check();
+  capacity_report();
   foreach (lines[key]) begin
     if (lines[key].state != LST_I && !lines[key].wb_out) begin
       if (ref_check_copy(longint'(key[47:0]), int'(key[63:48]), lines[key].data) != 0) bad++;

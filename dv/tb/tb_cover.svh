@@ -107,8 +107,8 @@ covergroup cg_stash_offer with function sample (int entry, int outcome, int full
     bins owner_dirty = {STASH_ENTRY_OWNER_DIRTY};
     bins target_owner = {STASH_ENTRY_TARGET_OWNER};
   }
-  cp_accepted: coverpoint outcome {bins accepted = {0}; bins declined = {[1:2]};}
-  cp_decline: coverpoint outcome {bins by_choice = {1}; bins request_outstanding = {2};}
+  cp_accepted: coverpoint outcome {bins accepted = {0}; bins declined = {[1:3]};}
+  cp_decline: coverpoint outcome {bins by_choice = {1}; bins request_outstanding = {2}; bins no_room = {3};}
   cp_full: coverpoint full {bins partial = {0}; bins full = {1};}
   x_entry_accepted: cross cp_entry, cp_accepted;
   x_full_accepted: cross cp_full, cp_accepted;

@@ -220,6 +220,7 @@ module tb_home #(
   `include "tb_tests_setq.svh"
   `include "tb_tests_stash.svh"
   `include "tb_tests_stash_mut.svh"
+  `include "tb_tests_capacity.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP

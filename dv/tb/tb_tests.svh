@@ -1471,6 +1471,7 @@ task automatic run_test();
       if (!found) run_test_corner(test_name, found);
       if (!found) run_test_bounds(test_name, found);
       if (!found) run_test_stash(test_name, found);
+      if (!found) run_test_capacity(test_name, found);
       if (!found) fail($sformatf("no test named %s", test_name));
     end
   endcase

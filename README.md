@@ -259,10 +259,12 @@ None of these is a data corruption, a hang or a missing feature.
   offer's turn once per run. The random tests did not make the two wait in
   one cycle. Mutant M99 (a victim job dropped on the offer's turn) is killed
   by that test alone.
-- The caching agent models never run out of room, so a decline because the
-  target cannot place the line shows up only as a random decline. At the
-  minimum set, with one I/O agent, the random mix makes some 10 offers per
-  run.
+- Only `top_agent_capacity` gives the caching agent models a capacity, so
+  in the other random tests an agent never evicts to make room and a stash
+  target never declines for want of room. The capacity counts lines of the
+  random pool, and a full agent always sends its Evict or WriteBack just
+  ahead of the new read, never after waiting for the reply. At the minimum
+  set, with one I/O agent, the random mix makes some 10 offers per run.
 - Two overlapping partial writes of one line whose DBIDResps leave out of
   arrival order met a testbench fault (the atomic model queued them by
   DBIDResp), which is fixed, but no directed test makes that order.
