@@ -1057,6 +1057,11 @@ comes back in snoop responses, write data and CompAck. The CompData of a
 stash is the exception to the first rule: it carries the ``txn`` that the
 target chose in its accept.
 
+A tracker can take a new request before the CompData of its last ReadOnce
+has left the home, so that CompData can leave after a message of the
+tracker's next transaction with the same ``htxn``. Agents match replies
+by ``txn``, never by ``htxn``.
+
 A line is sent as two data flits, beat 0 and then beat 1. The two beats of one
 message need not be in consecutive cycles.
 
