@@ -182,6 +182,8 @@ var
   io_dhome: array [Line] of ToHome;
   io_toag: array [Line] of ToAgent;
 
+  held: array [Ca] of array [Line] of boolean;  -- SnpStash reached the target with its Evict outstanding
+
 -- DIRECTORY HELPERS
 
 function find_way(l: Line): WaySel;
@@ -390,6 +392,11 @@ begin
     error "I/O agent got a response with no request";
   end;
   io[l] := IO_IDLE;
+end;
+
+function evicting(s: CaState): boolean;
+begin
+  return s = CA_SEV | s = CA_EEV | s = CA_EVF;
 end;
 
 procedure drop(a: Ca; l: Line; state: CaState);
@@ -1300,6 +1307,7 @@ begin
   trk[l].target := t;
   trk[l].buf := line;
   send_snoop(t, l, SNP_STASH);
+  held[t][l] := evicting(ca[t][l].state);
 end;
 
 -- Accept: CompData M from the tracker's line and the confirm pass, then the
@@ -1323,6 +1331,7 @@ begin
     error "stash answer without a stash-offered entry";
   end;
   line := trk[l].buf;
+  held[a][l] := false;
   if srsp[a][l].accept then
     send_ca(a, l, H_COMPDATA, G_M);
     toag[a][l].data := line;
@@ -1560,7 +1569,7 @@ ruleset a: Ca; l: Line do
     (ca[a][l].state = CA_SEV & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_INV
      & snp[a][l].op != SNP_STASH)
     | (ca[a][l].state = CA_EEV & snp[a][l].op = SNP_INV)
-    | (ca[a][l].state = CA_EVF & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_STASH)
+    | (ca[a][l].state = CA_EVF & snp[a][l].op != SNP_NONE)
   ==>
     error "unexpected snoop to an evicting agent";
   end;
@@ -1660,14 +1669,17 @@ ruleset a: Ca; l: Line do
 
 end;
 
--- A target answers every SnpStash at once. It may accept only from I with
--- nothing of the line outstanding, and declines whenever it has a request
--- of the line outstanding or cannot place the line. From the accept to its
--- CompAck it sends no request of the line, which CA_STA enforces.
+-- A target with an Evict outstanding holds its answer until the Evict's
+-- Comp, as for any snoop, and then answers from I. It may accept only from
+-- I with nothing of the line outstanding, and declines whenever it has a
+-- request of the line outstanding or cannot place the line. From the
+-- accept to its CompAck it sends no request of the line, which CA_STA
+-- enforces.
 ruleset a: Ca; l: Line; accept: boolean do
 
   rule "stash offer at agent"
-    snp[a][l].op = SNP_STASH & (!accept | ca[a][l].state = CA_I)
+    snp[a][l].op = SNP_STASH & !evicting(ca[a][l].state)
+    & (!accept | ca[a][l].state = CA_I)
   ==>
     switch ca[a][l].state
     case CA_S, CA_SMA, CA_E, CA_M, CA_MWB, CA_STA:
@@ -1719,6 +1731,7 @@ startstate
       undefine srsp[c][l];
       srsp[c][l].valid := false;
       ack[c][l] := false;
+      held[c][l] := false;
       undefine dhome[c][l];
       dhome[c][l].valid := false;
       undefine toag[c][l];
@@ -1890,6 +1903,39 @@ invariant "no Evict of the target pending at the offer"
     end
   end;
 
+invariant "stash answer only after the target's Evict Comp"
+  forall l: Line do
+    forall a: Ca do
+      trk[l].active & trk[l].phase = T_STASH & srsp[a][l].valid
+      -> !evicting(ca[a][l].state)
+    end
+  end;
+
+-- From the offer to the accept's CompData the target holds no copy, and
+-- after an accept it waits in CA_STA.
+function stash_target_clean(l: Line): boolean;
+begin
+  if !trk[l].active | trk[l].op != OP_WS then
+    return true;
+  end;
+  switch trk[l].phase
+  case T_STASH:
+    return !holds_copy(ca[trk[l].target][l].state);
+  case T_ACK:
+    if toag[trk[l].requester.id][l].msg = H_COMPDATA then
+      return ca[trk[l].requester.id][l].state = CA_STA;
+    end;
+    return true;
+  else
+    return true;
+  end;
+end;
+
+invariant "no stashed line at the target before its CompData"
+  forall l: Line do
+    stash_target_clean(l)
+  end;
+
 invariant "counted entry never empty"
   forall w: Way do
     dir[w].state = D_CNT -> dir[w].count > 0
@@ -2014,6 +2060,18 @@ cover "offer to a target whose Evict Comp is on its way"
   !WRITE_STASH
   | exists l: Line do exists a: Ca do
     offered(a, l) & (ca[a][l].state = CA_SEV | ca[a][l].state = CA_EEV)
+  end end;
+
+cover "stash accepted after a held answer"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do
+    srsp[a][l].valid & srsp[a][l].accept & held[a][l]
+  end end;
+
+cover "stash declined after a held answer"
+  !WRITE_STASH
+  | exists l: Line do exists a: Ca do
+    srsp[a][l].valid & !srsp[a][l].accept & held[a][l]
   end end;
 
 cover "offer to a target with its WriteBack outstanding"
