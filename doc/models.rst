@@ -117,14 +117,14 @@ model now proves liveness at a smaller size.
        stashing
      - 1,525,927
      - 6,051,889
-     - 90 s
+     - 103 s
      - no error, every cover reached, liveness proved
    * - ``model-protocol-stash``
      - as ``model-protocol`` with partial WriteStash, atomics from the I/O
        agent only, and no ReadOnce or WritePartial
-     - 1,773,624
-     - 7,049,775
-     - 105 s
+     - 1,794,980
+     - 7,058,771
+     - 97 s
      - no error, every cover reached (five true at once by the cut),
        liveness proved
    * - ``model-pipeline``
@@ -133,14 +133,14 @@ model now proves liveness at a smaller size.
        time, a home buffer of one line, no stashing, drain property off
      - 3,487,179
      - 12,882,927
-     - 154 s
+     - 120 s
      - no error, every cover reached (the stashing ones true at once)
    * - ``model-pipeline-live``
      - as ``model-pipeline`` with 2 lines, one atomic or WriteStash at a
        time, drain property on
      - 308,712
      - 889,937
-     - 21 s
+     - 20 s
      - no error, every cover reached (two true at two lines), liveness
        proved
    * - ``model-pipeline-stash``
@@ -154,23 +154,27 @@ model now proves liveness at a smaller size.
      - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
      - 527,801
      - 1,855,277
-     - 41 s
+     - 39 s
      - no error, every cover reached, liveness proved
 
-The figures come from one ``make model`` run with four verifier threads on
-the 8-core build machine, which other jobs kept busy throughout. ``uptime``
-showed a one-minute load average of 88 at the start, between 81 and 116
-when read every 20 s during the run, and 108 at the end. The whole target
-took 588 s of wall time and 615 s of processor time, from ``time``. The
-verifier times are the search times that each model prints, and the times
-of the files it wrote agree with them. Translation and compilation are
-outside the time limit and took, from the times of the files they wrote,
-50 s for ``model-protocol-stash``, 27 to 31 s for each other model and
-11 s for ``model-setq``.
+The figures come from one ``make model`` run with two verifier threads
+(``MODEL_THREADS=2`` on the command line, because the machine is shared) on
+the 8-core build machine, which other jobs kept busy throughout. The
+one-minute load average was 95 at the start, between 84 and 128 when read
+every 20 s during the run, and 92 at the end. The whole target took 575 s of
+wall time and 636 s of processor time, from ``time``. The verifier times are
+the search times that each model prints, and the times of the files it wrote
+agree with them. Translation and compilation are outside the time limit and
+took, from the times of the files they wrote, 83 s for ``model-protocol``
+(at the peak of the load), 22 to 27 s for each other model and 10 s for
+``model-setq``.
 
-The longest run, ``model-pipeline``, used about half of its 300 s at that
-load. Release 1.0 ran the same protocol, pipeline and set queue models on
-an idle machine (load average below 3), where the verifier took 51 s, 54 s
+The longest run, ``model-pipeline``, used two fifths of its 300 s at that
+load. The run before the target's held stash answer was added used four
+threads at a load average of 81 to 116, and the verifier took 90 s, 105 s
+(1,773,624 states), 154 s, 21 s, 1 s and 41 s in the order of the table.
+Release 1.0 ran the same protocol, pipeline and set queue models on an idle
+machine (load average below 3), where the verifier took 51 s, 54 s
 and 33 s, and at a load average of 48 to 75, where it took 74 s, 145 s and
 32 s.
 
@@ -326,10 +330,12 @@ data alone when every byte is enabled. When memory must be read, the step
 may take a read error instead: the low lane goes to memory, the entry is
 freed, the I/O agent gets Comp and no offer is made.
 
-The target answers SnpStash at once with a SnpResp that accepts or declines.
-It may accept only from I with nothing of the line outstanding, and it may
-always decline, which stands for a target that cannot place the line. An
-accepting target waits for CompData in a state of its own, from which it
+The target answers SnpStash with a SnpResp that accepts or declines. A
+target with an Evict of the line outstanding holds the answer until the
+Evict's Comp, as it holds every snoop answer, and then answers from I. It may
+accept only from I with nothing of the line outstanding, and it may always
+decline, which stands for a target that cannot place the line. An accepting
+target waits for CompData in a state of its own, from which it
 sends no request of the line, and sends CompAck after it. At the home, an
 accept is one step that sends CompData M from the tracker's line and makes
 the target the owner, and the tracker then waits for CompAck. A decline is
@@ -343,20 +349,31 @@ Added checks and covers:
   bytes, and a partial write after a failed read goes over memory that holds
   it too,
 - no SnpStash reaches an agent that holds the line, and no Evict of the
-  target is pending when the offer goes out,
+  target is pending when the offer goes out, so a held answer waits only for
+  a Comp that is already on its way,
+- the answer of a target with an Evict outstanding leaves only after that
+  Evict's Comp,
+- from the offer to the CompData of an accept the target holds no copy of
+  the line, so it never holds M before that CompData,
 - the answer comes from the target, carries neither data nor a forward, and
   finds its stash-offered entry,
 - a stash-offered entry on a quiet line fails the exact-directory check, so
   every stash must end with its directory pass,
 - the existing checks cover the rest: the stashed copy must hold the latest
   value, a later read of memory or a forward must return it, no write of
-  the I/O agent may be lost, and every line must drain,
+  the I/O agent may be lost, and every line must drain. The stash's tracker
+  waits for the answer, so the drain property and the deadlock check also
+  require that a held answer is given,
 - covers, each of which must be reached: an accepted stash waiting for its
   CompData, a stale Evict of the target on a stash-offered entry, an offer
-  to a target whose Evict Comp is on its way, to one with its WriteBack
+  to a target whose Evict Comp is on its way, an accept and a decline that
+  were held for that Comp, an offer to a target with its WriteBack
   outstanding and to one whose own request waits behind the stash, a
   WriteStash waiting to merge into the home buffer line, and a full-line
   and any WriteStash with a dirty owner's data on its way.
+
+A ghost bit per agent and line records an offer that found its target with
+an Evict outstanding, and the two covers of a held answer read it.
 
 Left out
 ~~~~~~~~
@@ -438,18 +455,14 @@ The remaining choices follow the architecture and do not change it:
 - The tracker's summary, its fix-up pass and its reply form one step. Evicts
   of other agents can still pass between the lookup and that step.
 - An atomic gets DBIDResp with its tracker, also when it waits in the chain.
-- A target with an Evict outstanding answers SnpStash at once with a
-  decline, instead of holding the answer until the Evict's Comp as it holds
-  its other snoop answers. The hold keeps a stale Evict from meeting a later
-  entry. An Evict of the target that is still pending at the offer would
-  need an unanswered invalidation, so the invariant above shows that only
-  the Comp can still be on its way.
 - An Evict of any agent, not only of the target, changes nothing on a
   stash-offered entry. Every other holder was invalidated at the lookup, so
   its Evict is stale too.
 - SnpStash to an agent that holds the line (S, E, M, or M with its
   WriteBack not yet snooped) is treated as an unexpected message, as is a
-  snoop to an agent that has accepted a stash. Neither occurs.
+  snoop to an agent that has accepted a stash and SnpStash to an agent that
+  forwarded ahead of its Evict's Comp and still holds that snoop's answer.
+  None of them occurs.
 - The response that ends a request of the I/O agent, and an atomic's result to
   a caching agent, are taken in the step that sends them. The agent only goes
   idle on them and may issue again at any later step. DBIDResp stays in its
@@ -930,6 +943,22 @@ limits were added, which is the model with both limits off.
      - memory read returns stale data
      - 17,327
      -
+   * - protocol
+     - a target with an Evict outstanding holds its SnpStash answer until
+       the Comp
+     - stash answer only after the target's Evict Comp
+     - 22,298
+     -
+   * - protocol
+     - a target that holds a SnpStash answer takes its Evict's Comp
+     - deadlock
+     - 69,210
+     -
+   * - protocol
+     - an accepting target waits for its CompData before it holds M
+     - no stashed line at the target before its CompData
+     - 1,042
+     -
    * - pipeline
      - an Evict on a stash-offered entry changes nothing (ST-1)
      - a locked line keeps its entry
@@ -944,6 +973,18 @@ release 1.1 at the sizes of ``model-protocol-stash`` and
 under Directed tests. In the first, the Evict frees the entry, and the
 home's own check stops the offer, where the RTL would go on to make the
 target an owner with no entry.
+
+The three copies of the held answer were made from the current model at the
+size of ``model-protocol-stash``. The first lets the target decline at once,
+as the model did before the hold. In its trace the target reads the line to
+E and evicts it, the Evict is applied before the stash lookup finds no
+entry, and the target declines the offer with the Comp still on its way.
+The model before the hold already reached an accept held for the Comp,
+because the Comp could also arrive before the answer, so the hold only
+removes the early decline. With the ghost bit added, that model stores
+1,826,116 states at the size of ``model-protocol-stash``, against 1,794,980
+for the current one. The deadlock of the second copy needs every agent
+waiting behind the stash, the I/O agent with an atomic included.
 
 Some removals go unnoticed, and each has a reason that lies in the current
 rules or in a cut of the models:
@@ -1041,13 +1082,15 @@ cases of review findings ST-1 and ST-2 and fail without their rules. The
 architecture leaves three points open, and the models decide them as
 follows.
 
-- A target with an Evict of the line outstanding answers SnpStash at once
-  with a decline. The interface differs here: its agent rule 7 holds for
-  SnpStash too, so the target holds the answer until the Evict's Comp and
-  may accept after it. The model therefore leaves out an accept that follows
-  a late Evict Comp. The protocol model checks that no Evict of the target
-  is still pending when the offer goes out, so only the Comp can be on its
-  way. The caching agent models of the testbench follow the interface.
+- A target with an Evict of the line outstanding holds its answer to
+  SnpStash until the Evict's Comp and may accept after it, as the agent
+  rules of the interface (rules 7 and 17 under Agent obligations) require.
+  The protocol model checks that no Evict of the target is still pending
+  when the offer goes out, so only the Comp can be on its way. The
+  pipeline model has no agents' side, and in a copy run at the sizes of
+  ``model-pipeline-live`` and ``model-pipeline-stash`` its answer never
+  came while the target's Evict was in the pipeline. The caching agent
+  models of the testbench follow the interface.
 - An Evict from any agent, not only from the target, gets its Comp and
   changes nothing on a stash-offered entry.
 - The confirm and free passes claim their way in D4 as a lookup does, so
