@@ -148,11 +148,11 @@ open. Coverage (`make coverage`) was last measured on release 1.0 (lines
 99.8 %, branches 99.7 %, all 251 bins), and its run of release 1.1 had not
 finished when these figures were written (see Known issues).
 
-Measured by `make model` (six checks, four verifier threads, at a load
-average of 81 to 116 from other work): every model passes within its
-five-minute limit. Verifier time: protocol 90 s, protocol with stashing
-105 s, pipeline 154 s, its liveness pass 21 s, pipeline with stashing 1 s,
-set queue 41 s.
+Measured by `make model` (six checks, two verifier threads, at a load
+average of 84 to 128 from other work): every model passes within its
+five-minute limit. Verifier time: protocol 103 s, protocol with stashing
+97 s, pipeline 120 s, its liveness pass 20 s, pipeline with stashing 1 s,
+set queue 39 s.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
@@ -202,10 +202,8 @@ None of these is a data corruption, a hang or a missing feature.
   victim tracker reservation and stashing. No model contains the fill order
   or the flush. The stashing runs leave out the caching agents' atomics,
   the I/O agent's ReadOnce and WritePartial and the full-line WriteStash
-  (checked only in a run of the whole protocol model by hand, 463 s), the
-  pipeline's stash run has one agent at three lines, and the protocol
-  model's target declines at once with an Evict outstanding where the
-  interface holds its answer for the Evict's Comp (see "Protocol and
+  (checked only in a run of the whole protocol model by hand, 463 s), and
+  the pipeline's stash run has one agent at three lines (see "Protocol and
   pipeline models").
 - The fill order proof at 4 trackers is bounded at depth 16, because its
   full proof (abc pdr) had no result after 15 minutes. The set queue proof
