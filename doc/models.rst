@@ -403,9 +403,11 @@ Left out
   has more than one atomic queued while a WriteStash waits, and the stash
   that reads nothing and overwrites a dirty owner's whole line is not in
   ``make model``. We ran the whole model file by hand with the flags of
-  ``make model``. It passed 6,052,924 states without an error, with every
-  cover reached and liveness proved, in 463 s of search at a load average
-  of 94 to 120, which is past the limit.
+  ``make model`` and two threads. It passed 6,181,942 states without an
+  error, with every cover reached and liveness proved, in 305 s of search
+  while the load average fell from 66 to 15, which is past the limit. The
+  model before the held stash answer passed 6,052,924 states in 463 s with
+  four threads at a load average of 94 to 120.
 - The gap between the CompData and the confirm pass of an accept, which are
   one step. The pipeline model has the pass as an op of its own.
 - The stash enable bit, the request errors of a WriteStash (a source that is

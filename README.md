@@ -202,7 +202,7 @@ None of these is a data corruption, a hang or a missing feature.
   victim tracker reservation and stashing. No model contains the fill order
   or the flush. The stashing runs leave out the caching agents' atomics,
   the I/O agent's ReadOnce and WritePartial and the full-line WriteStash
-  (checked only in a run of the whole protocol model by hand, 463 s), and
+  (checked only in a run of the whole protocol model by hand, 305 s), and
   the pipeline's stash run has one agent at three lines (see "Protocol and
   pipeline models").
 - The fill order proof at 4 trackers is bounded at depth 16, because its
