@@ -75,6 +75,12 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fat
   -Wno-MULTIDRIVEN --top-module tb_home --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O0 \
   dv/coverage.vlt
 
+# Compiler jobs of the coverage build. Beside the test step each job can take
+# some 2.5 GB next to eight simulations of 1.5 GB at the maximum set, so make ci
+# gives the build a quarter of the cores to stay inside the machine's memory.
+COV_BUILD_JOBS ?= $(shell nproc)
+COV_BESIDE_JOBS := $(shell n=$$(nproc); echo $$(( n > 4 ? n / 4 : 1 )))
+
 # step name, command: as step, with the log in the run's folder
 define cov_step
 	@if $(2) >$(COV_DIR)/$(1).log 2>&1; then echo "PASS $(1)"; \
@@ -100,13 +106,14 @@ coverage-build:
 	$(cov_claim)
 	@ln -sfn $(abspath $(COV_DIR)) $(BUILD)/coverage/latest
 	@echo "coverage folder $(COV_DIR)"
-	$(call cov_step,coverage-build,verilator $(COV_FLAGS) -j $$(nproc) -f dv/tb/tb.f dv/model/mkh_ref.c \
+	$(call cov_step,coverage-build,verilator $(COV_FLAGS) -j $(COV_BUILD_JOBS) -f dv/tb/tb.f dv/model/mkh_ref.c \
 	  -Mdir $(COV_DIR)/obj -o tb_home)
 	@rm -f $(COV_DIR)/running
 
 coverage-start:
 	@mkdir -p $(COV_DIR)
-	@$(MAKE) --no-print-directory coverage-build COV_DIR=$(COV_DIR) >$(COV_DIR)/build-step.txt 2>&1 & \
+	@$(MAKE) --no-print-directory coverage-build COV_DIR=$(COV_DIR) COV_BUILD_JOBS=$(COV_BESIDE_JOBS) \
+	  >$(COV_DIR)/build-step.txt 2>&1 & \
 	  echo $$! >$(COV_DIR)/build.pid
 
 coverage-wait:
