@@ -265,7 +265,9 @@ None of these is a data corruption, a hang or a missing feature.
   in the other random tests an agent never evicts to make room and a stash
   target never declines for want of room. The capacity counts lines of the
   random pool, and a full agent always sends its Evict or WriteBack just
-  ahead of the new read, never after waiting for the reply.
+  ahead of the new read, never after waiting for the reply. At the minimum
+  set, with one I/O agent, the random mix makes some 25 stash offers per
+  run (`top_random`, seed 1).
 - The reference model takes overlapping partial writes of one line that
   are pending together in either order, so a home that serialized two of
   them in reverse, with both Comps ahead of a read, would pass its check.
@@ -274,8 +276,6 @@ None of these is a data corruption, a hang or a missing feature.
   out of request order behind the response output's four-flit queue. At the
   minimum set, with one I/O agent, it can only reorder writes to different
   lines, because agent rule 1 keeps one agent's writes of a line apart.
-- At the minimum set the random mix makes some 25 stash offers per run
-  (`top_random`, seed 1).
 - A declined stash's tracker keeps its busy-way claim until its memory
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
