@@ -44,6 +44,6 @@ for task in n2 n3 n4 n16; do
 done
 
 # M113
-for task in min read_fault; do
+for task in min default read_fault read_fault_default; do
   sby -f -d "$out/snoop_vic_job_$task" formal/mutants/snoop_vic_job.sby "$task"
 done
