@@ -1181,18 +1181,28 @@ with both job RAMs behind ``mkh_ram_1r1w`` and compares every output in
 every cycle. pdr did not close it (one run was stopped at frame 4 after
 about 6 minutes), so the miter also asserts that every register and RAM row
 is equal in both copies, except that RAM row and the RAM's read data while
-``issue_trk_reg`` names the first victim tracker. smtbmc with yices then
-proves all assertions by induction at depth 2, at the miter size above
-(task ``min``, about 4 minutes). The script maps the indexed part-selects
-first and gives the undefined bits of an out-of-range index free values in
-each copy, because the AIGER model takes no undefined constants. At the
-miter size every index stays in range, as read from the RTL. Task ``default`` (the default set, with the
-job RAM in register files) was stopped by a 330 s limit with the base case
-still at step 1 and the induction step unanswered, so it has no result and
-is not listed for the mutant. Task ``read_fault`` checks the check: on a copy
-whose issue stage takes the first victim tracker for a request tracker, the
-output assertion fails at step 4, and sby counts that expected failure as a
-pass.
+``issue_trk_reg`` names the first victim tracker. smtbmc then proves all
+assertions by induction at depth 2, at the miter size above (task ``min``)
+and at the default set, where the job RAM is built from register files
+(task ``default``). The script maps the indexed part-selects first and
+gives the undefined bits of an out-of-range index free values in each copy,
+because the AIGER model takes no undefined constants. At both sizes every
+index stays in range, as read from the RTL.
+
+The engine maps the RAMs to registers (``--nomem``) and hands the steps to
+bitwuzla. With yices the ``min`` task took about 4 minutes, and ``default``
+had no result. One run was stopped by a 330 s limit with the base case
+still at step 1. Without the part-select mapping, yices had not answered
+step 1 of the base case after about 90 s with the RAMs as arrays, nor after
+2 minutes with them mapped. bitwuzla answers that step in about 2 s. The
+engine changes nothing that the miter assumes or asserts.
+
+Task ``read_fault`` checks the check: on a copy whose issue stage takes the
+first victim tracker for a request tracker, the output assertion fails at
+step 4, and sby counts that expected failure as a pass. Task
+``read_fault_default`` does the same at the default set and also fails at
+step 4, so the power-up assumptions of the larger miter still leave runs in
+which it can fail.
 
 Results
 -------
@@ -1271,11 +1281,27 @@ Results
      - abc pdr
      - full proof, passes
      - 7 s and 18 s
+   * - ``snoop_vic_job.sby min``, ``default``
+     - M113 snoop engine equals the original, all outputs
+     - smtbmc bitwuzla (k-induction, RAMs as registers)
+     - full proof, passes
+     - 15 s and 2 min 24 s
+   * - ``snoop_vic_job.sby read_fault``, ``read_fault_default``
+     - the miter fails when issue reads the first victim tracker's RAM rows
+     - smtbmc bitwuzla (RAMs as registers)
+     - fails at step 4 in both, as expected
+     - 19 s and 2 min 23 s
 
 The M60 rows are wall times of ``dv/mutants/run.sh`` on a table that holds
 only M60, which runs the row as ``make mutants`` does. The mutant survived
 ``top_amo_miss_flows`` at the minimum set and all four jobs passed, at a
 load average of 75 to 88 on the shared machine.
+
+The M113 rows are wall times of the four jobs as ``dv/mutants/run.sh``
+calls them, but with ``sby -j 1`` so that the base case and the induction
+step run one after the other on one solver thread. The load average was 85
+to 123. ``default`` used 131 s of processor time and 1.2 GB, well inside
+the 900 s that the script allows each job.
 
 Running
 -------

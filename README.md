@@ -218,8 +218,8 @@ None of these is a data corruption, a hang or a missing feature.
   properties run only as assertions in simulation. The directory's
   induction step takes about 3 minutes of one solver thread and depends on
   bitwuzla, with which alone it closes. The equivalence proof of mutant
-  M113 closes at the miter size (8 caching agents, 16 trackers) and gave no
-  result at the default set within 330 s.
+  M113 at the default set likewise closes with bitwuzla, in about 2
+  minutes of processor time, where yices gave no result within 330 s.
 - The fill order promise rests on every fill request reaching the job unit
   four cycles after the fill's ready cycle at the ports. The checker
   `mkh_fill_ready_sva` guards this in every simulation, but no proof does.
