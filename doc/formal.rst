@@ -1191,11 +1191,12 @@ index stays in range, as read from the RTL.
 
 The engine maps the RAMs to registers (``--nomem``) and hands the steps to
 bitwuzla. With yices the ``min`` task took about 4 minutes, and ``default``
-had no result. One run was stopped by a 330 s limit with the base case
-still at step 1. Without the part-select mapping, yices had not answered
-step 1 of the base case after about 90 s with the RAMs as arrays, nor after
-2 minutes with them mapped. bitwuzla answers that step in about 2 s. The
-engine changes nothing that the miter assumes or asserts.
+had no result. yices had not answered step 1 of the base case when a 330 s
+limit stopped it with the RAMs as arrays, nor when a limit of 300 s of
+processor time stopped it with them mapped. bitwuzla answers that step in
+about 2 s. With the RAMs as arrays, bitwuzla also closes ``default``, but in
+389 s of processor time instead of 131 s. The engine changes nothing that
+the miter assumes or asserts.
 
 Task ``read_fault`` checks the check: on a copy whose issue stage takes the
 first victim tracker for a request tracker, the output assertion fails at
