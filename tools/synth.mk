@@ -109,6 +109,9 @@ gates-pnr:
 	$(call step,gates-pnr-amo,$(GATES_SIM) +test=top_amo_apb_gates)
 	@grep -q '^TEST top_amo_apb_gates PASSED' $(BUILD)/logs/gates-pnr-amo.log || \
 	  { echo "FAIL gates-pnr-amo: no pass line in $(BUILD)/logs/gates-pnr-amo.log"; exit 1; }
+	$(call step,gates-pnr-stash,$(GATES_SIM) +test=top_stash_entry_kinds)
+	@grep -q '^TEST top_stash_entry_kinds PASSED' $(BUILD)/logs/gates-pnr-stash.log || \
+	  { echo "FAIL gates-pnr-stash: no pass line in $(BUILD)/logs/gates-pnr-stash.log"; exit 1; }
 
 gates-pnr-reset:
 	@test -f $(GATES_NETLIST) || { echo "FAIL gates-pnr-reset: no netlist $(GATES_NETLIST), run make synth-pnr"; exit 1; }
