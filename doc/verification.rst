@@ -2915,7 +2915,7 @@ testbench instantiates the netlist without parameters, and leaves out the
 bound checkers, whose modules the netlist does not contain. Every register
 of the netlist starts unknown.
 
-- ``make gates-pnr`` runs ``top_flows`` and ``top_amo_apb_gates``.
+- ``make gates-pnr`` runs ``top_flows``, ``top_amo_apb_gates`` and ``top_stash_entry_kinds``.
 - ``make gates-pnr-reset`` runs ``top_reset_only``. Its port assertions
   require every control output (valids, credits, AXI valids and readies,
   ``PREADY``, ``PSLVERR`` and ``irq``) to be known and inactive from the
