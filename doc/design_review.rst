@@ -2,9 +2,8 @@
 Manukau-HN design review
 ========================
 
-The plan was reviewed before design work by reviewers who had no part in it
-and saw only the requirements and the plan. They worked concrete cases through
-it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
+The plan was reviewed before design work against the requirements. The
+review worked concrete cases through it and recomputed its budgets. Findings DR-1 to DR-11 come from that review.
 A second review of the revised plan found SR-1 to SR-5. A third review, of
 the far-atomic engine, the RAS unit's scrub and flush, and a reservation for
 fully busy sets, found TR-1 to TR-7 from the documents alone. BR-1 to BR-4
