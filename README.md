@@ -159,28 +159,32 @@ set queue 39 s.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
-period) on the release RTL: 321,527 cells, 49,955 registers and 1,106
-register-file macros in 297,947 square microns. The clock is met with a
-worst setup slack of +38.3 ps and no failing endpoint, and the layout
-estimate is +5.7 ps. The worst path runs through the home buffer line
-table. The far-atomic engine's commit lane, which release 1.0 met by
-+2.5 ps, is not among the 20 worst endpoints, and `make synth-unit
-UNIT=mkh_amo_exec` gives the unit +782.0 ps.
+period) on the release RTL: 316,988 cells, 49,955 registers and 1,106
+register-file macros in 297,293 square microns. The clock is met with a
+worst setup slack of +95.3 ps and no failing endpoint, and the layout
+estimate is +7.4 ps. The worst path runs from the snoop engine's group
+select to the request-job RAM's read data. The far-atomic engine's commit
+lane, which release 1.0 met by +2.5 ps, is not among the 20 worst
+endpoints, and `make synth-unit UNIT=mkh_amo_exec` gives the unit
++782.0 ps.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads) on the release
-RTL: the layout routes every net with no router violation, 261,739
-standard cells and 158 register-file macros, 183,609 square microns of die
-at 37.5 % utilization. Worst setup and hold slack are +292.0 and +8.7 ps at
-the slow corner and +756.0 and +17.3 ps at the fast corner.
-`make equiv-pnr`, `make gates-pnr` and `make gates-pnr-reset` had not
-finished on this layout when these figures were written.
+RTL: the layout routes every net with no router violation, 254,995
+standard cells and 158 register-file macros, 183,004 square microns of die
+at 37.4 % utilization. Worst setup and hold slack are +321.6 and +30.0 ps at
+the slow corner and +805.9 and +16.0 ps at the fast corner. `make
+equiv-pnr` proves the routed netlist equal to the RTL (397 s). `make
+gates-pnr` runs `top_flows`, `top_amo_apb_gates` and
+`top_stash_entry_kinds` on the synthesized netlist of that layout, and
+`make gates-pnr-reset` runs `top_reset_only`, all passing.
 
 ## Known issues
 
 None of these is a data corruption, a hang or a missing feature.
 
-- Full-size synthesis meets the clock by +38.3 ps (`make synth`), and the
-  worst path now runs through the home buffer line table. Paths of the
+- Full-size synthesis meets the clock by +95.3 ps (`make synth`), with the
+  worst path in the snoop engine. A refactor of the tracker's stash unit
+  that kept its logic moved this figure from +38.3 ps, and paths of the
   far-atomic engine have come out between -21.0 and +164 ps in runs of
   versions of the RTL that differed only in other units, so an unrelated
   change can still cost tens of picoseconds. The commit lane adder is no
