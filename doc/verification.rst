@@ -3037,7 +3037,7 @@ runs at the default set only.
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
-     - met, worst setup slack +38.3 ps, no failing endpoint, no timing exception
+     - met, worst setup slack +95.3 ps, no failing endpoint, no timing exception
    * - Layout at the pnr set, routing
      - ``make pnr``
      - Every net routed, no router violation
@@ -3046,24 +3046,25 @@ runs at the default set only.
      - ``make pnr``
      - No negative setup or hold slack at the same clock, with minimum and
        maximum delays on every port
-     - setup +292.0 ps, hold +8.7 ps
+     - setup +321.6 ps, hold +30.0 ps
    * - Layout at the pnr set, fast corner (``BC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock
-     - setup +756.0 ps, hold +17.3 ps
+     - setup +805.9 ps, hold +16.0 ps
    * - Equivalence of the routed netlist with the RTL
      - ``make equiv-pnr``
      - Proved equal (exit code 0)
-     - not finished when this table was written (release 1.0: proved equal)
+     - proved equal (397 s)
    * - Gate-level test of the synthesized netlist at the pnr set
      - ``make gates-pnr``
-     - ``top_flows`` and ``top_amo_apb_gates`` pass
-     - not run yet on release 1.1 (release 1.0: both passed)
+     - ``top_flows``, ``top_amo_apb_gates`` and ``top_stash_entry_kinds``
+       pass
+     - all three passed
    * - Gate-level reset from unknown state
      - ``make gates-pnr-reset``
      - Every control output known when the slice leaves reset, from
        unknown register values
-     - not run yet on release 1.1 (release 1.0: passed)
+     - passed
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
