@@ -2915,7 +2915,9 @@ testbench instantiates the netlist without parameters, and leaves out the
 bound checkers, whose modules the netlist does not contain. Every register
 of the netlist starts unknown.
 
-- ``make gates-pnr`` runs ``top_flows``, ``top_amo_apb_gates`` and ``top_stash_entry_kinds``.
+- ``make gates-pnr`` runs ``top_flows``, ``top_amo_apb_gates`` and
+  ``top_stash_entry_kinds``, which carries every stash outcome through the
+  netlist.
 - ``make gates-pnr-reset`` runs ``top_reset_only``. Its port assertions
   require every control output (valids, credits, AXI valids and readies,
   ``PREADY``, ``PSLVERR`` and ``irq``) to be known and inactive from the
@@ -2925,10 +2927,10 @@ of the netlist starts unknown.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
 
-All three passed on release 1.0. On release 1.1 they had no result when
-this was written (see Sign-off).
-The two gate-level runs also passed with ``GATES_NETLIST`` naming the routed
-netlist (``6_final.v``), with the clock tree and buffers of the layout. As a
+All three passed on release 1.0 and on release 1.1 (see Sign-off). On
+release 1.0 the two gate-level runs also passed with ``GATES_NETLIST``
+naming the routed netlist (``6_final.v``), with the clock tree and buffers
+of the layout. That run was not repeated on release 1.1. As a
 check of the check, a copy of the netlist with one input of the gate that
 drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
 output is unknown"). No unreset register was planted.
