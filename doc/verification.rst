@@ -2927,10 +2927,10 @@ of the netlist starts unknown.
   Registers are matched by function from reset rather than by name, because
   synthesis removes constant and unread registers.
 
-All three passed on release 1.0 and on release 1.1 (see Sign-off). On
-release 1.0 the two gate-level runs also passed with ``GATES_NETLIST``
-naming the routed netlist (``6_final.v``), with the clock tree and buffers
-of the layout. That run was not repeated on release 1.1. As a
+All three passed on release 1.0 and on release 1.1 (see Sign-off). The
+gate-level runs also passed with ``GATES_NETLIST`` naming the routed
+netlist (``6_final.v``), with the clock tree and buffers of the layout, on
+both releases. As a
 check of the check, a copy of the netlist with one input of the gate that
 drives ``m_axi_arvalid`` tied to x fails ``top_reset_only`` ("a control
 output is unknown"). No unreset register was planted.
