@@ -74,21 +74,21 @@ open(p, "w").write("\n".join(lines))' "$work/$file"
   if [ "$(grep -c . "$work/list")" -ne "$(echo "$test" | tr ',' '\n' | grep -c .)" ]; then
     outcome=none
   else
+    # the tests run one at a time, and the first that fails after its test began kills
     outcome=$(
       cd "$work" || { echo none; exit; }
-      if BUILD=out JOBS=1 ./dv/run_limited.sh 1800 ./dv/regress.sh list >run.log 2>&1; then
-        echo survived
-        exit
-      fi
+      all_passed=1
       while read -r suite name cfg seed; do
         tag="$suite.$name.$cfg.$seed"
+        echo "$suite $name $cfg $seed" >one.list
+        BUILD=out JOBS=1 ./dv/run_limited.sh 1800 ./dv/regress.sh one.list >>run.log 2>&1 || all_passed=0
         if grep -q '^FAIL' "out/regress/$tag.result" 2>/dev/null \
           && grep -q "^TEST $name " "out/regress/$tag.log"; then
           echo "$name $cfg"
           exit
         fi
       done <list
-      echo none
+      if [ $all_passed -eq 1 ]; then echo survived; else echo none; fi
     )
   fi
   if [ "$outcome" = survived ]; then
