@@ -2214,8 +2214,9 @@ as a kill.
 Each row names the test or tests that run it, and ``make mutants`` applies
 every row to a copy of the RTL and runs them, ``JOBS`` rows at a time (all
 cores by default), each in its own copy and with its tests one after the
-other. Any failing test kills the
-row, and a failing assertion counts as a failing test. The ALU rows run
+other. The first test that fails after it began kills the row, and the
+row's later tests are not run. A failing assertion counts as a failing
+test. The ALU rows run
 ``amo_ops`` and ``amo_random`` of the exec unit testbench and
 ``top_amo_ops`` and ``top_amo_random``, all at the minimum set.
 
