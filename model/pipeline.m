@@ -934,31 +934,38 @@ begin
   return true;
 end;
 
+-- A new tracker waits behind a live victim of its line and every older
+-- tracker of the line.
+procedure admit_tracker(t: ReqTrk; l: Line; a: Agent; atomic: boolean; stash: boolean);
+var
+  v: VicSel;
+begin
+  undefine trk[t];
+  trk[t].atomic := atomic;
+  trk[t].stash := stash;
+  trk[t].line := l;
+  trk[t].agent := a;
+  trk[t].state := T_PEND;
+  v := live_victim_on(l);
+  if v.valid then
+    wait_for_victim(t, v.vic);
+  end;
+  for u: ReqTrk do
+    if u != t & trk[u].state != T_FREE then
+      if trk[u].line = l then
+        wait_for_tracker(t, u);
+      end;
+    end;
+  end;
+end;
+
 ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
   rule "request admitted"
     trk[t].state = T_FREE & agent[l][a] = A_NONE & request_allowed(a)
     & (!atomic | (ATOMICS & atomic_allowed()))
   ==>
-  var
-    v: VicSel;
   begin
-    undefine trk[t];
-    trk[t].atomic := atomic;
-    trk[t].stash := false;
-    trk[t].line := l;
-    trk[t].agent := a;
-    trk[t].state := T_PEND;
-    v := live_victim_on(l);
-    if v.valid then
-      wait_for_victim(t, v.vic);
-    end;
-    for u: ReqTrk do
-      if u != t & trk[u].state != T_FREE then
-        if trk[u].line = l then
-          wait_for_tracker(t, u);
-        end;
-      end;
-    end;
+    admit_tracker(t, l, a, atomic, false);
     agent[l][a] := A_REQ;
   end;
 end;
@@ -979,26 +986,8 @@ ruleset t: ReqTrk; l: Line; a: Agent do
   rule "WriteStash admitted"
     STASH & trk[t].state = T_FREE & stash_allowed()
   ==>
-  var
-    v: VicSel;
   begin
-    undefine trk[t];
-    trk[t].atomic := false;
-    trk[t].stash := true;
-    trk[t].line := l;
-    trk[t].agent := a;
-    trk[t].state := T_PEND;
-    v := live_victim_on(l);
-    if v.valid then
-      wait_for_victim(t, v.vic);
-    end;
-    for u: ReqTrk do
-      if u != t & trk[u].state != T_FREE then
-        if trk[u].line = l then
-          wait_for_tracker(t, u);
-        end;
-      end;
-    end;
+    admit_tracker(t, l, a, false, true);
   end;
 end;
 
