@@ -3093,3 +3093,7 @@ Not covered yet
   testbench agents never send either.
 - ``PASSES`` wrapping at 2^16, and scrub held back by a fully loaded
   directory, which the register map allows.
+- The mesh model's choice of the next agent to send is not checked. In a
+  scratch copy whose sender search skipped the agents below its drawn start,
+  ``top_smoke`` and ``top_random`` still passed at the minimum set, so a
+  bias of that kind in the stimulus would go unnoticed.
