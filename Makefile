@@ -68,15 +68,16 @@ clean:
 MAKE_PID := $(shell echo $$PPID)
 COV_RUN := $(shell date +%Y%m%d-%H%M%S)-$(MAKE_PID)
 COV_DIR ?= $(BUILD)/coverage/$(COV_RUN)
-# The testbench's test tasks become one coroutine of some 50 MB of C++, which
-# takes over a quarter of an hour to compile with optimization, so the model
-# is compiled at -O0 and split into small files.
+# Verilator inlines every task into its caller, and a coroutine cannot be split
+# into smaller functions. The test dispatchers and the most called helpers are
+# therefore marked no_inline_task in the testbench, which keeps each suite's
+# tests in a coroutine of its own that compiles at -O1.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-MULTIDRIVEN --top-module tb_home --output-split 4000 --output-split-cfuncs 400 -CFLAGS -O0 \
-  dv/coverage.vlt
+  -Wno-MULTIDRIVEN --top-module tb_home --output-split 4000 --output-split-cfuncs 400 \
+  -MAKEFLAGS OPT_FAST=-O1 dv/coverage.vlt
 
 # Compiler jobs of the coverage build. Beside the test step each job can take
-# some 2.5 GB next to eight simulations of 1.5 GB at the maximum set, so make ci
+# up to 2 GB next to eight simulations of 1.5 GB at the maximum set, so make ci
 # gives the build a quarter of the cores to stay inside the machine's memory.
 COV_BUILD_JOBS ?= $(shell nproc)
 COV_BESIDE_JOBS := $(shell n=$$(nproc); echo $$(( n > 4 ? n / 4 : 1 )))

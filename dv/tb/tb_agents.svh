@@ -33,6 +33,7 @@ longint watched_line = -1;  // +watch=LINE prints the life of one line
 longint answer_held_line = -1;  // snoop answers for this line wait for hold_answer(..., 0)
 
 function automatic void note(longint line, string text);
+  /*verilator no_inline_task*/
   if (line == watched_line) $display("  watch cycle %0d line %h: %s", now - reset_end, line, text);
 endfunction
 
@@ -111,6 +112,7 @@ function automatic bit [63:0] random_mask();
 endfunction
 
 function automatic cline_t get_line(int agent, longint line);
+  /*verilator no_inline_task*/
   cline_t c;
   bit [63:0] key;
   key = line_key(agent, line);
@@ -122,6 +124,7 @@ function automatic cline_t get_line(int agent, longint line);
 endfunction
 
 function automatic void put_line(int agent, longint line, cline_t c);
+  /*verilator no_inline_task*/
   lines[line_key(agent, line)] = c;
 endfunction
 
@@ -195,6 +198,7 @@ endfunction
 // ISSUE
 function automatic int issue(int agent, int op, longint line, int qos = -1, bit [63:0] wmask = '1,
                              bit [511:0] wdata = '0, int expect_error = 0);
+  /*verilator no_inline_task*/
   req_t r;
   cline_t c;
   int txn;

@@ -17,6 +17,7 @@ endfunction
 // reset puts the setup phase in cycle 0.
 task automatic apb_access(input bit write, input bit [APB_ADDR_W-1:0] addr, input bit [APB_DATA_W-1:0] wdata,
                           output bit [APB_DATA_W-1:0] rdata, output bit slverr);
+  /*verilator no_inline_task*/
   int waits;
   s_apb_psel = 1'b1;
   s_apb_penable = 1'b0;
@@ -55,12 +56,14 @@ endtask
 
 // MAPPED ACCESSES
 task automatic apb_read(input bit [APB_ADDR_W-1:0] addr, output bit [APB_DATA_W-1:0] rdata);
+  /*verilator no_inline_task*/
   bit slverr;
   apb_access(1'b0, addr, '0, rdata, slverr);
   if (slverr !== 1'b0) fail($sformatf("APB read of register %h ended with PSLVERR", addr));
 endtask
 
 task automatic apb_write(input bit [APB_ADDR_W-1:0] addr, input bit [APB_DATA_W-1:0] wdata);
+  /*verilator no_inline_task*/
   bit [APB_DATA_W-1:0] rdata;
   bit slverr;
   apb_access(1'b1, addr, wdata, rdata, slverr);
@@ -70,6 +73,7 @@ endtask
 
 task automatic apb_expect(input bit [APB_ADDR_W-1:0] addr, input bit [APB_DATA_W-1:0] expected, input string label,
                           input bit [APB_DATA_W-1:0] mask = '1);
+  /*verilator no_inline_task*/
   bit [APB_DATA_W-1:0] rdata;
   apb_read(addr, rdata);
   if ((rdata & mask) !== (expected & mask))

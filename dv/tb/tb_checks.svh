@@ -3,12 +3,14 @@ int max_errors;
 int test_over;
 
 function automatic void fail(string text);
+  /*verilator no_inline_task*/
   errors++;
   $display("ERROR cycle %0d: %s", now - reset_end, text);
   if (errors >= max_errors && !test_over) end_test();
 endfunction
 
 function automatic void end_test();
+  /*verilator no_inline_task*/
   int total;
   test_over = 1;
   total = errors + memory.errors;

@@ -197,6 +197,7 @@ endfunction
 
 // QUEUES
 function automatic void send_to_home(int channel, msg_t m, int hold = 0);
+  /*verilator no_inline_task*/
   int index;
   longint due;
   index = m.src * 3 + channel;

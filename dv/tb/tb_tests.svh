@@ -32,6 +32,7 @@ task automatic do_reset();
 endtask
 
 task automatic wait_done(int key, int limit = 50000);
+  /*verilator no_inline_task*/
   longint start;
   start = now;
   while (reqs[key].phase != RQ_DONE && now - start < limit && !test_over) @(negedge clk);
@@ -41,6 +42,7 @@ task automatic wait_done(int key, int limit = 50000);
 endtask
 
 task automatic drain(int limit = 200000);
+  /*verilator no_inline_task*/
   longint start;
   traffic_on = 0;
   start = now;
@@ -55,6 +57,7 @@ task automatic drain(int limit = 200000);
 endtask
 
 task automatic run(int agent, int op, longint line, output int key);
+  /*verilator no_inline_task*/
   key = issue(agent, op, line);
   wait_done(key);
 endtask
@@ -82,6 +85,7 @@ endfunction
 
 // owner in E, or in M after a store
 task automatic make_owner(int agent, longint line, bit dirty);
+  /*verilator no_inline_task*/
   int key;
   run(agent, REQ_READ_UNIQUE, line, key);
   if (dirty) do_store(agent, line);
@@ -101,6 +105,7 @@ endtask
 
 // expected outcome from the model, checked against what the ports showed
 task automatic flow(int agent, int op, longint line, string label, bit [63:0] mask = '1);
+  /*verilator no_inline_task*/
   int grant, snoop, count, reply;
   int key;
   req_t r;
@@ -605,6 +610,7 @@ task automatic fill_set(int set, int count, output longint filled[$], output int
 endtask
 
 task automatic wait_quiet(int limit = 200000);
+  /*verilator no_inline_task*/
   longint start;
   start = now;
   while (!(open_requests_fast() == 0 && mesh_idle() && data_wait.size() == 0) && now - start < limit && !test_over)
@@ -1413,6 +1419,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test();
+  /*verilator no_inline_task*/
   case (test_name)
     "top_smoke": test_smoke();
     "top_flows": test_flows();

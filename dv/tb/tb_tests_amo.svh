@@ -28,6 +28,7 @@ endfunction
 
 task automatic amo_run(int agent, int cas, longint addr, int amo_op, int amo_size, bit [127:0] operand,
                        bit [127:0] compare, output int key);
+  /*verilator no_inline_task*/
   key = issue_atomic(agent, cas, addr, amo_op, amo_size, -1, operand, compare);
   wait_done(key);
 endtask
@@ -866,6 +867,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_amo(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_amo_ops": test_amo_ops();

@@ -556,6 +556,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_amo2(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_amo_recall_chain": test_amo_recall_chain();

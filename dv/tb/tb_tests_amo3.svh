@@ -244,6 +244,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_amo3(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_amo_replace_pass": test_amo_replace_pass();

@@ -693,6 +693,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_amo4(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_amo_fill_order": test_amo_fill_order();

@@ -930,6 +930,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_bounds(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_amo_replace_order": test_amo_replace_order();

@@ -25,6 +25,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_capacity(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_agent_capacity": test_agent_capacity();

@@ -282,6 +282,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_corner(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_fifth_sharer_broadcast": test_fifth_sharer_broadcast();

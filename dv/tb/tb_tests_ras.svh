@@ -1599,6 +1599,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_ras(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   ras_monitor_reset();
   case (name)

@@ -1450,6 +1450,7 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_stash(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_stash_entry_kinds": test_stash_entry_kinds();

@@ -448,6 +448,7 @@ task automatic test_partial_dbid_order();
 endtask
 
 task automatic run_test_wp_order(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_partial_dbid_order": test_partial_dbid_order();
