@@ -2138,19 +2138,38 @@ port change above and runs in ``make coverage`` again.
      - 1042 of 1044 (99.8 %)
      - 251 of 251
 
-For release 1.1 we started ``make coverage BUILD=build-closure`` on commit
-``76f6c08`` (the merged stash branches, before ``top_stash_victim_turn``),
-with three compile jobs and two runs at a time. Its build step failed: the
-kernel killed the compiler for memory while it compiled the testbench's test
-coroutine (a 120 MB C++ file at ``-O0``) on a machine whose 24 GB were
-shared with other runs. We restarted that compile in the same folder with
-the generated makefile and one job, and stopped it unfinished after 24
-minutes to free its 3 GB for the other builds on the machine. So no line,
-branch or cover-bin figure exists for release 1.1, and the figures above
-and in the README come from earlier RTL. In particular the new stash lines and branches (the added side of
-``git diff -U0 -w e690194 -- rtl``) and the stash cover bins of
-``cg_stash_offer`` and ``cg_stash_fallback`` have not been measured, and
-``dv/coverage_exclusions.tsv`` has no stash entry.
+Release 1.1 first failed to build for coverage. Verilator inlines every
+task into its caller, so all tests and helpers became one coroutine of
+127 MB of C++, which no split option divides and whose compile reached
+11.6 GB at ``-O0``. The kernel killed it twice on the shared machine. The
+test dispatchers and the most called helpers (``fail``, ``end_test``,
+``issue``, the APB tasks, the wait tasks) are now marked
+``no_inline_task``, so each suite's tests form a coroutine of their own.
+The C++ shrank from 199 MB to 89 MB, the build compiles at ``-O1`` with its
+largest compiler job at 1.9 GB, and the 114 default-set runs take 1,245 s
+of processor time instead of 3,821 s. Every one of the 2,453 coverage
+points had the same count in the two builds over all 114 runs. The tasks
+that are no longer inlined read module variables, so ``dv/coverage.vlt``
+waives Verilator's IMPURE warning for the testbench. Its manual warns that
+this may change results, which the comparison above rules out for the
+present tests only.
+
+``make coverage`` of release 1.1 (measured in the ``.ci/run`` of the
+release commit, see Sign-off) reaches every stash line and branch
+(``mkh_trk_stash`` 37 of 37 lines and 20 of 20 branches, and the stash
+decisions of ``mkh_dir_resolve``) and every bin, the stash bins of
+``cg_stash_offer`` and ``cg_stash_fallback`` included. The three lines and
+three branches not reached cannot be reached at the default set:
+
+- ``mkh_dir_resolve``, the fall-through of the request decode after
+  ``req_atomic``, since every lookup carries one of the decoded opcodes.
+- ``mkh_trk_oarb``, the padding of the arbiter tree for a request count
+  that is not a power of two, which the default set's counts are not.
+- ``mkh_ras_seq``, the default arm of the flush sequencer's state decode.
+
+``top_random_init`` runs with a random DUT state in the simulator only.
+``dv/coverage_run.sh`` does not pass its ``random-state`` flag on, so
+under Verilator the DUT starts from zeros in that run.
 
 Line and branch coverage is counted on ``rtl/`` only (``dv/coverage.vlt``).
 The bin not hit in the first run is a SnpInv to an agent with a WriteBack
