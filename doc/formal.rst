@@ -53,17 +53,17 @@ Results
      - sharer encoder
      - abc pdr
      - full proof, passes
-     - 54 to 105 s
+     - 15 s
    * - ``sharer_enc.sby cover``
      - sharer encoder
      - smtbmc yices, depth 12
      - all 6 cover points reached by step 6
-     - 15 to 30 s
+     - 5 s
    * - ``dir.sby induct``
      - directory pipeline, 2 ways
      - smtbmc bitwuzla, k-induction depth 2
      - full proof, passes
-     - 3 min 0 s
+     - 10 min 39 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
      - abc bmc3
@@ -78,47 +78,47 @@ Results
      - directory pipeline, 2 ways
      - smtbmc yices, depth 18
      - all 5 entry and 2 stash cover points reached by step 17
-     - 416 to 584 s
+     - 130 s
    * - ``dir.sby cover_victim``
      - directory pipeline, 2 ways
      - smtbmc yices, step 19 only
      - ``c_victim`` reached at step 19
-     - 392 to 478 s
+     - 79 s
    * - ``dir.sby cover_held``
      - directory pipeline, 2 ways
      - smtbmc yices, step 20 only
      - ``c_held_bounce`` reached at step 20
-     - 514 to 590 s
+     - 88 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof of ``a_line_once``, passes
-     - 205 to 423 s
+     - 65 s
    * - ``amo_slots.sby prove``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof, passes
-     - 46 min 11 s
+     - 6 min 35 s
    * - ``amo_slots.sby cover``
      - home buffer line table
      - smtbmc yices, depth 8
      - all 7 cover points reached by step 4
-     - 7 min 14 s
+     - 64 s
    * - ``mutants/amo_read_return.sby home``, ``data``
      - home buffer and data buffer read returns
      - abc pdr
      - full proof, passes
-     - 16 to 24 s and 19 to 33 s
+     - 3 s and 4 s
    * - ``mutants/amo_read_return.sby home_cover``, ``data_cover``
      - home buffer and data buffer read returns
      - smtbmc yices, depth 8
      - a return reached at step 3 and step 4
-     - 13 to 26 s and 19 to 43 s
+     - 2 s and 6 s
    * - ``fill_queue.sby bmc``
      - fill order, 4 trackers
      - abc bmc3
      - bounded proof to depth 16, passes
-     - 10 min 38 s
+     - 12 min 50 s
    * - ``fill_queue.sby prove``
      - fill order, 4 trackers
      - abc pdr
@@ -128,22 +128,22 @@ Results
      - fill order
      - smtbmc yices, depth 16
      - all 3 cover points reached by step 4
-     - 4 s
+     - 6 s
    * - ``setq.sby induct``
      - set queues, 4 request trackers
      - smtbmc yices, k-induction depth 4
      - full proof, passes
-     - 184 to 387 s
+     - 60 s
    * - ``setq.sby cover``
      - set queues
      - smtbmc yices, depth 24
      - all 8 cover points reached, three waiters at step 9
-     - 42 min 41 s
+     - 6 min 11 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
      - passes, every scenario count above zero
-     - 4 to 17 s per seed
+     - 1 to 3 s per seed
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
@@ -151,35 +151,25 @@ issued at D0 writes its entry 4 cycles later. The bounded directory job
 therefore checks the D4 result of every sequence of up to 6 ops issued back
 to back after the sweep. It is kept as a cross-check of the induction.
 
-Run times are wall times on the shared machine (8 cores). The rows of the
-jobs in ``make formal`` come from two ``.ci/run`` on clean checkouts, of
-commits ``f9ecbee`` and ``6d0ed13``, which differ in the time limits only,
-and give the range where both runs finished the job. There the proofs ran
-8 at a time beside the test step (8 simulations at a time), the coverage
-build and other work on the machine. Each step prints its wall time and the
-one-minute load average at its end, which was 41 to 155 for these jobs,
-most of it from the other work. The first run was stopped after 33
-minutes, so the line table's prove and cover rows and the set queue's cover
-row come from the second run alone. These three jobs ran past 1,800 s of
-wall time there and passed within the processor-time limit.
+Run times are wall times on a machine of 8 cores, from one ``.ci/run`` on
+a clean checkout of commit ``4753361``, whose RTL, testbench and scripts
+are those of release 1.1, with nothing else running on the machine. There ``make ci`` starts the proofs 8 at a time beside the
+test step (8 simulations at a time) and the coverage build (2 compiler
+jobs), so the one-minute load average at the end of the jobs, which each
+step prints, was 7 to 53, all of it from ``.ci/run`` itself. Every job
+finished well inside its limit of 1,800 s of processor time. The jobs
+outside ``make formal`` (the directory's bounded and pdr rows and the fill
+order's prove row) were not rerun and keep the figures of earlier runs on a
+loaded machine: the directory's bounded row from ``make formal-dir`` before
+the induction replaced it, at a load average of about 60, its pdr row from
+a single run at about 80, and the fill order's prove row from its ``sby``
+command at 60 to 80.
 
-The directory's induction and the fill order's bounded and cover rows keep
-their earlier figures. In the first run the induction and the bounded job
-were stopped at the wall limit of that commit, and in the second they had
-used about 2 minutes of processor time each after an hour and had no result
-yet when this table was written. The earlier figures come from ``make
-formal-dir`` at a load average of 35 to 50 for the induction, and from the
-``sby`` commands of ``make formal-fill`` on the arrival-group unit at 60 to
-80 for the fill order, where the bounded job used 2 min 33 s of processor
-time. The jobs outside ``make formal`` were not rerun. The directory's
-bounded row comes from ``make formal-dir`` before the induction replaced
-it, at a load average of about 60, its pdr row from a single run at about
-80, and the fill order's prove row from its ``sby`` command at 60 to 80.
-
-In ``make formal-dir`` at a load average of about 35, the three directory
-cover jobs took 41 s, 15 s and 16 s. The single job that they replace took
-5 min 30 s on the release RTL at a load average of 35 to 50. A sequential
-``make formal`` needs the sum of the jobs.
+Before the directory's cover job was split into its three tasks, the single
+job reached the five entry points by step 17 within 4 minutes in a
+``.ci/run`` at a load average of 40 to 53, then searched step 18 for over 25
+minutes and was stopped at ``FORMAL_TIMEOUT``. The three tasks now take
+about 5 minutes together under the same kind of load.
 
 Sharer encoder
 ==============
