@@ -24,8 +24,6 @@ int send_oldest;  // send in issue order across agents
 // STATE
 msg_t in_pipe[NUM_AGENTS_TB*4][$];
 msg_t out_queue[NUM_AGENTS_TB*3][$];
-bit in_agents[int];  // agents with a flit in delivery
-bit out_agents[3][int];  // agents with a flit queued, per channel
 int in_total;
 int out_total[3];
 longint in_last_due[NUM_AGENTS_TB*4];
@@ -175,8 +173,6 @@ function automatic void mesh_reset();
     out_queue[i].delete();
     out_last_due[i] = 0;
   end
-  in_agents.delete();
-  for (int c = 0; c < 3; c++) out_agents[c].delete();
   in_total = 0;
   for (int c = 0; c < 3; c++) begin
     out_total[c] = 0;
@@ -211,7 +207,6 @@ function automatic void send_to_home(int channel, msg_t m, int hold = 0);
   m.due = due;
   m.seq = msg_seq++;
   out_queue[index].push_back(m);
-  out_agents[channel][m.src] = 1'b1;
   out_total[channel]++;
 endfunction
 
@@ -224,7 +219,6 @@ function automatic void deliver_later(int kind, int agent, msg_t m);
   in_last_due[index] = due;
   m.due = due;
   in_pipe[index].push_back(m);
-  in_agents[agent] = 1'b1;
   in_total++;
 endfunction
 
@@ -283,17 +277,13 @@ function automatic void home_flit(int channel);
 endfunction
 
 // DELIVER TO AGENTS
-// Agents are taken in rising order. An agent that gets forwarded data in the pass is
-// taken up later in the same pass when it comes after the sender, as in a full scan.
 function automatic void mesh_deliver();
   int first;
   int kind;
-  int a;
   msg_t m;
   if (in_total == 0) return;
   first = $urandom_range(3, 0);
-  a = -1;
-  while (in_agents.next(a)) begin
+  for (int a = 0; a < NUM_AGENTS_TB; a++) begin
     for (int k = 0; k < 4; k++) begin
       kind = (first + k) % 4;
       while (in_pipe[a*4+kind].size() > 0 && in_pipe[a*4+kind][0].due <= now) begin
@@ -303,39 +293,24 @@ function automatic void mesh_deliver();
         agent_receive(kind, a, m);
       end
     end
-    if (in_pipe[a*4].size() + in_pipe[a*4+1].size() + in_pipe[a*4+2].size() + in_pipe[a*4+3].size() == 0)
-      in_agents.delete(a);
   end
 endfunction
 
 // DRIVE THE HOME'S INPUTS
-// Only agents with a flit queued are looked at, from start upwards and then from
-// agent 0 up to start.
 function automatic int pick_sender(int channel);
   int best;
   int start;
-  int agent;
   int index;
   best = -1;
   if (out_total[channel] == 0) return -1;
   start = send_oldest ? 0 : $urandom_range(NUM_AGENTS_TB - 1, 0);
-  for (int wrap = 0; wrap < 2; wrap++) begin
-    agent = wrap == 0 ? start - 1 : -1;
-    while (out_agents[channel].next(agent) && (wrap == 0 || agent < start)) begin
-      index = agent * 3 + channel;
-      if (out_queue[index][0].due > now) continue;
-      if (!send_oldest) return index;
-      if (best < 0 || out_queue[index][0].seq < out_queue[best][0].seq) best = index;
-    end
+  for (int i = 0; i < NUM_AGENTS_TB; i++) begin
+    index = ((start + i) % NUM_AGENTS_TB) * 3 + channel;
+    if (out_queue[index].size() == 0 || out_queue[index][0].due > now) continue;
+    if (!send_oldest) return index;
+    if (best < 0 || out_queue[index][0].seq < out_queue[best][0].seq) best = index;
   end
   return best;
-endfunction
-
-function automatic msg_t take_flit(int channel, int index);
-  msg_t m;
-  m = out_queue[index].pop_front();
-  if (out_queue[index].size() == 0) out_agents[channel].delete(index / 3);
-  return m;
 endfunction
 
 function automatic void mesh_drive();
@@ -356,7 +331,7 @@ function automatic void mesh_drive();
   s_req_valid <= 1'b0;
   index = (tb_credits[OUT_REQ] > 0 && !gap()) ? pick_sender(OUT_REQ) : -1;
   if (index >= 0) begin
-    m = take_flit(OUT_REQ, index);
+    m = out_queue[index].pop_front();
     out_total[OUT_REQ]--;
     tb_credits[OUT_REQ]--;
     tb_flits_sent[OUT_REQ]++;
@@ -370,7 +345,7 @@ function automatic void mesh_drive();
   s_rsp_valid <= 1'b0;
   index = (tb_credits[OUT_RSP] > 0 && !gap()) ? pick_sender(OUT_RSP) : -1;
   if (index >= 0) begin
-    m = take_flit(OUT_RSP, index);
+    m = out_queue[index].pop_front();
     out_total[OUT_RSP]--;
     tb_credits[OUT_RSP]--;
     tb_flits_sent[OUT_RSP]++;
@@ -385,7 +360,7 @@ function automatic void mesh_drive();
   index = (tb_credits[OUT_DAT] > 0 && !gap() && data_busy_run < DATA_IDLE_EVERY - 1) ? pick_sender(OUT_DAT) : -1;
   data_busy_run = index >= 0 ? data_busy_run + 1 : 0;
   if (index >= 0) begin
-    m = take_flit(OUT_DAT, index);
+    m = out_queue[index].pop_front();
     out_total[OUT_DAT]--;
     tb_credits[OUT_DAT]--;
     tb_flits_sent[OUT_DAT]++;
