@@ -170,7 +170,10 @@ took, from the times of the files they wrote, 83 s for ``model-protocol``
 ``model-setq``.
 
 The longest run, ``model-pipeline``, used two fifths of its 300 s at that
-load. The run before the target's held stash answer was added used four
+load. The two admission rules of the pipeline model were then folded into
+one procedure, and its three checks were run again one at a time with two
+threads at a load average of about 25: the same states and rules fired as
+in the table, in 86 s, 17 s and 1 s. The run before the target's held stash answer was added used four
 threads at a load average of 81 to 116, and the verifier took 90 s, 105 s
 (1,773,624 states), 154 s, 21 s, 1 s and 41 s in the order of the table.
 Release 1.0 ran the same protocol, pipeline and set queue models on an idle

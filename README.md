@@ -155,7 +155,9 @@ Measured by `make model` (six checks, two verifier threads, at a load
 average of 84 to 128 from other work): every model passes within its
 five-minute limit. Verifier time: protocol 103 s, protocol with stashing
 97 s, pipeline 120 s, its liveness pass 20 s, pipeline with stashing 1 s,
-set queue 39 s.
+set queue 39 s. The three pipeline checks ran again after a refactor of
+the model's admission rules and gave the same states in 86 s, 17 s and
+1 s.
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
