@@ -2014,10 +2014,28 @@ save time.
 
 - ``make ci`` starts the coverage build beside the test step
   (``coverage-start``) and waits for it before the coverage runs
-  (``coverage-wait``). The build compiles one very large file for most of
-  its time, so it keeps about one core busy (8 min 47 s of CPU time in
-  7 min 40 s with three compile jobs). The build is the same command as in
-  ``make coverage``.
+  (``coverage-wait``). The build is the same command as in ``make
+  coverage``, with a quarter of the cores as compile jobs
+  (``COV_BESIDE_JOBS``), because eight simulations at the maximum set take
+  some 12 GB beside it. The test tasks no longer form one coroutine, so the
+  build compiles at ``-O1`` and its coverage runs take a third of their
+  former processor time (see Coverage).
+- A mutant row runs its tests one at a time and stops at its first kill.
+  The stash rows name up to 14 tests each, most of which used to run after
+  the first had killed the row. The mutant step took 4 min 22 s in the
+  ``.ci/run`` of ``4753361``, against about 16 minutes before.
+- The bound checkers of ``dv/sva`` take 40 to 45 % of the simulation time
+  of a run at the maximum set (``top_random_init``, seed 1, 24.6 to 26.3 s
+  without them against 42.9 to 48.6 s with them, in the same rounds). The
+  cost does not follow the checkers' work: rewriting the costliest-looking
+  checks to act only on lookup and load cycles made no measurable
+  difference, and neither did removing every check of the tracker checker
+  while keeping its bind. No cheaper form that keeps every check was found.
+- The mesh model once visited only agents with flits in flight instead of
+  all 272 agents of the maximum set, which saved some 2 % of a maximum-set
+  run. Merged with the coverage build's out-of-line helpers, it made nine
+  Verilator coverage runs lose the first request of their test, while every
+  simulator run passed, so it was taken out. The cause was not found.
 - ``make mutants`` runs its rows ``JOBS`` at a time instead of one after
   the other. Each row still has its own copy of ``rtl/`` and ``dv/``. The
   mutated sources of the three proofs are written once before the rows
