@@ -2023,7 +2023,8 @@ save time.
 - A mutant row runs its tests one at a time and stops at its first kill.
   The stash rows name up to 14 tests each, most of which used to run after
   the first had killed the row. The mutant step took 4 min 22 s in the
-  ``.ci/run`` of ``4753361``, against about 16 minutes before.
+  ``.ci/run`` of ``4753361``, against 15 minutes in the ``.ci/run`` of
+  ``8048600``, which had other work beside it (load average 35 to 60).
 - The bound checkers of ``dv/sva`` take 40 to 45 % of the simulation time
   of a run at the maximum set (``top_random_init``, seed 1, 24.6 to 26.3 s
   without them against 42.9 to 48.6 s with them, in the same rounds). The
