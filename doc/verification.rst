@@ -2552,8 +2552,9 @@ handled as follows:
   trackers read only their own rows, so the row is never read.
   ``formal/mutants/snoop_vic_job.sby`` proves the snoop engine's outputs
   equal to the mutant's by induction at the miter size of "Manukau-HN formal
-  proofs" (Equivalent mutants). The default set did not finish and has no
-  result. The miter fails, as it must, when the issue stage takes the first
+  proofs" (Equivalent mutants). At the default set yices gave no result in
+  330 s, and the task now runs with bitwuzla, which closes it in about 2
+  minutes of processor time. The miter fails, as it must, when the issue stage takes the first
   victim tracker for a request tracker. The row moved from
   ``dv/mutants/open.tsv`` to ``dv/mutants/proved.tsv``.
 
@@ -2573,9 +2574,11 @@ Sign-off).
 M113 then ran alone through ``dv/mutants/run.sh`` with its proof, from a
 table holding only that row. All 13 of its tests passed on the mutant at the
 minimum set, and both proof tasks passed (224 s for ``min``, 195 s for
-``read_fault``), so the row came out proved equivalent. The table now
-stands at 93 rows killed, 10 proved equivalent, 2 waived, 10 gone and none
-open. ``make mutants`` over the whole table has not been run since.
+``read_fault``), so the row came out proved equivalent. The row now also
+runs its default-set task and a fault task at that size. ``make mutants``
+over the whole table then gave 93 rows killed, 10 proved equivalent, 2
+waived, 10 gone and none open, in the ``.ci/run`` of the release commit
+(see Sign-off).
 
 Results
 -------
