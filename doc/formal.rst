@@ -53,17 +53,17 @@ Results
      - sharer encoder
      - abc pdr
      - full proof, passes
-     - 15 s
+     - 6 s
    * - ``sharer_enc.sby cover``
      - sharer encoder
      - smtbmc yices, depth 12
      - all 6 cover points reached by step 6
-     - 5 s
+     - 4 s
    * - ``dir.sby induct``
      - directory pipeline, 2 ways
      - smtbmc bitwuzla, k-induction depth 2
      - full proof, passes
-     - 10 min 39 s
+     - 6 min 50 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
      - abc bmc3
@@ -78,47 +78,47 @@ Results
      - directory pipeline, 2 ways
      - smtbmc yices, depth 18
      - all 5 entry and 2 stash cover points reached by step 17
-     - 130 s
+     - 87 s
    * - ``dir.sby cover_victim``
      - directory pipeline, 2 ways
      - smtbmc yices, step 19 only
      - ``c_victim`` reached at step 19
-     - 79 s
+     - 59 s
    * - ``dir.sby cover_held``
      - directory pipeline, 2 ways
      - smtbmc yices, step 20 only
      - ``c_held_bounce`` reached at step 20
-     - 88 s
+     - 54 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof of ``a_line_once``, passes
-     - 65 s
+     - 43 s
    * - ``amo_slots.sby prove``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
      - full proof, passes
-     - 6 min 35 s
+     - 4 min 8 s
    * - ``amo_slots.sby cover``
      - home buffer line table
      - smtbmc yices, depth 8
      - all 7 cover points reached by step 4
-     - 64 s
+     - 44 s
    * - ``mutants/amo_read_return.sby home``, ``data``
      - home buffer and data buffer read returns
      - abc pdr
      - full proof, passes
-     - 3 s and 4 s
+     - 2 s and 3 s
    * - ``mutants/amo_read_return.sby home_cover``, ``data_cover``
      - home buffer and data buffer read returns
      - smtbmc yices, depth 8
      - a return reached at step 3 and step 4
-     - 2 s and 6 s
+     - 1 s and 4 s
    * - ``fill_queue.sby bmc``
      - fill order, 4 trackers
      - abc bmc3
      - bounded proof to depth 16, passes
-     - 12 min 50 s
+     - 7 min 30 s
    * - ``fill_queue.sby prove``
      - fill order, 4 trackers
      - abc pdr
@@ -133,17 +133,17 @@ Results
      - set queues, 4 request trackers
      - smtbmc yices, k-induction depth 4
      - full proof, passes
-     - 60 s
+     - 46 s
    * - ``setq.sby cover``
      - set queues
      - smtbmc yices, depth 24
      - all 8 cover points reached, three waiters at step 9
-     - 6 min 11 s
+     - 4 min 4 s
    * - ``tb_formal``, seeds 1 to 3
      - both, 2 and 4 ways
      - simulator, 8 segments of 2,500 cycles
      - passes, every scenario count above zero
-     - 1 to 3 s per seed
+     - 0 to 2 s per seed
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
@@ -151,12 +151,14 @@ issued at D0 writes its entry 4 cycles later. The bounded directory job
 therefore checks the D4 result of every sequence of up to 6 ops issued back
 to back after the sweep. It is kept as a cross-check of the induction.
 
-Run times are wall times on a machine of 8 cores, from one ``.ci/run`` on
-a clean checkout of commit ``4753361``, whose RTL, testbench and scripts
-are those of release 1.1, with nothing else running on the machine. There ``make ci`` starts the proofs 8 at a time beside the
-test step (8 simulations at a time) and the coverage build (2 compiler
-jobs), so the one-minute load average at the end of the jobs, which each
-step prints, was 7 to 53, all of it from ``.ci/run`` itself. Every job
+Run times are wall times on a machine of 8 cores, from the ``.ci/run`` of
+the release commit ``46f7f0a`` on a clean checkout, with nothing else
+running on the machine. There ``make ci`` starts the proofs 8 at a time
+beside the test step (8 simulations at a time) and the coverage build (2
+compiler jobs), so the one-minute load average at the end of the jobs,
+which each step prints, was 8 to 53, all of it from ``.ci/run`` itself. An
+earlier ``.ci/run`` of commit ``4753361``, with the same proofs, took 1.2 to
+2.5 times as long for each job under the same kind of load. Every job
 finished well inside its limit of 1,800 s of processor time. The jobs
 outside ``make formal`` (the directory's bounded and pdr rows and the fill
 order's prove row) were not rerun and keep the figures of earlier runs on a
@@ -169,7 +171,7 @@ Before the directory's cover job was split into its three tasks, the single
 job reached the five entry points by step 17 within 4 minutes in a
 ``.ci/run`` at a load average of 40 to 53, then searched step 18 for over 25
 minutes and was stopped at ``FORMAL_TIMEOUT``. The three tasks now take
-about 5 minutes together under the same kind of load.
+200 s together in the run above and 297 s in the earlier one.
 
 Sharer encoder
 ==============
