@@ -124,9 +124,9 @@ no test could catch.
        patching, tag compare and membership, D3 way select, encoder, decode
        and new row, D4 encode and write.
      - ``make synth`` (met on the release 1.1 RTL with a worst slack of
-       +38.3 ps, on a path through the home buffer line table. On release
-       1.0 it met by +59.0 ps, with none of the 20 worst endpoints in the
-       directory pipeline), ``top_latency``,
+       +95.3 ps, on a path in the snoop engine, with none of the 20 worst
+       endpoints in the directory pipeline. On release 1.0 it met by
+       +59.0 ps, with none of them there either), ``top_latency``,
        ``dir_same_set_back_to_back``, ``dir_alloc_free_race``
    * - DR-10
      - A whole-row forward, lane extract, 64-bit add, select and merge in one

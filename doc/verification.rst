@@ -2073,6 +2073,19 @@ save time.
 Measured time
 -------------
 
+The ``.ci/run`` of the release 1.1 commit ``46f7f0a`` on a clean checkout
+of 8 cores, with nothing else on the machine, passed all 526 steps in 30
+minutes 11 seconds of ``make ci`` (one-minute load average 5 to 51). The
+test step took 23 minutes 22 seconds, the mutant step 4 minutes 48
+seconds, and the coverage runs and report the last 2 minutes, while the
+proofs and the coverage build ran beside the test step and ended within
+it. The longest test run was ``top_err_count_saturate`` at the maximum
+set, 371 s of wall time and 285 s of processor time, under a quarter of
+its limit. The run before it, of commit ``4753361``, which differed only in
+the mesh model taken out above, took 45 minutes 52 seconds under the same
+conditions (test step 32 minutes) and failed nine coverage runs, which is
+why that mesh model was taken out.
+
 The ``.ci/run`` of the release commit took 57 minutes 36 seconds of wall
 time and 364 minutes of CPU time on a clean checkout of 8 cores, and all
 455 steps passed. The layout and its equivalence check ran beside it for
@@ -2992,11 +3005,11 @@ layout, equivalence and gate-level runs are outside CI and must be started
 by hand on the release commit. No known issue of a release may be a data
 corruption or a hang.
 
-The results below are those of release 1.1: tests, lint, elaboration and
-formal from the ``.ci/run`` of commit ``8048600`` on a clean checkout, and
-synthesis and layout on the RTL of ``f3bea76``, which is the same. The
-RTL edit of ``d4a4997`` in the tracker's stash unit came after these runs,
-and no check below has run on it. The release 1.0 results are in the
+The results below are those of release 1.1: tests, lint, elaboration,
+formal, mutants and coverage from the ``.ci/run`` of commit ``46f7f0a`` on
+a clean checkout, the models from ``make model`` on the release's model
+files, and synthesis, layout, equivalence and the gate-level runs on the
+RTL of ``d4a4997``, which is the same. The release 1.0 results are in the
 history of this file at commit ``05a0868``.
 
 The two latency targets are checked at the three sets. The acceptance and
@@ -3020,7 +3033,7 @@ runs at the default set only.
      - ``make test``
      - Every line of ``dv/regress.list`` passes, apart from lines marked
        ``known``, which must be listed known issues
-     - all 385 lines passed, none marked ``known``
+     - all 391 lines passed, none marked ``known``
    * - Read-miss flit to ARVALID
      - ``make test`` (``top_latency``)
      - At most 8 cycles
@@ -3050,14 +3063,12 @@ runs at the default set only.
      - ``make coverage``
      - At least 90 % of lines and 90 % of branches, every exclusion with
        its reason
-     - not finished on release 1.1 when this table was written (the build
-       ran beside the test step for over 45 minutes). Release 1.0: lines
-       2,319 of 2,323 (99.8 %), branches 1,160 of 1,164 (99.7 %)
+     - lines 2,415 of 2,418 (99.9 %), branches 1,239 of 1,242 (99.8 %),
+       every stash line and branch reached
    * - Cover points
      - ``make coverage``
      - Every bin hit that is not excluded
-     - not finished on release 1.1 (see above). Release 1.0: all 251 bins
-       hit
+     - all 288 bins hit, the stash bins included
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``
@@ -3068,16 +3079,16 @@ runs at the default set only.
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - 115 rows: 93 killed, 9 proved equivalent, 2 waived (M13, M25), 10
-       gone and M113 open in the ``.ci/run`` of ``8048600``. M113 was proved
-       equivalent after it (``dv/mutants/run.sh`` on that row), so none is
-       open
+     - 115 rows: 93 killed, 10 proved equivalent, 2 waived (M13, M25), 10
+       gone, none open
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
-     - passed, six checks each within the limit at a load average of 81 to
-       116 (protocol 90 s, protocol with stashing 105 s, pipeline 154 s,
-       liveness 21 s, pipeline with stashing 1 s, set queue 41 s)
+     - passed, six checks each within the limit, two threads at a load
+       average of 84 to 128 (protocol 103 s, protocol with stashing 97 s,
+       pipeline 120 s, liveness 20 s, pipeline with stashing 1 s, set queue
+       39 s), and the three pipeline checks again after a refactor of the
+       model (86 s, 17 s and 1 s, same states)
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
@@ -3112,10 +3123,9 @@ runs at the default set only.
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: the ``.ci/run`` of ``8048600`` had taken 46 minutes to the
-       end of its test step (385 lines, load average 35 to 60, with the
-       layout beside it) and about 62 to the end of its mutant step, and
-       its coverage build had not finished when this table was written
+     - not met: 30 min 11 s, 11 s over the aim, in the .ci/run of 46f7f0a on 8 cores with nothing else on the machine
+       (load average 5 to 51, all of it from the run)
+
 
 Not covered yet
 ===============

@@ -98,26 +98,20 @@ review", "Protocol and pipeline models", "Formal proofs" and the test plan
 Release 1.1 adds cache stashing of I/O writes to release 1.0 (commit
 `e690194`), at the three parameter sets, with every figure of release 1.0
 still holding. The ID register reads 0x4D48_0101 (version 1.1), as the
-register map and `sw/mkh_home_regs.h` give it. Its sign-off is not
-complete: the equivalence check of the routed netlist, the gate-level
-runs and the coverage of release 1.1 had not finished when this section
-was written. The figures below were
-measured on the RTL of commit `f3bea76` (synthesis and layout) and on
-commit `8048600` (tests, elaboration, lint and formal), whose RTL is the
-same. Later commits change documents, the equivalence proof of one mutant
-and, in `d4a4997`, the tracker's stash unit (`mkh_trk_stash`), where the
-target's answer and accept conditions became named nets. That edit keeps
-the same logic as far as we read it, but no test, synthesis, layout or
-proof has run on it. The sign-off table, with each check, its make target
-and its result, is in "Manukau-HN top-level verification", section
-Sign-off, and it says which checks had not run to their end. No known
-issue is a data corruption or a hang.
+register map and `sw/mkh_home_regs.h` give it. The figures below were
+measured on the release RTL: the tests, lint, elaboration, formal proofs,
+mutants and coverage in one `.ci/run` of commit `46f7f0a` on a clean
+checkout, and synthesis, layout, equivalence and the gate-level runs on the
+RTL of `d4a4997`, which is the same. Later commits change documents only.
+The sign-off table, with each check, its make target and its result, is in
+"Manukau-HN top-level verification", section Sign-off. No known issue is a
+data corruption or a hang.
 
 ## Measured results
 
-Measured by `make test` (performance tests, seed 1) in a `.ci/run` of
-commit `8048600` on a clean checkout, in which all 385 lines of
-`dv/regress.list` passed, none marked `known`.
+Measured by `make test` (performance tests, seed 1) in the `.ci/run` of
+commit `46f7f0a`, in which all 391 lines of `dv/regress.list` passed, none
+marked `known`.
 
 | Figure | Target | Default | Minimum set | Maximum set |
 |---|---|---|---|---|
@@ -134,22 +128,28 @@ The minimum set has 16 trackers, 14 reads in flight and 256 directory
 entries, and its two throughput figures are printed as information. The
 atomic throughput test (`top_amo_throughput`) runs at the default set only.
 
-Measured by `make formal` in the same `.ci/run`: every proof, cover and
-bench step passes. The directory's slot allocation, now with the
-stash-offered state and its passes, the directory's bounce of a claim on a
-held set, the home buffer line table, the set queues, the sharer encoder
-and the buffers' read returns are proved for every reachable state, and
-the fill order is proved to depth 16 (see "Formal proofs").
+Measured by `make formal` in the same `.ci/run`: all 20 proof, cover and
+bench steps pass. The directory's slot allocation, with the stash-offered
+state and its passes, the directory's bounce of a claim on a held set, the
+home buffer line table, the set queues, the sharer encoder and the
+buffers' read returns are proved for every reachable state, and the fill
+order is proved to depth 16 (see "Formal proofs").
 
 Measured by `make mutants` (`dv/mutants/table.tsv`, 115 rows, 20 of them
 drawn over the lines that release 1.1 changed) in the same `.ci/run`: 93
-killed by their tests, 9 proved equivalent, 2 waived with their reasons,
-10 with a lost line, and M113 open at that commit. M113 has since been
-proved equivalent (`formal/mutants/snoop_vic_job.sby`, at the miter size),
-and `dv/mutants/run.sh` on that row alone reports it proved, so no row is
-open. Coverage (`make coverage`) was last measured on release 1.0 (lines
-99.8 %, branches 99.7 %, all 251 bins), and its run of release 1.1 had not
-finished when these figures were written (see Known issues).
+killed by their tests, 10 proved equivalent, 2 waived with their reasons,
+10 with a lost line, none open. M113's proof now closes at the default set
+too.
+
+Measured by `make coverage` in the same `.ci/run` (114 runs at the default
+set): lines 2,415 of 2,418 (99.9 %), branches 1,239 of 1,242 (99.8 %), and
+all 288 cover bins hit, every stash line, branch and bin among them. The
+three lines and branches left cannot be reached at the default set (see
+"Manukau-HN top-level verification", Coverage).
+
+The `.ci/run` of `46f7f0a` took 30 minutes 11 seconds on 8 cores with
+nothing else on the machine (one-minute load average 5 to 51, all of it
+from the run), against an aim of half an hour.
 
 Measured by `make model` (six checks, two verifier threads, at a load
 average of 84 to 128 from other work): every model passes within its
@@ -286,24 +286,14 @@ None of these is a data corruption, a hang or a missing feature.
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
-- The sign-off of release 1.1 is not complete. `make equiv-pnr`, `make
-  gates-pnr` and `make gates-pnr-reset` on its layout and `make coverage`
-  of its RTL had not finished when this list was written, so no coverage
-  figure of the stash's lines and cover bins exists yet.
-- `.ci/run` has no time below its aim of half an hour. The release 1.0
-  commit's run took 57 minutes 36 seconds on 8 cores with the layout beside
-  it, and a later run on a clean checkout 65 minutes 24 seconds at a load
-  average of 40 to 53, in which the directory's cover job failed at its
-  time limit. The simulations now run on one thread each, the directory's
-  cover job is split into three tasks (206, 102 and 135 s in the run below),
-  and every run limit counts processor time. The `.ci/run` of commit
-  `8048600` on a clean checkout, with the layout beside it and a load
-  average of 35 to 60, reached the end of its test step (385 lines, all
-  passed) after 46 minutes, with every formal step passed, finished its
-  mutant step about 16 minutes later, and its coverage build had not
-  finished after an hour when this was written. No run has
-  yet passed twice in a row on clean checkouts with its time measured
-  alone, so the CI time of release 1.1 is open.
+- `.ci/run` takes about half an hour on 8 cores: 30 minutes 11 seconds for
+  the release commit with nothing else on the machine, 11 s over its aim.
+  Its test step took 23 minutes, the mutants 5 and the coverage runs 2,
+  with the proofs and the coverage build beside the test step. The bound
+  checkers take 40 to 45 % of the simulation time of a run at the maximum
+  set, and no cheaper form that keeps every check was found. On a machine
+  shared with other work the run takes longer, because every simulation
+  and proof of the run competes for the same cores.
 
 ## Running
 
