@@ -2076,7 +2076,7 @@ Measured time
 The ``.ci/run`` of the release 1.1 commit ``46f7f0a`` on a clean checkout
 of 8 cores, with nothing else on the machine, passed all 526 steps in 30
 minutes 11 seconds of ``make ci`` (one-minute load average 5 to 51). The
-test step took 23 minutes 22 seconds, the mutant step 4 minutes 48
+test step took about 22 minutes after 74 s of lint, the mutant step 4 minutes 48
 seconds, and the coverage runs and report the last 2 minutes, while the
 proofs and the coverage build ran beside the test step and ended within
 it. The longest test run was ``top_err_count_saturate`` at the maximum

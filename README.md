@@ -288,7 +288,7 @@ None of these is a data corruption, a hang or a missing feature.
   the same set.
 - `.ci/run` takes about half an hour on 8 cores: 30 minutes 11 seconds for
   the release commit with nothing else on the machine, 11 s over its aim.
-  Its test step took 23 minutes, the mutants 5 and the coverage runs 2,
+  Its test step took 22 minutes, the mutants 5 and the coverage runs 2,
   with the proofs and the coverage build beside the test step. The bound
   checkers take 40 to 45 % of the simulation time of a run at the maximum
   set, and no cheaper form that keeps every check was found. On a machine
