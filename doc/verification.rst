@@ -2076,8 +2076,8 @@ Measured time
 The ``.ci/run`` of the release 1.1 commit ``46f7f0a`` on a clean checkout
 of 8 cores, with nothing else on the machine, passed all 526 steps in 30
 minutes 11 seconds of ``make ci`` (one-minute load average 5 to 51). The
-test step took about 22 minutes after 74 s of lint, the mutant step 4 minutes 48
-seconds, and the coverage runs and report the last 2 minutes, while the
+test step took about 22 minutes after 74 s of lint, the mutant step 4
+minutes 48 seconds, and the coverage runs and report the last 2 minutes, while the
 proofs and the coverage build ran beside the test step and ended within
 it. The longest test run was ``top_err_count_saturate`` at the maximum
 set, 371 s of wall time and 285 s of processor time, under a quarter of
@@ -2086,7 +2086,7 @@ the mesh model taken out above, took 45 minutes 52 seconds under the same
 conditions (test step 32 minutes) and failed nine coverage runs, which is
 why that mesh model was taken out.
 
-The ``.ci/run`` of the release commit took 57 minutes 36 seconds of wall
+The ``.ci/run`` of the release 1.0 commit took 57 minutes 36 seconds of wall
 time and 364 minutes of CPU time on a clean checkout of 8 cores, and all
 455 steps passed. The layout and its equivalence check ran beside it for
 its first 50 minutes, so the tests shared the cores with them (load average
@@ -2102,8 +2102,8 @@ steps passed, and the directory's cover job was stopped at its limit of
 ``top_err_count_saturate`` and ``top_ecc_count_saturate`` at the maximum
 set (748 and 729 s of wall time).
 
-Two ``.ci/run`` on clean checkouts with these cuts have not given a new
-time. The machine was shared with other work, at a one-minute load average
+Two earlier ``.ci/run`` on clean checkouts with the first of these cuts
+gave no time. The machine was shared with other work, at a one-minute load average
 of 33 to 126 in the first run and 74 to 155 in the second
 (``build/load.txt``), while CI itself keeps about 8 to 24 processes
 runnable. The first run, of commit ``f9ecbee``, was stopped after 33
@@ -2116,8 +2116,6 @@ run after about 53 minutes, when 53 of the 350 test lines had run and
 passed. The runs already started went on, and 74 lines had passed and none
 had failed after 80 minutes, when 17 of the 20 formal steps had passed with
 none failed. At that rate the test step alone would take several hours.
-The time with nothing else on the machine has not been measured since
-these cuts.
 
 Coverage
 ========
