@@ -2084,7 +2084,9 @@ set, 371 s of wall time and 285 s of processor time, under a quarter of
 its limit. The run before it, of commit ``4753361``, which differed only in
 the mesh model taken out above, took 45 minutes 52 seconds under the same
 conditions (test step 32 minutes) and failed nine coverage runs, which is
-why that mesh model was taken out.
+why that mesh model was taken out. The run after it, of ``fd9669e``, whose
+changes since ``46f7f0a`` are documents only, also passed all 526 steps, in
+30 minutes 56 seconds (load average 5 to 52).
 
 The ``.ci/run`` of the release 1.0 commit took 57 minutes 36 seconds of wall
 time and 364 minutes of CPU time on a clean checkout of 8 cores, and all
@@ -3121,9 +3123,9 @@ runs at the default set only.
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: 30 min 11 s, 11 s over the aim, in the .ci/run of 46f7f0a on 8 cores with nothing else on the machine
-       (load average 5 to 51, all of it from the run)
-
+     - not met: 30 min 11 s in the ``.ci/run`` of ``46f7f0a`` and 30 min
+       56 s in the next one, of ``fd9669e``, on 8 cores with nothing else
+       on the machine (load average 5 to 52, all of it from the runs)
 
 Not covered yet
 ===============

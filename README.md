@@ -149,7 +149,9 @@ three lines and branches left cannot be reached at the default set (see
 
 The `.ci/run` of `46f7f0a` took 30 minutes 11 seconds on 8 cores with
 nothing else on the machine (one-minute load average 5 to 51, all of it
-from the run), against an aim of half an hour.
+from the run), against an aim of half an hour. The next `.ci/run`, of
+`fd9669e` (documents only since `46f7f0a`), also passed every step, in 30
+minutes 56 seconds (load average 5 to 52).
 
 Measured by `make model` (six checks, two verifier threads, at a load
 average of 84 to 128 from other work): every model passes within its
@@ -286,8 +288,9 @@ None of these is a data corruption, a hang or a missing feature.
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
-- `.ci/run` takes about half an hour on 8 cores: 30 minutes 11 seconds for
-  the release commit with nothing else on the machine, 11 s over its aim.
+- `.ci/run` takes about half an hour on 8 cores: 30 minutes 11 seconds and
+  30 minutes 56 seconds in two runs in a row with nothing else on the
+  machine, 11 and 56 s over its aim.
   Its test step took 22 minutes, the mutants 5 and the coverage runs 2,
   with the proofs and the coverage build beside the test step. The bound
   checkers take 40 to 45 % of the simulation time of a run at the maximum
