@@ -1100,12 +1100,6 @@ function automatic void data_port_flit(int op, int src, int htxn, int beat, int 
   foreach (gap_start[a]) gap_others[a]++;
 endfunction
 
-function automatic int pick_agent(int used[$]);
-  int a;
-  do a = $urandom_range(NUM_CA - 1, 0); while (a inside {used});
-  return a;
-endfunction
-
 // WriteBacks and WritePartials whose second beat comes 60 to 200 cycles late
 task automatic test_write_beat_gap();
   int expected_gaps;
@@ -1137,7 +1131,7 @@ task automatic beat_gap_round(int round, inout int expected_gaps);
 
   // dirty owners for the WriteBacks
   for (int i = 0; i < 2; i++) begin
-    writers.push_back(pick_agent(used));
+    writers.push_back(agent_outside(used));
     used.push_back(writers[i]);
     targets.push_back(fresh_line());
     make_owner(writers[i], targets[i], 1);
@@ -1150,7 +1144,7 @@ task automatic beat_gap_round(int round, inout int expected_gaps);
     writers.push_back(io);
     targets.push_back(fresh_line());
     if ((round / 2 + i) % 2) begin
-      owner = pick_agent(used);
+      owner = agent_outside(used);
       used.push_back(owner);
       make_owner(owner, targets[$], 1);
     end
@@ -1158,7 +1152,7 @@ task automatic beat_gap_round(int round, inout int expected_gaps);
 
   // lines in M whose owners answer or write back inside the gaps
   for (int i = 0; i < 8; i++) begin
-    busy_owners.push_back(pick_agent(used));
+    busy_owners.push_back(agent_outside(used));
     busy_lines.push_back(fresh_line());
     make_owner(busy_owners[i], busy_lines[i], 1);
   end
@@ -1181,10 +1175,10 @@ task automatic beat_gap_round(int round, inout int expected_gaps);
     io = -1;
     for (int k = NUM_CA; k < NUM_AGENTS_TB; k++) if (!(k inside {writers})) io = k;
     case (i % 3)
-      0: key = issue(pick_agent({busy_owners[i]}), REQ_READ_SHARED, busy_lines[i]);
+      0: key = issue(agent_outside({busy_owners[i]}), REQ_READ_SHARED, busy_lines[i]);
       1:
       if (io >= 0) key = issue(io, REQ_WRITE_PARTIAL, busy_lines[i], -1, random_mask(), random_line());
-      else key = issue(pick_agent({busy_owners[i]}), REQ_READ_UNIQUE, busy_lines[i]);
+      else key = issue(agent_outside({busy_owners[i]}), REQ_READ_UNIQUE, busy_lines[i]);
       default: key = issue(busy_owners[i], REQ_WRITE_BACK, busy_lines[i]);
     endcase
     busy_keys.push_back(key);
@@ -1196,7 +1190,7 @@ task automatic beat_gap_round(int round, inout int expected_gaps);
   // a read from another agent, then memory
   foreach (targets[i]) begin
     line = targets[i];
-    agent = pick_agent(used);
+    agent = agent_outside(used);
     flow(agent, REQ_READ_SHARED, line, $sformatf("ReadShared after held %s", op_name(reqs[write_keys[i]].op)));
     while (!memory.idle()) @(negedge clk);
     if (ref_check_memory(line, memory.read_line(line)) != 0)

@@ -101,9 +101,10 @@ function automatic int distinct_io(int used[$]);
 endfunction
 
 function automatic int distinct_caching(int used[$]);
-  int a;
-  do a = $urandom_range(NUM_CA - 1, 0); while (a inside {used} || a == order_drain_agent);
-  return a;
+  int excluded[$];
+  excluded = used;
+  excluded.push_back(order_drain_agent);
+  return agent_outside(excluded);
 endfunction
 
 // The blocker's two R beats go out ahead of every other read.
