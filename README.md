@@ -102,7 +102,9 @@ register map and `sw/mkh_home_regs.h` give it. The figures below were
 measured on the release RTL: the tests, lint, elaboration, formal proofs,
 mutants and coverage in one `.ci/run` of commit `46f7f0a` on a clean
 checkout, and synthesis, layout, equivalence and the gate-level runs on the
-RTL of `d4a4997`, which is the same. Later commits change documents only.
+RTL of `d4a4997`, which is the same. Later commits change documents, and
+one folds a repeated testbench helper into its twin with the same random
+draws (the logs of the two tests that use it match the release run's).
 The sign-off table, with each check, its make target and its result, is in
 "Manukau-HN top-level verification", section Sign-off. No known issue is a
 data corruption or a hang.
