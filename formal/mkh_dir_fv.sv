@@ -76,7 +76,7 @@ module mkh_dir_fv #(
   wire [TRK_W-1:0] m_djob_trk;
   wire [SNP_OP_W-1:0] m_djob_opcode;
   wire [LINE_W-1:0] m_djob_line;
-  wire m_djob_mode;
+  wire [SJOB_MODE_W-1:0] m_djob_mode;
   wire [SHR_W-1:0] m_djob_list;
   wire m_djob_excl_valid;
   wire [AGENT_W-1:0] m_djob_excl;
@@ -382,6 +382,7 @@ module mkh_dir_fv #(
       .bw_trk           (bw_trk),
       .bw_held          (bw_held),
       .bw_own_wait      (bw_own_wait),
+      .cfg_overflow_mode(1'b0),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (resv_trk_pick),

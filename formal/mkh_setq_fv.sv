@@ -113,7 +113,7 @@ module mkh_setq_fv #(
   wire [TRK_W-1:0] m_tjob_trk;
   wire [SNP_OP_W-1:0] m_tjob_opcode;
   wire [LINE_W-1:0] m_tjob_line;
-  wire m_tjob_mode;
+  wire [SJOB_MODE_W-1:0] m_tjob_mode;
   wire [SHR_W-1:0] m_tjob_list;
   wire m_tjob_excl_valid;
   wire [AGENT_W-1:0] m_tjob_excl;
@@ -322,6 +322,7 @@ module mkh_setq_fv #(
       .bw_trk           (stage_trk[1]),
       .bw_held          (bw_held),
       .bw_own_wait      (bw_own_wait),
+      .cfg_overflow_mode(1'b0),
       .eop_want         (eop_want),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),

@@ -31,7 +31,8 @@ localparam NUM_REQ_TRK = NUM_TRK - NUM_VIC;
 // DIRECTORY ENTRY
 localparam STATE_W = 3;
 localparam SLOT_W = PTR_W + 1;
-localparam SHR_W = NUM_PTRS * SLOT_W;
+localparam LIST_W = NUM_PTRS * SLOT_W;  // pointer slots
+localparam SHR_W = (LIST_W > CNT_W + 2) ? LIST_W : CNT_W + 2;  // room for two coarse groups
 localparam ENTRY_W = STATE_W + SHR_W + TAG_W;
 localparam ECC_R = (ENTRY_W <= 4) ? 3 :
                    (ENTRY_W <= 11) ? 4 :
@@ -43,13 +44,22 @@ localparam CODE_W = ENTRY_W + ECC_W;
 localparam PLRU_W = NUM_WAYS - 1;
 localparam ROW_W = NUM_WAYS * CODE_W + PLRU_W;
 
+// coarse groups: G is the largest power of two within SHR_W - CNT_W and 2^PTR_W
+localparam GROUP_LOG_FIT = $clog2(SHR_W - CNT_W + 1) - 1;
+localparam GROUP_LOG = (GROUP_LOG_FIT < PTR_W) ? GROUP_LOG_FIT : PTR_W;
+localparam NUM_GROUPS = 1 << GROUP_LOG;
+localparam GROUP_SHIFT = PTR_W - GROUP_LOG;
+localparam GROUP_SIZE = 1 << GROUP_SHIFT;  // agent IDs per group
+localparam GROUPS_USED = ((NUM_CA - 1) >> GROUP_SHIFT) + 1;
+
 // entry fields, sharers at the bottom
 localparam ENT_SHR_LSB = 0;
 localparam ENT_TAG_LSB = SHR_W;
 localparam ENT_STATE_LSB = SHR_W + TAG_W;
 
-// a slot is {valid, pointer}; counted mode keeps the count in the low bits
+// a slot is {valid, pointer}; counted and coarse modes keep the count in the low bits
 localparam SLOT_VALID_BIT = PTR_W;
+localparam SHR_GROUP_LSB = CNT_W;  // coarse group vector above the count
 
 // row fields, way w at w * CODE_W, PLRU bits on top
 localparam ROW_PLRU_LSB = NUM_WAYS * CODE_W;
@@ -61,6 +71,7 @@ localparam [STATE_W-1:0] DIR_CNT = 3'd2;
 localparam [STATE_W-1:0] DIR_OWN = 3'd3;
 localparam [STATE_W-1:0] DIR_HOME = 3'd4;
 localparam [STATE_W-1:0] DIR_STASH = 3'd5;  // stash offered, owner slot holds the target
+localparam [STATE_W-1:0] DIR_COARSE = 3'd6;  // count and group vector
 
 // REQUEST OPCODES
 localparam REQ_OP_W = 4;
@@ -244,9 +255,11 @@ localparam [BNC_W-1:0] BNC_NO_VICTIM = 2'd0;
 localparam [BNC_W-1:0] BNC_SET_BUSY = 2'd1;
 localparam [BNC_W-1:0] BNC_VICTIM_MATCH = 2'd2;
 
-// snoop job modes
-localparam [0:0] SJOB_LIST = 1'b0;
-localparam [0:0] SJOB_BCAST = 1'b1;
+// snoop job modes; a coarse job carries its group vector in the list field
+localparam SJOB_MODE_W = 2;
+localparam [SJOB_MODE_W-1:0] SJOB_LIST = 2'd0;
+localparam [SJOB_MODE_W-1:0] SJOB_BCAST = 2'd1;
+localparam [SJOB_MODE_W-1:0] SJOB_COARSE = 2'd2;
 
 // snoop summary bits
 localparam SUM_W = 4;
@@ -290,6 +303,7 @@ localparam [AERR_W-1:0] AERR_ATOMIC = 2'd2;
 localparam [AERR_W-1:0] AERR_STASH = 2'd3;  // WriteStash source or target
 localparam SCRUB_INTERVAL_W = 8;
 localparam STASH_EN_RESET = 1'b1;
+localparam OVERFLOW_MODE_RESET = 1'b0;  // counted broadcast
 localparam SCRUB_PASS_W = 16;
 localparam NUM_IRQ = 6;
 

@@ -41,6 +41,7 @@ module mkh_dir #(
     bw_trk,
     bw_held,
     bw_own_wait,
+    cfg_overflow_mode,
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
@@ -131,6 +132,9 @@ module mkh_dir #(
   input wire bw_held;
   input wire bw_own_wait;
 
+  // configuration
+  input wire cfg_overflow_mode;  // 1 overflows to coarse S
+
   // victim trackers
   input wire [NUM_VIC-1:0] vic_free;
   input wire [NUM_VIC-1:0] vic_resv_valid;
@@ -143,7 +147,7 @@ module mkh_dir #(
   output wire [TRK_W-1:0] m_djob_trk;
   output wire [SNP_OP_W-1:0] m_djob_opcode;
   output wire [LINE_W-1:0] m_djob_line;
-  output wire m_djob_mode;
+  output wire [SJOB_MODE_W-1:0] m_djob_mode;
   output wire [SHR_W-1:0] m_djob_list;
   output wire m_djob_excl_valid;
   output wire [AGENT_W-1:0] m_djob_excl;

@@ -131,7 +131,7 @@ module mkh_dir_resolve #(
   output wire [TRK_W-1:0] m_djob_trk;
   output reg [SNP_OP_W-1:0] m_djob_opcode;
   output wire [LINE_W-1:0] m_djob_line;
-  output wire m_djob_mode;
+  output wire [SJOB_MODE_W-1:0] m_djob_mode;
   output wire [SHR_W-1:0] m_djob_list;
   output wire m_djob_excl_valid;
   output wire [AGENT_W-1:0] m_djob_excl;

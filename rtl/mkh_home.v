@@ -155,6 +155,7 @@ module mkh_home #(
   wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   wire [TRK_W-1:0] cfg_high_reserve;
   wire cfg_stash_en;
+  wire cfg_overflow_mode;
   wire admit_hold;
   wire rop_valid;
   wire rop_ready;
@@ -319,7 +320,7 @@ module mkh_home #(
   wire [TRK_W-1:0] tjob_trk;
   wire [SNP_OP_W-1:0] tjob_opcode;
   wire [LINE_W-1:0] tjob_line;
-  wire tjob_mode;
+  wire [SJOB_MODE_W-1:0] tjob_mode;
   wire [SHR_W-1:0] tjob_list;
   wire tjob_excl_valid;
   wire [AGENT_W-1:0] tjob_excl;
@@ -351,7 +352,7 @@ module mkh_home #(
   wire [TRK_W-1:0] djob_trk;
   wire [SNP_OP_W-1:0] djob_opcode;
   wire [LINE_W-1:0] djob_line;
-  wire djob_mode;
+  wire [SJOB_MODE_W-1:0] djob_mode;
   wire [SHR_W-1:0] djob_list;
   wire djob_excl_valid;
   wire [AGENT_W-1:0] djob_excl;
@@ -747,6 +748,7 @@ module mkh_home #(
       .bw_trk(bw_trk),
       .bw_held(bw_held),
       .bw_own_wait(bw_own_wait),
+      .cfg_overflow_mode(cfg_overflow_mode),
       .vic_free(vic_free),
       .vic_resv_valid(vic_resv_valid),
       .vic_resv_trk(vic_resv_trk),
@@ -1106,6 +1108,7 @@ module mkh_home #(
       .cfg_low_weight(cfg_low_weight),
       .cfg_high_reserve(cfg_high_reserve),
       .cfg_stash_en(cfg_stash_en),
+      .cfg_overflow_mode(cfg_overflow_mode),
       .admit_hold(admit_hold),
       .trk_free(trk_free),
       .vic_free(vic_free),

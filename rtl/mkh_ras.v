@@ -25,6 +25,7 @@ module mkh_ras #(
     cfg_low_weight,
     cfg_high_reserve,
     cfg_stash_en,
+    cfg_overflow_mode,
     admit_hold,
     trk_free,
     vic_free,
@@ -83,6 +84,7 @@ module mkh_ras #(
   output wire [QOS_WEIGHT_W-1:0] cfg_low_weight;
   output wire [TRK_W-1:0] cfg_high_reserve;
   output wire cfg_stash_en;
+  output wire cfg_overflow_mode;  // directory
   output wire admit_hold;
   input wire [NUM_TRK-1:0] trk_free;
   input wire [NUM_VIC-1:0] vic_free;
@@ -156,7 +158,7 @@ module mkh_ras #(
   localparam [WORD_W-1:0] R_IRQ_ENABLE = 10'h021;
 
   // FIELDS
-  localparam [31:0] ID_VALUE = 32'h4D48_0101;
+  localparam [31:0] ID_VALUE = 32'h4D48_0102;
   localparam CNT_BITS = 16;
   localparam LOG_SET_W = 12;
   localparam LOG_WAY_W = 4;
@@ -180,6 +182,8 @@ module mkh_ras #(
   localparam [31:0] NUM_CA_WORD = NUM_CA;
   localparam [31:0] NUM_IO_WORD = NUM_IO;
   localparam [31:0] NUM_PTRS_WORD = NUM_PTRS;
+  localparam [31:0] GROUPS_WORD = NUM_GROUPS;
+  localparam [31:0] GROUP_SHIFT_WORD = GROUP_SHIFT;
   localparam [31:0] NUM_TRK_WORD = NUM_TRK;
   localparam [31:0] SET_W_WORD = SET_W;
   localparam [31:0] NUM_WAYS_WORD = NUM_WAYS;
@@ -234,6 +238,7 @@ module mkh_ras #(
   reg [QOS_WEIGHT_W-1:0] low_weight_reg;
   reg [TRK_W-1:0] high_reserve_reg;
   reg stash_enable_reg;
+  reg overflow_mode_reg;
   reg scrub_enable_reg;
   reg [SCRUB_INTERVAL_W-1:0] scrub_interval_reg;
 
@@ -242,6 +247,7 @@ module mkh_ras #(
       low_weight_reg <= WEIGHT_RESET;
       high_reserve_reg <= RESERVE_RESET;
       stash_enable_reg <= STASH_EN_RESET;
+      overflow_mode_reg <= OVERFLOW_MODE_RESET;
       scrub_enable_reg <= 1'b0;
       scrub_interval_reg <= INTERVAL_RESET;
     end else begin
@@ -250,7 +256,8 @@ module mkh_ras #(
         high_reserve_reg <= wdata[16+:TRK_W];
       end
       if (wr_feature_ctrl) begin
-        stash_enable_reg <= wdata[0];
+        stash_enable_reg  <= wdata[0];
+        overflow_mode_reg <= wdata[1];
       end
       if (wr_scrub_ctrl) begin
         scrub_enable_reg   <= wdata[0];
@@ -262,6 +269,7 @@ module mkh_ras #(
   assign cfg_low_weight   = low_weight_reg;
   assign cfg_high_reserve = high_reserve_reg;
   assign cfg_stash_en     = stash_enable_reg;
+  assign cfg_overflow_mode = overflow_mode_reg;
 
   // SEQUENCERS
   wire flush_busy;
@@ -575,6 +583,8 @@ module mkh_ras #(
         read_value[8:0]   = NUM_CA_WORD[8:0];
         read_value[20:16] = NUM_IO_WORD[4:0];
         read_value[27:24] = NUM_PTRS_WORD[3:0];
+        read_value[15:10] = GROUPS_WORD[5:0];
+        read_value[31:28] = GROUP_SHIFT_WORD[3:0];
       end
       R_PARAM1: begin
         read_value[7:0]   = NUM_TRK_WORD[7:0];
@@ -590,7 +600,10 @@ module mkh_ras #(
         read_value[0+:QOS_WEIGHT_W] = low_weight_reg;
         read_value[16+:TRK_W] = high_reserve_reg;
       end
-      R_FEATURE_CTRL: read_value[0] = stash_enable_reg;
+      R_FEATURE_CTRL: begin
+        read_value[0] = stash_enable_reg;
+        read_value[1] = overflow_mode_reg;
+      end
       R_SCRUB_CTRL: begin
         read_value[0] = scrub_enable_reg;
         read_value[8+:SCRUB_INTERVAL_W] = scrub_interval_reg;

@@ -226,7 +226,7 @@ module mkh_trk #(
   output wire [TRK_W-1:0] m_tjob_trk;
   output wire [SNP_OP_W-1:0] m_tjob_opcode;
   output wire [LINE_W-1:0] m_tjob_line;
-  output wire m_tjob_mode;
+  output wire [SJOB_MODE_W-1:0] m_tjob_mode;
   output wire [SHR_W-1:0] m_tjob_list;
   output wire m_tjob_excl_valid;
   output wire [AGENT_W-1:0] m_tjob_excl;
@@ -537,7 +537,7 @@ module mkh_trk #(
   wire [TRK_W-1:0] vjob_trk;
   wire [SNP_OP_W-1:0] vjob_opcode;
   wire [LINE_W-1:0] vjob_line;
-  wire vjob_mode;
+  wire [SJOB_MODE_W-1:0] vjob_mode;
   wire [SHR_W-1:0] vjob_list;
   wire vjob_excl_valid;
   wire [AGENT_W-1:0] vjob_excl;

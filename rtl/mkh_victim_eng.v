@@ -50,7 +50,7 @@ module mkh_victim_eng #(
   `include "mkh_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam JOB_W = SNP_OP_W + 1 + SHR_W + LINE_W;
+  localparam JOB_W = SNP_OP_W + SJOB_MODE_W + SHR_W + LINE_W;
   localparam [TRK_W-1:0] FIRST_VIC = NUM_REQ_TRK[TRK_W-1:0];
 
   input wire clk;
@@ -85,7 +85,7 @@ module mkh_victim_eng #(
   output wire [TRK_W-1:0] m_tjob_trk;
   output wire [SNP_OP_W-1:0] m_tjob_opcode;
   output wire [LINE_W-1:0] m_tjob_line;
-  output wire m_tjob_mode;
+  output wire [SJOB_MODE_W-1:0] m_tjob_mode;
   output wire [SHR_W-1:0] m_tjob_list;
   output wire m_tjob_excl_valid;
   output wire [AGENT_W-1:0] m_tjob_excl;
@@ -148,7 +148,7 @@ module mkh_victim_eng #(
       wire [SHR_W-1:0] shr = shr_reg[v*SHR_W+:SHR_W];
       wire [LINE_W-1:0] line = line_reg[v*LINE_W+:LINE_W];
       wire own = state == DIR_OWN;
-      wire bcast = state == DIR_CNT;
+      wire [SJOB_MODE_W-1:0] job_mode = (state == DIR_CNT) ? SJOB_BCAST : SJOB_LIST;
       wire sum_data = snp_sum_data[v];
       wire home = state == DIR_HOME;
 
@@ -163,7 +163,7 @@ module mkh_victim_eng #(
       wire wr_done_now = wr_sent_reg[v] && !mreq_held[v];
 
       assign job_req[v] = busy_reg[v] && job_need_reg[v] && !job_sent_reg[v];
-      assign job_payload[v*JOB_W+:JOB_W] = {job_opcode, bcast, job_list, line};
+      assign job_payload[v*JOB_W+:JOB_W] = {job_opcode, job_mode, job_list, line};
       assign mreq_req[v] = wr_need && !wr_sent_reg[v];
 
       assign amo_job_req[v] = busy_reg[v] && home && !copy_reg[v];

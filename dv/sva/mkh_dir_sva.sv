@@ -96,7 +96,7 @@ module mkh_dir_sva #(
   input wire s_eop_ready;
   input wire [NUM_VIC-1:0] vic_free;
   input wire m_djob_valid;
-  input wire m_djob_mode;
+  input wire [SJOB_MODE_W-1:0] m_djob_mode;
   input wire m_djob_excl_valid;
   input wire [SHR_W-1:0] m_djob_list;
   input wire m_mrd_valid;

@@ -66,7 +66,7 @@ module mkh_snoop_eng_sva #(
   input wire [TRK_W-1:0] s_tjob_trk;
   input wire [SNP_OP_W-1:0] s_tjob_opcode;
   input wire [LINE_W-1:0] s_tjob_line;
-  input wire s_tjob_mode;
+  input wire [SJOB_MODE_W-1:0] s_tjob_mode;
   input wire [SHR_W-1:0] s_tjob_list;
   input wire s_tjob_excl_valid;
   input wire [AGENT_W-1:0] s_tjob_excl;

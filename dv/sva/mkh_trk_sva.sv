@@ -199,7 +199,7 @@ module mkh_trk_sva #(
   input wire [TRK_W-1:0] m_tjob_trk;
   input wire [SNP_OP_W-1:0] m_tjob_opcode;
   input wire [LINE_W-1:0] m_tjob_line;
-  input wire m_tjob_mode;
+  input wire [SJOB_MODE_W-1:0] m_tjob_mode;
   input wire [SHR_W-1:0] m_tjob_list;
   input wire m_tjob_excl_valid;
   input wire [AGENT_W-1:0] m_tjob_excl;

@@ -43,7 +43,7 @@ module tb_dir;
   wire [TRK_W-1:0] m_djob_trk;
   wire [SNP_OP_W-1:0] m_djob_opcode;
   wire [LINE_W-1:0] m_djob_line;
-  wire m_djob_mode;
+  wire [SJOB_MODE_W-1:0] m_djob_mode;
   wire [SHR_W-1:0] m_djob_list;
   wire m_djob_excl_valid;
   wire [AGENT_W-1:0] m_djob_excl;
@@ -119,6 +119,7 @@ module tb_dir;
       .bw_trk           (),
       .bw_held          (1'b0),
       .bw_own_wait      (1'b0),
+      .cfg_overflow_mode(1'b0),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (vic_resv_trk),
