@@ -175,7 +175,7 @@ task automatic test_smoke();
   bit [APB_DATA_W-1:0] rdata;
   bit slverr;
   apb_access(0, 12'h000, '0, rdata, slverr);
-  if (slverr !== 1'b0 || rdata !== 32'h4D48_0101) fail($sformatf("ID read %h, PSLVERR %b", rdata, slverr));
+  if (slverr !== 1'b0 || rdata !== MKH_ID_RESET) fail($sformatf("ID read %h, PSLVERR %b", rdata, slverr));
   apb_check_unmapped(1, 12'h0FC);
   mesh_quiet_knobs();
   a = other_agent(-1);
