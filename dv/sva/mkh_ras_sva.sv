@@ -20,6 +20,7 @@ module mkh_ras_sva #(
     irq_status_reg,
     irq_enable_reg,
     cfg_stash_en,
+    cfg_overflow_mode,
     word,
     wr_feature_ctrl,
     aerr_valid,
@@ -56,6 +57,7 @@ module mkh_ras_sva #(
   input wire [NUM_IRQ-1:0] irq_status_reg;
   input wire [NUM_IRQ-1:0] irq_enable_reg;
   input wire cfg_stash_en;
+  input wire cfg_overflow_mode;
   input wire [APB_ADDR_W-3:0] word;
   input wire wr_feature_ctrl;
   input wire aerr_valid;
@@ -120,6 +122,17 @@ module mkh_ras_sva #(
   a_stash_en_kept :
   assert property (@(posedge clk) disable iff (rst) !wr_feature_ctrl |=> $stable(cfg_stash_en));
 
+  a_overflow_mode_reset :
+  assert property (@(posedge clk) rst |=> cfg_overflow_mode == OVERFLOW_MODE_RESET);
+
+  a_overflow_mode_written :
+  assert property (@(posedge clk) disable iff (rst) wr_feature_ctrl |=> cfg_overflow_mode == $past(
+      s_apb_pwdata[1]
+  ));
+
+  a_overflow_mode_kept :
+  assert property (@(posedge clk) disable iff (rst) !wr_feature_ctrl |=> $stable(cfg_overflow_mode));
+
   a_feature_ctrl_write :
   assert property (@(posedge clk) disable iff (rst)
       wr_feature_ctrl |-> first_cycle && s_apb_pwrite && word == FEATURE_CTRL_WORD);
@@ -127,7 +140,9 @@ module mkh_ras_sva #(
   a_feature_ctrl_read :
   assert property (@(posedge clk) disable iff (rst)
       first_cycle && !s_apb_pwrite && word == FEATURE_CTRL_WORD |=> !s_apb_pslverr &&
-      s_apb_prdata == {{(APB_DATA_W - 1) {1'b0}}, $past(
+      s_apb_prdata == {{(APB_DATA_W - 2) {1'b0}}, $past(
+      cfg_overflow_mode
+  ), $past(
       cfg_stash_en
   )});
 
@@ -233,6 +248,7 @@ bind mkh_ras mkh_ras_sva #(
     .irq_status_reg  (irq_status_reg),
     .irq_enable_reg  (irq_enable_reg),
     .cfg_stash_en    (cfg_stash_en),
+    .cfg_overflow_mode(cfg_overflow_mode),
     .word            (word),
     .wr_feature_ctrl (wr_feature_ctrl),
     .aerr_valid      (aerr_valid),
