@@ -1,4 +1,4 @@
-// Snoop engine: snoop jobs, pointer and broadcast fan-out, ack counting.
+// Snoop engine: snoop jobs, pointer, broadcast and coarse fan-out, ack counting.
 // Every unit takes the full parameter set and shared include, and uses part of them.
 // verilator lint_off UNUSEDPARAM
 module mkh_snoop_eng #(
@@ -142,6 +142,11 @@ module mkh_snoop_eng #(
   localparam [TRK_W-1:0] VIC_FIRST = NUM_REQ_TRK[TRK_W-1:0];
   localparam GROUP_LIST = 0;
   localparam GROUP_BCAST = 1;
+  localparam [PTR_W-1:0] GROUP_LOW = GROUP_SIZE - 1;  // agent bits within a group
+  localparam [NUM_GROUPS-1:0] GROUPS_LIVE = {NUM_GROUPS{1'b1}} >> (NUM_GROUPS - GROUPS_USED);
+  localparam STEP_SERVE = 0;
+  localparam STEP_DLOAD = 1;
+  localparam STEP_TJOB = 2;
 
   // JOB DECODE, D3 SIDE
   // The single-target test feeds m_snpo_valid in the D3 cycle, so it stays a few gates deep.
@@ -183,6 +188,8 @@ module mkh_snoop_eng #(
       ((djob_targets & (djob_targets - 1'b1)) == {NUM_PTRS{1'b0}});
   wire djob_skip = s_djob_excl_valid && ({1'b0, s_djob_excl} < CA_LIMIT);
   wire tjob_skip = s_tjob_excl_valid && ({1'b0, s_tjob_excl} < CA_LIMIT);
+  wire djob_coarse = s_djob_mode == SJOB_COARSE;
+  wire tjob_coarse = s_tjob_mode == SJOB_COARSE;
   wire [ACK_W-1:0] djob_acks = (s_djob_mode == SJOB_BCAST) ?
       BCAST_ACKS - {{(ACK_W - 1) {1'b0}}, djob_skip} : djob_list_acks;
   wire [ACK_W-1:0] tjob_acks = (s_tjob_mode == SJOB_BCAST) ?
@@ -213,14 +220,16 @@ module mkh_snoop_eng #(
   // Read only by the bound checker.
   // verilator lint_off UNUSEDSIGNAL
   wire [NUM_TRK-1:0] busy;
+  wire [NUM_TRK-1:0] coarse_left;
   // verilator lint_on UNUSEDSIGNAL
   wire [NUM_TRK-1:0] list_pend;
   wire [NUM_TRK-1:0] bcast_pend;
   wire [NUM_TRK*NUM_PTRS-1:0] list_left;
   wire [NUM_TRK*PTR_W-1:0] cursor;
   wire [NUM_TRK-1:0] skip_valid;
-  wire [NUM_TRK*PTR_W-1:0] skip_prev;
+  wire [NUM_TRK*PTR_W-1:0] skip_agent;
   wire [NUM_TRK-1:0] req_tjob;
+  wire [NUM_TRK*NUM_GROUPS-1:0] groups;
 
   // PASS-THROUGH FROM D3
   wire engine_idle = !hold_valid_reg && !issue_valid_reg && !(|list_pend) && !(|bcast_pend);
@@ -236,9 +245,10 @@ module mkh_snoop_eng #(
   wire bcast_cand = bcast_sel_valid && bcast_pend[bcast_sel];
 
   // TURNS
-  // List jobs and broadcasts alternate while both wait. With B broadcasts active, each gets a
-  // snoop at least once every 2*B channel cycles, so a broadcast finishes issuing within
-  // 2*B*NUM_CA cycles of snoop credit after it starts, B being at most NUM_TRK.
+  // List jobs and the broadcast group alternate while both wait. The group holds broadcast and
+  // coarse jobs. With B of them active, each gets a snoop at least once every 2*B channel
+  // cycles, so a job of the group finishes issuing within 2*B*NUM_CA cycles of snoop credit
+  // after it starts, B being at most NUM_TRK. A coarse job has at most NUM_CA snoops too.
   wire stage_free = !(hold_valid_reg || issue_valid_reg) || m_snpo_ready;
   wire [1:0] turn_req = {bcast_cand, list_cand} & {2{stage_free}};
   wire [1:0] turn_grant;
@@ -276,13 +286,84 @@ module mkh_snoop_eng #(
   end
 
   // BROADCAST SERVE
-  // skip_prev holds the agent just below the excluded one, so the jump test needs no adder.
+  // For a broadcast skip_agent holds the agent just below the excluded one, so the jump test
+  // needs no adder. A coarse job keeps the excluded agent itself there.
   wire [PTR_W-1:0] bcast_agent = cursor[bcast_sel*PTR_W+:PTR_W];
-  wire bcast_jump = skip_valid[bcast_sel] && (bcast_agent == skip_prev[bcast_sel*PTR_W+:PTR_W]);
+  wire [PTR_W-1:0] bcast_skip = skip_agent[bcast_sel*PTR_W+:PTR_W];
+  wire bcast_jump = skip_valid[bcast_sel] && (bcast_agent == bcast_skip);
   wire [PTR_W-1:0] bcast_step = bcast_jump ? {{(PTR_W - 2) {1'b0}}, 2'd2} :
       {{(PTR_W - 1) {1'b0}}, 1'b1};
   wire [PTR_W-1:0] bcast_next = bcast_agent + bcast_step;
   wire bcast_last = bcast_jump ? (bcast_agent >= NEXT_LAST_CA) : (bcast_agent >= LAST_CA);
+
+  // COARSE STEPS
+  // A step finds the agent of a coarse job after a given one: the next agent of the same group,
+  // else the first agent of the next set group, and the one after that if it is the excluded
+  // agent. One step serves the selected job, and two find the first agent of a starting job.
+  // The serve step ends at the cursors only, off the path from the selection to the job RAM.
+  wire [3*NUM_GROUPS-1:0] step_groups;
+  wire [2:0] step_start;
+  wire [3*PTR_W-1:0] step_agent;
+  wire [2:0] step_skip_valid;
+  wire [3*PTR_W-1:0] step_skip;
+  wire [2:0] step_found;
+  wire [3*PTR_W-1:0] step_next;
+
+  genvar k;
+  genvar f;
+  generate
+    for (k = 0; k < 3; k = k + 1) begin : g_step
+      wire [NUM_GROUPS-1:0] live = step_groups[k*NUM_GROUPS+:NUM_GROUPS] & GROUPS_LIVE;
+      wire [PTR_W-1:0] skip = step_skip[k*PTR_W+:PTR_W];
+      wire [2*PTR_W-1:0] from = {skip, step_agent[k*PTR_W+:PTR_W]};
+      wire [1:0] from_start = {1'b0, step_start[k]};
+      wire [1:0] found;
+      wire [2*PTR_W-1:0] next;
+
+      // from the agent, and from the excluded agent
+      for (f = 0; f < 2; f = f + 1) begin : g_from
+        wire [PTR_W-1:0] agent = from[f*PTR_W+:PTR_W];
+        wire [GROUP_LOG-1:0] group = agent[PTR_W-1:GROUP_SHIFT];
+        wire in_group = !from_start[f] && ((agent & GROUP_LOW) != GROUP_LOW) && (agent != LAST_CA);
+        wire [NUM_GROUPS-1:0] above = from_start[f] ? {NUM_GROUPS{1'b1}} :
+            ({NUM_GROUPS{1'b1}} << group) << 1;
+        wire jump_found;
+        wire [GROUP_LOG-1:0] jump_group;
+        reg [PTR_W-1:0] jump_agent;
+
+        mkh_find_first_tree #(
+            .LEVELS(GROUP_LOG)
+        ) u_jump (
+            .req  (live & above),
+            .found(jump_found),
+            .idx  (jump_group)
+        );
+
+        always @(*) begin
+          jump_agent = {PTR_W{1'b0}};
+          jump_agent[PTR_W-1:GROUP_SHIFT] = jump_group;
+        end
+
+        assign found[f] = in_group || jump_found;
+        assign next[f*PTR_W+:PTR_W] = in_group ? agent + 1'b1 : jump_agent;
+      end
+
+      wire past_skip = step_skip_valid[k] && found[0] && (next[PTR_W-1:0] == skip);
+
+      assign step_found[k] = past_skip ? found[1] : found[0];
+      assign step_next[k*PTR_W+:PTR_W] = past_skip ? next[2*PTR_W-1:PTR_W] : next[PTR_W-1:0];
+    end
+  endgenerate
+
+  // coarse serve
+  assign step_groups[STEP_SERVE*NUM_GROUPS+:NUM_GROUPS] = groups[bcast_sel*NUM_GROUPS+:NUM_GROUPS];
+  assign step_start[STEP_SERVE] = 1'b0;
+  assign step_agent[STEP_SERVE*PTR_W+:PTR_W] = bcast_agent;
+  assign step_skip_valid[STEP_SERVE] = skip_valid[bcast_sel];
+  assign step_skip[STEP_SERVE*PTR_W+:PTR_W] = bcast_skip;
+
+  wire coarse_more = step_found[STEP_SERVE];
+  wire [PTR_W-1:0] coarse_next = step_next[STEP_SERVE*PTR_W+:PTR_W];
 
   // RAM OF REQUEST TRACKERS' JOBS
   wire [TRK_W-1:0] serve_trk = serve_list ? list_sel : bcast_sel;
@@ -439,22 +520,35 @@ module mkh_snoop_eng #(
   assign dat_sum_base[SUM_EVICTING] = s_dati_evicting;
   assign dat_sum_base[SUM_KEPT] = s_dati_state != LST_I;
 
-  // First agent of a broadcast, and the agent below the excluded one.
-  wire [PTR_W-1:0] djob_excl_ptr = s_djob_excl[PTR_W-1:0];
+  // GROUP JOB START FROM A TRACKER
+  // A broadcast starts past agent 0 if that one is excluded, and a coarse job at its first agent.
   wire [PTR_W-1:0] tjob_excl_ptr = s_tjob_excl[PTR_W-1:0];
-  wire djob_skip_first = djob_skip && (djob_excl_ptr == {PTR_W{1'b0}});
   wire tjob_skip_first = tjob_skip && (tjob_excl_ptr == {PTR_W{1'b0}});
 
-  // BROADCAST START OF A D3 JOB
+  assign step_groups[STEP_TJOB*NUM_GROUPS+:NUM_GROUPS] = s_tjob_list[NUM_GROUPS-1:0];
+  assign step_start[STEP_TJOB] = 1'b1;
+  assign step_agent[STEP_TJOB*PTR_W+:PTR_W] = {PTR_W{1'b0}};
+  assign step_skip_valid[STEP_TJOB] = tjob_skip;
+  assign step_skip[STEP_TJOB*PTR_W+:PTR_W] = tjob_excl_ptr;
+
+  wire tjob_left = tjob_coarse && step_found[STEP_TJOB];
+  wire [PTR_W-1:0] tjob_cursor = tjob_coarse ? step_next[STEP_TJOB*PTR_W+:PTR_W] :
+      {{(PTR_W - 1) {1'b0}}, tjob_skip_first};
+  wire tjob_skip_valid = tjob_skip && (tjob_coarse || !tjob_skip_first);
+  wire [PTR_W-1:0] tjob_skip_agent = tjob_coarse ? tjob_excl_ptr : tjob_excl_ptr - 1'b1;
+
+  // GROUP JOB START FROM D3
   // The cursor and skip flags of a D3 job are loaded one cycle after the job,
   // from registered copies, because the excluded agent comes late out of the
-  // sharer encoder. The group candidate is registered, so a broadcast is first
-  // served two cycles after its job and never reads the flags early.
+  // sharer encoder. A coarse job finds its first agent in that cycle too. The
+  // group candidate is registered, so a job of the group is first served two
+  // cycles after it starts and never reads the flags early.
   reg dload_valid_reg;
   reg [TRK_W-1:0] dload_trk_reg;
-  reg dload_first_reg;
+  reg dload_coarse_reg;
+  reg [NUM_GROUPS-1:0] dload_groups_reg;
   reg dload_skip_reg;
-  reg [PTR_W-1:0] dload_prev_reg;
+  reg [PTR_W-1:0] dload_excl_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -465,11 +559,26 @@ module mkh_snoop_eng #(
   end
 
   always @(posedge clk) begin
-    dload_trk_reg   <= s_djob_trk;
-    dload_first_reg <= djob_skip_first;
-    dload_skip_reg  <= djob_skip && !djob_skip_first;
-    dload_prev_reg  <= djob_excl_ptr - 1'b1;
+    dload_trk_reg    <= s_djob_trk;
+    dload_coarse_reg <= djob_coarse;
+    dload_groups_reg <= s_djob_list[NUM_GROUPS-1:0];
+    dload_skip_reg   <= djob_skip;
+    dload_excl_reg   <= s_djob_excl[PTR_W-1:0];
   end
+
+  assign step_groups[STEP_DLOAD*NUM_GROUPS+:NUM_GROUPS] = dload_groups_reg;
+  assign step_start[STEP_DLOAD] = 1'b1;
+  assign step_agent[STEP_DLOAD*PTR_W+:PTR_W] = {PTR_W{1'b0}};
+  assign step_skip_valid[STEP_DLOAD] = dload_skip_reg;
+  assign step_skip[STEP_DLOAD*PTR_W+:PTR_W] = dload_excl_reg;
+
+  wire dload_skip_first = dload_skip_reg && (dload_excl_reg == {PTR_W{1'b0}});
+  wire dload_keep = !dload_coarse_reg || step_found[STEP_DLOAD];
+  wire [PTR_W-1:0] dload_cursor = dload_coarse_reg ? step_next[STEP_DLOAD*PTR_W+:PTR_W] :
+      {{(PTR_W - 1) {1'b0}}, dload_skip_first};
+  wire dload_skip_valid = dload_skip_reg && (dload_coarse_reg || !dload_skip_first);
+  wire [PTR_W-1:0] dload_skip_agent = dload_coarse_reg ? dload_excl_reg :
+      dload_excl_reg - 1'b1;
 
   // PER-TRACKER JOB STATE
   genvar t;
@@ -482,9 +591,12 @@ module mkh_snoop_eng #(
       reg done_reg;
       reg [NUM_PTRS-1:0] left_reg;  // list slots still to snoop
       reg bcast_reg;  // broadcast still issuing
+      reg coarse_reg;  // the current job is coarse
+      reg coarse_left_reg;  // coarse job still issuing
+      reg [NUM_GROUPS-1:0] groups_reg;
       reg [PTR_W-1:0] cursor_reg;
       reg skip_valid_reg;
-      reg [PTR_W-1:0] skip_prev_reg;
+      reg [PTR_W-1:0] skip_agent_reg;
       reg tjob_reg;  // the current job came from the job input
 
       wire dstart = s_djob_valid && (s_djob_trk == t);
@@ -494,13 +606,20 @@ module mkh_snoop_eng #(
       wire dat_hit = dat_counts && (s_dati_htxn == t);
       wire [1:0] ack_dec = {1'b0, rsp_hit} + {1'b0, dat_hit};
       wire [ACK_W-1:0] start_acks = dstart ? djob_acks : tjob_acks;
+      wire start_coarse = dstart ? djob_coarse : tjob_coarse;
       wire list_served = serve_list && (list_sel == t);
       wire bcast_served = serve_bcast && (bcast_sel == t);
+      wire coarse_served = bcast_served && coarse_left_reg;
+      wire [ACK_W-1:0] coarse_acks = acks_reg + {{(ACK_W - 1) {1'b0}}, coarse_served} -
+          {{(ACK_W - 2) {1'b0}}, ack_dec};
+      wire coarse_close = !coarse_left_reg && (acks_reg == {{(ACK_W - 2) {1'b0}}, ack_dec});
       wire [SUM_W-1:0] sum_in = ({SUM_W{rsp_hit}} & rsp_sum_base) |
           ({SUM_W{dat_hit}} & dat_sum_base);
       wire [SUM_W-1:0] sum_mask = fwd_reg ? {SUM_W{1'b1}} : ~(1 << SUM_NOT_FWD);
 
       // ack count and summary
+      // A coarse job counts its snoops out and its answers in, and closes once the last one it
+      // issued is answered, so no count of its agents is needed when it starts.
       always @(posedge clk) begin
         if (rst) begin
           busy_reg <= 1'b0;
@@ -508,12 +627,19 @@ module mkh_snoop_eng #(
           sum_reg  <= {SUM_W{1'b0}};
           fwd_reg  <= 1'b0;
           done_reg <= 1'b0;
+          coarse_reg <= 1'b0;
         end else if (dstart || tstart) begin
-          busy_reg <= start_acks != {ACK_W{1'b0}};
-          acks_reg <= start_acks;
+          busy_reg <= start_coarse || (start_acks != {ACK_W{1'b0}});
+          acks_reg <= start_coarse ? {ACK_W{1'b0}} : start_acks;
           sum_reg  <= {SUM_W{1'b0}};
           fwd_reg  <= dstart ? djob_fwd : tjob_fwd;
-          done_reg <= start_acks == {ACK_W{1'b0}};
+          done_reg <= !start_coarse && (start_acks == {ACK_W{1'b0}});
+          coarse_reg <= start_coarse;
+        end else if (busy_reg && coarse_reg) begin
+          busy_reg <= !coarse_close;
+          acks_reg <= coarse_acks;
+          sum_reg  <= sum_reg | (sum_in & sum_mask);
+          done_reg <= coarse_close;
         end else if (busy_reg && (ack_dec != 2'd0)) begin
           busy_reg <= acks_reg != {{(ACK_W - 2) {1'b0}}, ack_dec};
           acks_reg <= acks_reg - {{(ACK_W - 2) {1'b0}}, ack_dec};
@@ -537,38 +663,56 @@ module mkh_snoop_eng #(
         end
       end
 
-      // broadcast cursor
+      // broadcast and coarse cursor
       always @(posedge clk) begin
         if (rst) begin
           bcast_reg <= 1'b0;
+          coarse_left_reg <= 1'b0;
           cursor_reg <= {PTR_W{1'b0}};
           skip_valid_reg <= 1'b0;
-          skip_prev_reg <= {PTR_W{1'b0}};
+          skip_agent_reg <= {PTR_W{1'b0}};
         end else if (dstart) begin
           bcast_reg <= s_djob_mode == SJOB_BCAST;
+          coarse_left_reg <= djob_coarse;
         end else if (dload) begin
-          cursor_reg <= {{(PTR_W - 1) {1'b0}}, dload_first_reg};
-          skip_valid_reg <= dload_skip_reg;
-          skip_prev_reg <= dload_prev_reg;
+          coarse_left_reg <= coarse_left_reg && dload_keep;
+          cursor_reg <= dload_cursor;
+          skip_valid_reg <= dload_skip_valid;
+          skip_agent_reg <= dload_skip_agent;
         end else if (tstart) begin
           bcast_reg <= s_tjob_mode == SJOB_BCAST;
-          cursor_reg <= {{(PTR_W - 1) {1'b0}}, tjob_skip_first};
-          skip_valid_reg <= tjob_skip && !tjob_skip_first;
-          skip_prev_reg <= tjob_excl_ptr - 1'b1;
+          coarse_left_reg <= tjob_left;
+          cursor_reg <= tjob_cursor;
+          skip_valid_reg <= tjob_skip_valid;
+          skip_agent_reg <= tjob_skip_agent;
+        end else if (coarse_served) begin
+          coarse_left_reg <= coarse_more;
+          cursor_reg <= coarse_next;
         end else if (bcast_served) begin
           bcast_reg  <= !bcast_last;
           cursor_reg <= bcast_next;
         end
       end
 
+      // group vector, read by the serve step only
+      always @(posedge clk) begin
+        if (dstart) begin
+          groups_reg <= s_djob_list[NUM_GROUPS-1:0];
+        end else if (tstart) begin
+          groups_reg <= s_tjob_list[NUM_GROUPS-1:0];
+        end
+      end
+
       assign busy[t] = busy_reg;
       assign list_pend[t] = |left_reg;
-      assign bcast_pend[t] = bcast_reg;
+      assign bcast_pend[t] = bcast_reg || coarse_left_reg;
       assign list_left[t*NUM_PTRS+:NUM_PTRS] = left_reg;
       assign cursor[t*PTR_W+:PTR_W] = cursor_reg;
       assign skip_valid[t] = skip_valid_reg;
-      assign skip_prev[t*PTR_W+:PTR_W] = skip_prev_reg;
+      assign skip_agent[t*PTR_W+:PTR_W] = skip_agent_reg;
       assign req_tjob[t] = tjob_reg;
+      assign coarse_left[t] = coarse_left_reg;
+      assign groups[t*NUM_GROUPS+:NUM_GROUPS] = groups_reg;
 
       always @(posedge clk) begin
         if (rst || dstart) begin

@@ -11,6 +11,10 @@ module mkh_snoop_eng_sva #(
     rst,
     s_djob_valid,
     s_djob_trk,
+    s_djob_mode,
+    s_djob_list,
+    s_djob_excl_valid,
+    s_djob_excl,
     s_tjob_valid,
     s_tjob_ready,
     s_tjob_trk,
@@ -53,7 +57,8 @@ module mkh_snoop_eng_sva #(
     s_djob_opcode,
     tjob_fire,
     tjob_vic,
-    issue_req_tjob_reg
+    issue_req_tjob_reg,
+    coarse_left
 );
   `include "mkh_defs.vh"
 
@@ -61,6 +66,10 @@ module mkh_snoop_eng_sva #(
   input wire rst;
   input wire s_djob_valid;
   input wire [TRK_W-1:0] s_djob_trk;
+  input wire [SJOB_MODE_W-1:0] s_djob_mode;
+  input wire [SHR_W-1:0] s_djob_list;
+  input wire s_djob_excl_valid;
+  input wire [AGENT_W-1:0] s_djob_excl;
   input wire s_tjob_valid;
   input wire s_tjob_ready;
   input wire [TRK_W-1:0] s_tjob_trk;
@@ -104,6 +113,7 @@ module mkh_snoop_eng_sva #(
   input wire tjob_fire;
   input wire tjob_vic;
   input wire issue_req_tjob_reg;
+  input wire [NUM_TRK-1:0] coarse_left;
 
   // HANDSHAKES
   a_snpo_hold :
@@ -234,6 +244,157 @@ module mkh_snoop_eng_sva #(
   a_turns_alternate_bcast :
   assert property (@(posedge clk) disable iff (rst)
       (serve_bcast && turn_req == 2'b11) ##1 (turn_req == 2'b11) |-> serve_list);
+
+  // JOB MODES
+  a_djob_mode_known :
+  assert property (@(posedge clk) disable iff (rst) s_djob_valid |-> s_djob_mode != 2'd3);
+
+  a_tjob_mode_known :
+  assert property (@(posedge clk) disable iff (rst) s_tjob_valid |-> s_tjob_mode != 2'd3);
+
+  a_djob_groups_used :
+  assert property (@(posedge clk) disable iff (rst)
+      s_djob_valid && (s_djob_mode == SJOB_COARSE) |->
+      (s_djob_list[NUM_GROUPS-1:0] >> GROUPS_USED) == 0);
+
+  a_tjob_groups_used :
+  assert property (@(posedge clk) disable iff (rst)
+      s_tjob_valid && (s_tjob_mode == SJOB_COARSE) |->
+      (s_tjob_list[NUM_GROUPS-1:0] >> GROUPS_USED) == 0);
+
+  a_coarse_pending_only :
+  assert property (@(posedge clk) disable iff (rst) (coarse_left & ~bcast_pend) == 0);
+
+  // COARSE JOB MODEL
+  // The checker keeps its own copy of each tracker's job from the job inputs: the agents a
+  // coarse job must snoop, those it has snooped, and its snoops and answers so far.
+  wire snoop_taken = m_snpo_valid && m_snpo_ready;
+  wire tjob_start = s_tjob_valid && s_tjob_ready;
+
+  function automatic logic [NUM_CA-1:0] coarse_targets(input logic [NUM_GROUPS-1:0] vector,
+                                                       input logic excl_valid,
+                                                       input logic [AGENT_W-1:0] excl);
+    for (int a = 0; a < NUM_CA; a++) begin
+      coarse_targets[a] = vector[a>>GROUP_SHIFT] && !(excl_valid && (excl == a));
+    end
+  endfunction
+
+  logic [NUM_TRK-1:0] job_coarse;
+  logic [NUM_GROUPS-1:0] job_groups[NUM_TRK];
+  logic [NUM_TRK-1:0] job_excl_valid;
+  logic [AGENT_W-1:0] job_excl[NUM_TRK];
+  logic [NUM_CA-1:0] job_targets[NUM_TRK];
+  logic [NUM_CA-1:0] job_snooped[NUM_TRK];
+  int job_last[NUM_TRK];  // last agent snooped, -1 before the first
+  int job_sent[NUM_TRK];
+  int job_answered[NUM_TRK];
+  int job_limit[NUM_TRK];  // channel cycles the job may wait while in the broadcast group
+  int job_waited[NUM_TRK];
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      logic start;
+      logic from_d3;
+      logic [SJOB_MODE_W-1:0] mode;
+      logic [NUM_GROUPS-1:0] vector;
+      logic excl_valid;
+      logic [AGENT_W-1:0] excl;
+      from_d3 = s_djob_valid && (s_djob_trk == t);
+      start = from_d3 || (tjob_start && (s_tjob_trk == t));
+      mode = from_d3 ? s_djob_mode : s_tjob_mode;
+      vector = from_d3 ? s_djob_list[NUM_GROUPS-1:0] : s_tjob_list[NUM_GROUPS-1:0];
+      excl_valid = from_d3 ? s_djob_excl_valid : s_tjob_excl_valid;
+      excl = from_d3 ? s_djob_excl : s_tjob_excl;
+      if (rst) begin
+        job_coarse[t] <= 1'b0;
+        job_waited[t] <= 0;
+      end else if (start) begin
+        job_coarse[t] <= mode == SJOB_COARSE;
+        job_groups[t] <= vector;
+        job_excl_valid[t] <= excl_valid;
+        job_excl[t] <= excl;
+        job_targets[t] <= coarse_targets(vector, excl_valid, excl);
+        job_snooped[t] <= '0;
+        job_last[t] <= -1;
+        job_sent[t] <= 0;
+        job_answered[t] <= 0;
+        job_limit[t] <= 2 * NUM_TRK * (((mode == SJOB_COARSE) ?
+            $countones(coarse_targets(vector, excl_valid, excl)) : NUM_CA) + 1);
+        job_waited[t] <= 0;
+      end else begin
+        if (snoop_taken && (m_snpo_htxn == t)) begin
+          if (m_snpo_tgt < NUM_CA) job_snooped[t][m_snpo_tgt] <= 1'b1;
+          job_last[t] <= int'(m_snpo_tgt);
+          job_sent[t] <= job_sent[t] + 1;
+        end
+        job_answered[t] <= job_answered[t] + int'(rsp_counts && (s_rspi_htxn == t)) +
+            int'(dat_counts && (s_dati_htxn == t));
+        if (bcast_pend[t] && stage_free) job_waited[t] <= job_waited[t] + 1;
+      end
+    end
+  end
+
+  // COARSE SNOOPS
+  wire snoop_coarse = snoop_taken && job_coarse[m_snpo_htxn];
+  wire [AGENT_W-1:0] snoop_group = m_snpo_tgt >> GROUP_SHIFT;
+
+  a_coarse_below_num_ca :
+  assert property (@(posedge clk) disable iff (rst) snoop_coarse |-> m_snpo_tgt < NUM_CA);
+
+  a_coarse_in_set_group :
+  assert property (@(posedge clk) disable iff (rst)
+      snoop_coarse |-> (snoop_group < NUM_GROUPS) && job_groups[m_snpo_htxn][snoop_group]);
+
+  a_coarse_not_excluded :
+  assert property (@(posedge clk) disable iff (rst)
+      snoop_coarse |-> !(job_excl_valid[m_snpo_htxn] && (job_excl[m_snpo_htxn] == m_snpo_tgt)));
+
+  a_coarse_once :
+  assert property (@(posedge clk) disable iff (rst)
+      snoop_coarse && (m_snpo_tgt < NUM_CA) |-> !job_snooped[m_snpo_htxn][m_snpo_tgt]);
+
+  a_coarse_ascending :
+  assert property (@(posedge clk) disable iff (rst)
+      snoop_coarse |-> int'(m_snpo_tgt) > job_last[m_snpo_htxn]);
+
+  a_coarse_answer_owed :
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_counts && job_coarse[s_rspi_htxn] |->
+      job_answered[s_rspi_htxn] + int'(dat_counts && (s_dati_htxn == s_rspi_htxn))
+      < job_sent[s_rspi_htxn]);
+
+  a_coarse_data_owed :
+  assert property (@(posedge clk) disable iff (rst)
+      dat_counts && job_coarse[s_dati_htxn] |-> job_answered[s_dati_htxn] < job_sent[s_dati_htxn]);
+
+  // COARSE COMPLETION AND BOUND
+  // A job of the broadcast group waits at most two channel cycles for each of its snoops in
+  // each round of the group, plus one round to start. For a coarse job that is within the
+  // broadcast bound, because it has at most NUM_CA snoops.
+  genvar t;
+  generate
+    for (t = 0; t < NUM_TRK; t = t + 1) begin : g_trk
+      a_coarse_all_sent :
+      assert property (@(posedge clk) disable iff (rst)
+          snp_done[t] && job_coarse[t] |->
+          (job_sent[t] == $countones(job_targets[t])) && (job_snooped[t] == job_targets[t]));
+
+      a_coarse_acks :
+      assert property (@(posedge clk) disable iff (rst)
+          snp_done[t] && job_coarse[t] |-> job_answered[t] == job_sent[t]);
+
+      a_group_bound :
+      assert property (@(posedge clk) disable iff (rst)
+          bcast_pend[t] |-> job_waited[t] <= job_limit[t]);
+    end
+  endgenerate
+
+  c_coarse_done :
+  cover property (@(posedge clk) disable iff (rst) (snp_done & job_coarse) != 0);
+
+  c_coarse_beside_broadcast :
+  cover property (@(posedge clk) disable iff (rst)
+      (coarse_left != 0) && ((bcast_pend & ~coarse_left) != 0));
 
 endmodule
 
