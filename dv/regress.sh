@@ -39,6 +39,7 @@ run_one() {
     dir) files="-f dv/unit/dir/dir.f --top tb_dir" ;;
     amo) files="-f dv/unit/amo_exec/amo_exec.f --top tb_amo_exec" ;;
     sat) files="-f dv/unit/sat_count/sat_count.f --top tb_sat_count" ;;
+    snoop) files="-f dv/unit/snoop/snoop.f --top tb_snoop" ;;
     *) echo "FAIL" >"$build/$suite.$name.$cfg.$seed.result"; return ;;
   esac
   for p in ${!cfg_var-}; do params="$params -G$p"; done
