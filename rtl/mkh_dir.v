@@ -571,6 +571,7 @@ module mkh_dir #(
       .d3_same_line_ahead(d3_same_line_ahead),
       .d3_held           (d3_held),
       .d3_own_wait       (d3_own_wait),
+      .cfg_overflow_mode (cfg_overflow_mode),
       .vic_free          (vic_free),
       .vic_resv_valid    (vic_resv_valid),
       .vic_resv_trk      (vic_resv_trk),

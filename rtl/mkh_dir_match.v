@@ -203,7 +203,7 @@ module mkh_dir_match #(
 
       wire [STATE_W-1:0] way_state = code_row[way*CODE_W+ENT_STATE_LSB+:STATE_W];
       wire [  TAG_W-1:0] way_tag = code_row[way*CODE_W+ENT_TAG_LSB+:TAG_W];
-      assign valid_mask[way] = (way_state >= DIR_PTR) && (way_state <= DIR_STASH);  // codes 6 and 7 read as invalid
+      assign valid_mask[way] = (way_state >= DIR_PTR) && (way_state <= DIR_COARSE);  // code 7 reads as invalid
       assign hit_vec[way] = valid_mask[way] & (way_tag == tag);
 
       // error ways, less those a window write already repaired

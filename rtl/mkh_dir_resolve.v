@@ -36,6 +36,7 @@ module mkh_dir_resolve #(
     d3_same_line_ahead,
     d3_held,
     d3_own_wait,
+    cfg_overflow_mode,
     vic_free,
     vic_resv_valid,
     vic_resv_trk,
@@ -118,6 +119,7 @@ module mkh_dir_resolve #(
   input wire d3_same_line_ahead;
   input wire d3_held;
   input wire d3_own_wait;
+  input wire cfg_overflow_mode;
 
   // victim trackers
   input wire [NUM_VIC-1:0] vic_free;
@@ -334,6 +336,7 @@ module mkh_dir_resolve #(
   wire member;
   wire [SHR_W-1:0] tgt_list;
   wire tgt_bcast;
+  wire tgt_coarse;
   wire tgt_excl_valid;
   wire [PTR_W-1:0] tgt_excl;
   wire tgt_any;
@@ -357,6 +360,7 @@ module mkh_dir_resolve #(
       .op_owner      (enc_owner),
       .op_home       (enc_home),
       .op_clear      (enc_clear),
+      .overflow_mode (cfg_overflow_mode),
       .state_in      (cur_state),
       .shr_in        (cur_shr),
       .agent_valid   (enc_agent_valid),
@@ -367,6 +371,7 @@ module mkh_dir_resolve #(
       .member        (member),
       .tgt_list      (tgt_list),
       .tgt_bcast     (tgt_bcast),
+      .tgt_coarse    (tgt_coarse),
       .tgt_excl_valid(tgt_excl_valid),
       .tgt_excl      (tgt_excl),
       .tgt_any       (tgt_any)
@@ -379,6 +384,8 @@ module mkh_dir_resolve #(
   wire st_own = (cur_state == DIR_OWN);
   wire st_home = (cur_state == DIR_HOME);
   wire st_stash = (cur_state == DIR_STASH);
+  wire st_coarse = (cur_state == DIR_COARSE);
+  wire st_many = st_cnt | st_coarse;  // no membership, the count holds the sharers
 
   reg snoop;
   reg snoop_no_excl;
@@ -411,7 +418,7 @@ module mkh_dir_resolve #(
           mem_rd = 1'b1;
           reply = RPL_COMP_DATA;
           grant = LST_E;
-        end else if (st_ptr | st_cnt) begin
+        end else if (st_ptr | st_many) begin
           enc_add = 1'b1;
           mem_rd  = 1'b1;
           reply   = RPL_COMP_DATA;
@@ -446,7 +453,7 @@ module mkh_dir_resolve #(
             mem_rd = 1'b1;
             reply  = RPL_COMP_DATA;
           end
-        end else if (st_cnt) begin
+        end else if (st_many) begin
           enc_owner = 1'b1;
           snoop = 1'b1;
           mem_rd = 1'b1;
@@ -482,7 +489,7 @@ module mkh_dir_resolve #(
       end else if (req_write_partial) begin
         mem_wr = ~st_home;
         reply  = st_home ? RPL_RECALL : RPL_COMP;
-        if (st_ptr | st_cnt | st_own) begin
+        if (st_ptr | st_many | st_own) begin
           enc_clear = 1'b1;
           snoop = tgt_any;
           snoop_no_excl = 1'b1;
@@ -581,15 +588,15 @@ module mkh_dir_resolve #(
   end
 
   // SNOOP JOB AND MEMORY READ
-  wire job_bcast = tgt_bcast;
+  // The encoder leaves a counted entry's list empty and puts a coarse entry's groups there.
   assign m_djob_valid = live & snoop;
   assign m_djob_trk   = d3_trk;
   wire job_forward;
 
   assign m_djob_line = d3_line;
-  assign m_djob_mode = job_bcast ? SJOB_BCAST : SJOB_LIST;
-  assign m_djob_list = job_bcast ? {SHR_W{1'b0}} : tgt_list;
-  assign m_djob_excl_valid = job_bcast & tgt_excl_valid & ~snoop_no_excl;
+  assign m_djob_mode = tgt_bcast ? SJOB_BCAST : tgt_coarse ? SJOB_COARSE : SJOB_LIST;
+  assign m_djob_list = tgt_list;
+  assign m_djob_excl_valid = tgt_excl_valid & ~snoop_no_excl;
   assign m_djob_excl = m_djob_excl_valid ? {{(AGENT_W - PTR_W) {1'b0}}, tgt_excl} : {AGENT_W{1'b0}};
   assign job_forward = (m_djob_opcode == SNP_FWD_SHARED) || (m_djob_opcode == SNP_FWD_UNIQUE) ||
       (m_djob_opcode == SNP_FWD_ONCE);

@@ -138,7 +138,7 @@ module mkh_victim_eng #(
 
   // A home-owned entry needs no snoop. Its line is copied from the home buffer instead.
   wire vc_job = ((vc_state == DIR_PTR) && vc_any_slot) || (vc_state == DIR_CNT)
-      || (vc_state == DIR_OWN);
+      || (vc_state == DIR_COARSE) || (vc_state == DIR_OWN);
 
   // PER VICTIM FLOW
   genvar v;
@@ -148,14 +148,18 @@ module mkh_victim_eng #(
       wire [SHR_W-1:0] shr = shr_reg[v*SHR_W+:SHR_W];
       wire [LINE_W-1:0] line = line_reg[v*LINE_W+:LINE_W];
       wire own = state == DIR_OWN;
-      wire [SJOB_MODE_W-1:0] job_mode = (state == DIR_CNT) ? SJOB_BCAST : SJOB_LIST;
+      wire coarse = state == DIR_COARSE;
+      wire [SJOB_MODE_W-1:0] job_mode = (state == DIR_CNT) ? SJOB_BCAST :
+          coarse ? SJOB_COARSE : SJOB_LIST;
       wire sum_data = snp_sum_data[v];
       wire home = state == DIR_HOME;
 
       // an owner is recalled from slot 0
       wire [SHR_W-1:0] owner_list = {{(SHR_W - SLOT_W) {1'b0}}, 1'b1, shr[PTR_W-1:0]};
+      // a coarse job carries the victim's groups, and like every victim job leaves nobody out
+      wire [SHR_W-1:0] group_list = {{(SHR_W - NUM_GROUPS) {1'b0}}, shr[SHR_GROUP_LSB+:NUM_GROUPS]};
       wire [SNP_OP_W-1:0] job_opcode = own ? SNP_INV_DATA : SNP_INV;
-      wire [SHR_W-1:0] job_list = own ? owner_list : shr;
+      wire [SHR_W-1:0] job_list = own ? owner_list : coarse ? group_list : shr;
 
       wire create = vc_valid && vc_sel[v];
       wire snp_ok = !job_need_reg[v] || snp_seen_reg[v];

@@ -44,6 +44,7 @@ module mkh_dir_sva #(
     vc_valid,
     vc_sel,
     vc_state,
+    vc_shr,
     m_ecomp_valid,
     ecc_valid,
     ecc_fatal,
@@ -110,6 +111,7 @@ module mkh_dir_sva #(
   input wire vc_valid;
   input wire [NUM_VIC-1:0] vc_sel;
   input wire [STATE_W-1:0] vc_state;
+  input wire [SHR_W-1:0] vc_shr;
   input wire m_ecomp_valid;
   input wire ecc_valid;
   input wire ecc_fatal;
@@ -139,8 +141,15 @@ module mkh_dir_sva #(
 
   // ELABORATION CHECKS OF THE ENTRY WIDTHS
   generate
-    if (ENTRY_W != STATE_W + TAG_W + NUM_PTRS * (PTR_W + 1)) begin : gen_bad_entry
+    if (ENTRY_W != STATE_W + TAG_W + ((NUM_PTRS * (PTR_W + 1) > CNT_W + 2) ?
+        NUM_PTRS * (PTR_W + 1) : CNT_W + 2)) begin : gen_bad_entry
       $error("entry width %0d does not match its fields", ENTRY_W);
+    end
+    if ((1 << GROUP_LOG) != NUM_GROUPS || NUM_GROUPS < 2 || NUM_GROUPS > SHR_W - CNT_W ||
+        (2 * NUM_GROUPS <= SHR_W - CNT_W && NUM_GROUPS < (1 << PTR_W)) ||
+        GROUP_SHIFT + GROUP_LOG != PTR_W || GROUPS_USED > NUM_GROUPS ||
+        (GROUPS_USED - 1) * GROUP_SIZE >= NUM_CA) begin : gen_bad_groups
+      $error("coarse groups %0d of %0d agents do not fit the sharer field", NUM_GROUPS, GROUP_SIZE);
     end
     if ((1 << ECC_R) < ENTRY_W + ECC_R + 1 || (1 << (ECC_R - 1)) >= ENTRY_W + ECC_R) begin : gen_bad_ecc
       $error("check width %0d is not the least Hamming width for %0d bits", ECC_R, ENTRY_W);
@@ -155,7 +164,8 @@ module mkh_dir_sva #(
       $error("sharer field cannot hold the count");
     end
     if (NUM_CA == 64 && NUM_PTRS == 4 && NUM_SETS == 4096 && NUM_WAYS == 16 &&
-        (ENTRY_W != 57 || ECC_W != 7 || CODE_W != 64 || ROW_W != 1039)) begin : gen_bad_default
+        (ENTRY_W != 57 || ECC_W != 7 || CODE_W != 64 || ROW_W != 1039 || NUM_GROUPS != 16 ||
+         GROUP_SHIFT != 2)) begin : gen_bad_default
       $error("default widths wrong");
     end
     if (NUM_CA == 64 && NUM_PTRS == 4 && NUM_SETS == 512 && NUM_WAYS == 16 &&
@@ -163,11 +173,13 @@ module mkh_dir_sva #(
       $error("layout widths wrong");
     end
     if (NUM_CA == 8 && NUM_PTRS == 1 && NUM_SETS == 64 && NUM_WAYS == 4 &&
-        (ENTRY_W != 39 || ECC_W != 7 || CODE_W != 46 || ROW_W != 187)) begin : gen_bad_min
+        (ENTRY_W != 41 || ECC_W != 7 || CODE_W != 48 || ROW_W != 195 || NUM_GROUPS != 2 ||
+         GROUP_SHIFT != 2)) begin : gen_bad_min
       $error("minimum widths wrong");
     end
     if (NUM_CA == 256 && NUM_PTRS == 8 && NUM_SETS == 4096 && NUM_WAYS == 16 &&
-        (ENTRY_W != 101 || ECC_W != 8 || CODE_W != 109 || ROW_W != 1759)) begin : gen_bad_max
+        (ENTRY_W != 101 || ECC_W != 8 || CODE_W != 109 || ROW_W != 1759 || NUM_GROUPS != 32 ||
+         GROUP_SHIFT != 3)) begin : gen_bad_max
       $error("maximum widths wrong");
     end
   endgenerate
@@ -192,6 +204,19 @@ module mkh_dir_sva #(
   wire [STATE_W-1:0] new_state = new_entry[ENT_STATE_LSB+:STATE_W];
   wire [SHR_W-1:0] new_shr = new_entry[ENT_SHR_LSB+:SHR_W];
   wire [SLOT_W-1:0] agent_slot = {1'b1, d3_agent[PTR_W-1:0]};
+
+  // COARSE VIEWS
+  localparam [NUM_GROUPS-1:0] GROUPS_LIVE = (NUM_GROUPS)'((64'd1 << GROUPS_USED) - 1);
+  wire [CNT_W-1:0] new_count = new_shr[CNT_W-1:0];
+  wire [NUM_GROUPS-1:0] new_groups = new_shr[SHR_GROUP_LSB+:NUM_GROUPS];
+  wire [SHR_W-1:0] new_above_groups = new_shr >> (SHR_GROUP_LSB + NUM_GROUPS);
+  wire [CNT_W-1:0] vc_count = vc_shr[CNT_W-1:0];
+  wire [NUM_GROUPS-1:0] vc_groups = vc_shr[SHR_GROUP_LSB+:NUM_GROUPS];
+  wire [SHR_W-1:0] job_above_groups = m_djob_list >> NUM_GROUPS;
+  // Only a caching agent's own ReadUnique or Upgrade leaves its requester out of a
+  // broadcast or coarse job.
+  wire job_excl_due = d3_kind == DOP_LOOKUP && (d3_opcode == REQ_READ_UNIQUE ||
+      d3_opcode == REQ_UPGRADE) && int'(d3_agent) < NUM_CA;
   wire [NUM_WAYS-1:0] ways_offered;
   genvar way;
   generate
@@ -274,8 +299,35 @@ module mkh_dir_sva #(
       res_kind == DOP_LOOKUP);
 
   a_job_has_target :
-  assert property (@(posedge clk) disable iff (rst) m_djob_valid && m_djob_mode == SJOB_LIST |->
-      m_djob_list != {SHR_W{1'b0}});
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid &&
+      (m_djob_mode == SJOB_LIST || m_djob_mode == SJOB_COARSE) |-> m_djob_list != {SHR_W{1'b0}});
+
+  a_job_mode_known :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid |-> m_djob_mode == SJOB_LIST ||
+      m_djob_mode == SJOB_BCAST || m_djob_mode == SJOB_COARSE);
+
+  // COARSE ENTRIES AND JOBS
+  a_coarse_written :
+  assert property (@(posedge clk) disable iff (rst) way_write && new_state == DIR_COARSE |->
+      new_count != 0 && int'(new_count) <= NUM_CA && new_groups != 0 &&
+      (new_groups & ~GROUPS_LIVE) == 0 && new_above_groups == 0);
+
+  a_coarse_job_width :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid && m_djob_mode == SJOB_COARSE |->
+      job_above_groups == 0 && (m_djob_list[NUM_GROUPS-1:0] & ~GROUPS_LIVE) == 0);
+
+  a_coarse_job_entry :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid && m_djob_mode == SJOB_COARSE |->
+      hit && hit_state == DIR_COARSE &&
+      m_djob_list[NUM_GROUPS-1:0] == hit_shr[SHR_GROUP_LSB+:NUM_GROUPS]);
+
+  a_many_job_exclusion :
+  assert property (@(posedge clk) disable iff (rst) m_djob_valid &&
+      (m_djob_mode == SJOB_BCAST || m_djob_mode == SJOB_COARSE) |-> m_djob_excl_valid == job_excl_due);
+
+  a_coarse_victim :
+  assert property (@(posedge clk) disable iff (rst) vc_valid && vc_state == DIR_COARSE |->
+      vc_count != 0 && int'(vc_count) <= NUM_CA && vc_groups != 0 && (vc_groups & ~GROUPS_LIVE) == 0);
 
   a_job_reported :
   assert property (@(posedge clk) disable iff (rst) m_djob_valid |=> res_snoop);
@@ -422,6 +474,7 @@ bind mkh_dir mkh_dir_sva #(
     .vc_valid         (vc_valid),
     .vc_sel           (vc_sel),
     .vc_state         (vc_state),
+    .vc_shr           (vc_shr),
     .m_ecomp_valid    (m_ecomp_valid),
     .ecc_valid        (ecc_valid),
     .ecc_fatal        (ecc_fatal),
