@@ -194,8 +194,10 @@ module mkh_sharer_enc_sva #(
       count_out != 0 && int'(count_out) <= NUM_CA && groups_out != 0 &&
       (groups_out & ~GROUPS_LIVE) == 0 && shr_above_out == 0);
 
+  // A coarse entry's list holds groups, not slots.
   a_targets_exclude_agent :
-  assert property (@(posedge clk) disable iff (rst || !active) agent_valid |-> tgt_match == {NUM_PTRS{1'b0}});
+  assert property (@(posedge clk) disable iff (rst || !active) agent_valid && !tgt_coarse |->
+      tgt_match == {NUM_PTRS{1'b0}});
 
   // An offered entry lists nobody, so a remove leaves it and it has no snoop targets.
   a_offer_remove :

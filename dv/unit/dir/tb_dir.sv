@@ -78,6 +78,7 @@ module tb_dir;
   wire [SET_W-1:0] ecc_set;
   wire [WAY_W-1:0] ecc_way;
   wire [ECC_W-1:0] ecc_syndrome;
+  reg overflow_mode = 1'b0;
 
   mkh_dir #(
       .NUM_CA  (NUM_CA),
@@ -119,7 +120,7 @@ module tb_dir;
       .bw_trk           (),
       .bw_held          (1'b0),
       .bw_own_wait      (1'b0),
-      .cfg_overflow_mode(1'b0),
+      .cfg_overflow_mode(overflow_mode),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (vic_resv_trk),
@@ -195,6 +196,7 @@ module tb_dir;
     logic [LINE_W-1:0] line;
     logic [AGENT_W-1:0] agent;
     logic [TXN_W-1:0] txn;
+    bit mode;  // overflow mode at the op's D3
     longint not_before;
   } op_t;
 
@@ -255,6 +257,9 @@ module tb_dir;
   int reads = 0;
   int ecc_events = 0;
   int counted_seen = 0;
+  int coarse_seen = 0;
+  int coarse_jobs = 0;
+  int audits = 0;
   int stash_seen[3] = '{0, 0, 0};  // offers, confirms, frees
   int stash_evicts = 0;  // Evicts that found an offered entry
 
@@ -330,6 +335,10 @@ module tb_dir;
   bit read_heavy = 1'b0;
   logic [SET_W-1:0] hot_sets[8];
 
+  // overflow mode of new ops, or a random one per op
+  bit op_mode = 1'b0;
+  bit mode_random = 1'b0;
+
   // HELPERS
   function automatic int slot_index(input logic [SET_W-1:0] set, input int way);
     slot_index = int'(set) * NUM_WAYS + way;
@@ -366,22 +375,39 @@ module tb_dir;
     end
   endfunction
 
+  // COARSE GROUPS
+  // Agent a lies in group a / GROUP_SIZE, and the vector sits above the count.
+  function automatic logic [NUM_GROUPS-1:0] group_of(input int agent);
+    group_of = '0;
+    group_of[agent/GROUP_SIZE] = 1'b1;
+  endfunction
+
+  function automatic logic [NUM_GROUPS-1:0] shr_groups(input logic [SHR_W-1:0] shr);
+    shr_groups = shr[SHR_GROUP_LSB+:NUM_GROUPS];
+  endfunction
+
   // SHARER MODEL
+  // Counted and coarse entries have no membership, so every add counts.
   task automatic model_add(inout logic [STATE_W-1:0] state, inout logic [SHR_W-1:0] shr,
-                           input logic [AGENT_W-1:0] agent);
+                           input logic [AGENT_W-1:0] agent, input bit mode);
     int free_slot;
     logic [CNT_W-1:0] count;
-    if (state == DIR_CNT) begin
+    logic [NUM_GROUPS-1:0] groups;
+    if (state == DIR_CNT || state == DIR_COARSE) begin
       count = shr[CNT_W-1:0];
       if (int'(count) < NUM_CA) shr[CNT_W-1:0] = count + 1'b1;
+      if (state == DIR_COARSE) shr[SHR_GROUP_LSB+:NUM_GROUPS] = shr_groups(shr) | group_of(int'(agent));
     end else if (!listed(state, shr, agent)) begin
       if (state == DIR_OWN) shr = {{(SHR_W - SLOT_W) {1'b0}}, shr[SLOT_W-1:0]};
       free_slot = -1;
       for (int k = NUM_PTRS - 1; k >= 0; k--) if (!slot_used(shr, k)) free_slot = k;
       if (free_slot < 0) begin
-        state = DIR_CNT;
+        groups = group_of(int'(agent));
+        for (int k = 0; k < NUM_PTRS; k++) groups |= group_of(int'(slot_ptr(shr, k)));
+        state = mode ? DIR_COARSE : DIR_CNT;
         shr = '0;
         shr[CNT_W-1:0] = CNT_W'(NUM_PTRS + 1);
+        if (mode) shr[SHR_GROUP_LSB+:NUM_GROUPS] = groups;
       end else begin
         state = DIR_PTR;
         shr[free_slot*SLOT_W+:SLOT_W] = {1'b1, agent[PTR_W-1:0]};
@@ -392,7 +418,7 @@ module tb_dir;
   task automatic model_remove(inout logic [STATE_W-1:0] state, inout logic [SHR_W-1:0] shr,
                               input logic [AGENT_W-1:0] agent);
     bit any_left;
-    if (state == DIR_CNT) begin
+    if (state == DIR_CNT || state == DIR_COARSE) begin
       if (shr[CNT_W-1:0] <= 1) begin
         state = DIR_INV;
         shr   = '0;
@@ -430,8 +456,14 @@ module tb_dir;
     end else if (state == DIR_OWN) begin
       if (!(int'(agent) < NUM_CA && slot_ptr(shr, 0) == agent[PTR_W-1:0]))
         list[SLOT_W-1:0] = shr[SLOT_W-1:0];
+    end else if (state == DIR_COARSE) begin
+      list[NUM_GROUPS-1:0] = shr_groups(shr);
     end
     model_targets = list;
+  endfunction
+
+  function automatic logic [SJOB_MODE_W-1:0] many_mode(input logic [STATE_W-1:0] state);
+    many_mode = (state == DIR_CNT) ? SJOB_BCAST : (state == DIR_COARSE) ? SJOB_COARSE : SJOB_LIST;
   endfunction
 
   // PLRU MODEL
@@ -507,7 +539,8 @@ module tb_dir;
 
   // the model applied to one op in its D3 cycle
   task automatic model_step(input flight_t f, output expect_t e, output bit job,
-                            output logic [SNP_OP_W-1:0] job_op, output bit job_bcast,
+                            output logic [SNP_OP_W-1:0] job_op,
+                            output logic [SJOB_MODE_W-1:0] job_mode,
                             output logic [SHR_W-1:0] job_list, output bit job_excl, output bit mrd);
     op_t op;
     logic [SET_W-1:0] set;
@@ -532,6 +565,7 @@ module tb_dir;
     logic [STATE_W-1:0] new_state;
     logic [SHR_W-1:0] new_shr;
     logic [SHR_W-1:0] targets;
+    bit many;
     int idx;
 
     op = f.op;
@@ -545,7 +579,7 @@ module tb_dir;
     e.d4_cycle = f.accepted + 4;
     job = 1'b0;
     job_op = SNP_INV;
-    job_bcast = 1'b0;
+    job_mode = SJOB_LIST;
     job_list = '0;
     job_excl = 1'b0;
     mrd = 1'b0;
@@ -617,6 +651,7 @@ module tb_dir;
     is_pass = op.kind == DOP_STASH_CONFIRM || op.kind == DOP_STASH_FREE;
     member = listed(state, shr, op.agent);
     targets = model_targets(state, shr, op.agent);
+    many = state == DIR_CNT || state == DIR_COARSE;
 
     need_alloc = op.kind == DOP_LOOKUP && hit_way < 0 && (is_rs || is_ru || is_up || is_ws || is_at);
     if (state == DIR_STASH) begin
@@ -671,8 +706,8 @@ module tb_dir;
         new_state = DIR_HOME;
         new_shr = '0;
         e.reply = RPL_AMO_FILL;
-        job = (state == DIR_CNT) || targets != '0;
-        job_bcast = state == DIR_CNT;
+        job = many || targets != '0;
+        job_mode = many_mode(state);
         job_list = targets;
         if (state == DIR_OWN) begin
           job_op = SNP_INV_DATA;
@@ -686,8 +721,8 @@ module tb_dir;
         new_shr = '0;
         new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
         e.reply = RPL_COMP;
-        job = (state == DIR_CNT) || targets != '0;
-        job_bcast = state == DIR_CNT;
+        job = many || targets != '0;
+        job_mode = many_mode(state);
         job_list = targets;
         if (state == DIR_OWN) job_op = SNP_INV_DATA;
       end else if (is_rs) begin
@@ -698,13 +733,13 @@ module tb_dir;
           mrd = 1'b1;
           e.reply = RPL_COMP_DATA;
           e.grant = LST_E;
-        end else if (state == DIR_PTR || state == DIR_CNT) begin
-          model_add(new_state, new_shr, op.agent);
+        end else if (state == DIR_PTR || many) begin
+          model_add(new_state, new_shr, op.agent, op.mode);
           mrd = 1'b1;
           e.reply = RPL_COMP_DATA;
           e.grant = LST_S;
         end else if (state == DIR_OWN && !member) begin
-          model_add(new_state, new_shr, op.agent);
+          model_add(new_state, new_shr, op.agent, op.mode);
           job = 1'b1;
           job_op = SNP_FWD_SHARED;
           job_list = targets;
@@ -717,8 +752,7 @@ module tb_dir;
         end
       end else if (is_ru || is_up) begin
         e.grant = LST_E;
-        if (state == DIR_PTR || state == DIR_CNT || state == DIR_INV ||
-            (state == DIR_OWN && !member)) begin
+        if (state == DIR_PTR || many || state == DIR_INV || (state == DIR_OWN && !member)) begin
           new_state = DIR_OWN;
           new_shr = '0;
           new_shr[SLOT_W-1:0] = {1'b1, op.agent[PTR_W-1:0]};
@@ -734,9 +768,11 @@ module tb_dir;
             mrd = 1'b1;
             e.reply = RPL_COMP_DATA;
           end
-        end else if (state == DIR_CNT) begin
+        end else if (many) begin
+          // an Upgrade on a coarse entry is served as ReadUnique, as on a counted one
           job = 1'b1;
-          job_bcast = 1'b1;
+          job_mode = many_mode(state);
+          job_list = targets;
           job_excl = int'(op.agent) < NUM_CA;
           mrd = 1'b1;
           e.reply = RPL_COMP_DATA;
@@ -769,11 +805,11 @@ module tb_dir;
       end else if (is_wp) begin
         e.mem_wr = 1'b1;
         e.reply  = RPL_COMP;
-        if (state == DIR_PTR || state == DIR_CNT || state == DIR_OWN) begin
+        if (state == DIR_PTR || many || state == DIR_OWN) begin
           new_state = DIR_INV;
           new_shr = '0;
-          job = (state == DIR_CNT) || targets != '0;
-          job_bcast = state == DIR_CNT;
+          job = many || targets != '0;
+          job_mode = many_mode(state);
           job_list = targets;
           if (state == DIR_OWN) job_op = SNP_INV_DATA;
         end
@@ -795,7 +831,7 @@ module tb_dir;
         new_shr   = '0;
       end
     end
-    if (job_bcast) job_list = '0;
+    if (job_mode == SJOB_BCAST) job_list = '0;
 
     // results
     e.res = op.kind == DOP_LOOKUP || op.kind == DOP_REMOVE || op.kind == DOP_CLEAR || is_pass;
@@ -836,6 +872,7 @@ module tb_dir;
         m_shr[idx] = (new_state == DIR_INV) ? '0 : new_shr;
         m_tag[idx] = (new_state == DIR_INV) ? '0 : tag;
         if (new_state == DIR_CNT) counted_seen++;
+        if (new_state == DIR_COARSE) coarse_seen++;
       end
       if (e.claim) begin
         m_plru[set] = plru_touch(m_plru[set], way);
@@ -853,6 +890,7 @@ module tb_dir;
   // MONITOR AND TRACKER SIDE
   logic [SNP_OP_W-1:0] seen_job_op[int];
   bit seen_job_bcast[int];
+  logic [SJOB_MODE_W-1:0] seen_job_mode[int];
   logic [SHR_W-1:0] seen_job_list[int];
   bit seen_job_excl[int];
   flight_t d3_flight;
@@ -860,7 +898,7 @@ module tb_dir;
   expect_t e_now;
   bit e_job;
   logic [SNP_OP_W-1:0] e_job_op;
-  bit e_job_bcast;
+  logic [SJOB_MODE_W-1:0] e_job_mode;
   logic [SHR_W-1:0] e_job_list;
   bit e_job_excl;
   bit e_mrd;
@@ -912,14 +950,20 @@ module tb_dir;
         void'(flight.pop_front());
       end
       if (d3_have) begin
-        model_step(d3_flight, e_now, e_job, e_job_op, e_job_bcast, e_job_list, e_job_excl, e_mrd);
-        check_d3(d3_flight.op, e_job, e_job_op, e_job_bcast, e_job_list, e_job_excl, e_mrd);
+        if (overflow_mode !== d3_flight.op.mode)
+          fail($sformatf("bench drove mode %b in the D3 cycle of op %0d", overflow_mode,
+                         d3_flight.op.id));
+        model_step(d3_flight, e_now, e_job, e_job_op, e_job_mode, e_job_list, e_job_excl, e_mrd);
+        check_d3(d3_flight.op, e_job, e_job_op, e_job_mode, e_job_list, e_job_excl, e_mrd);
         d4_expect <= e_now;
       end else begin
         if (m_djob_valid !== 1'b0) fail("m_djob_valid with no op in D3");
         if (m_mrd_valid !== 1'b0) fail("m_mrd_valid with no op in D3");
         d4_expect.valid <= 1'b0;
       end
+
+      // the mode input follows the op that reaches D3 next cycle
+      foreach (flight[i]) if (flight[i].accepted == cycle - 2) overflow_mode <= flight[i].op.mode;
 
       release_tracker_side();
       if (vic_set_req) begin
@@ -936,12 +980,13 @@ module tb_dir;
   end
 
   task automatic check_d3(input op_t op, input bit job, input logic [SNP_OP_W-1:0] job_op,
-                          input bit job_bcast, input logic [SHR_W-1:0] job_list, input bit job_excl,
-                          input bit mrd);
+                          input logic [SJOB_MODE_W-1:0] job_mode, input logic [SHR_W-1:0] job_list,
+                          input bit job_excl, input bit mrd);
     checked++;
     if (m_djob_valid === 1'b1) begin
       seen_job_op[op.id] = m_djob_opcode;
       seen_job_bcast[op.id] = m_djob_mode == SJOB_BCAST;
+      seen_job_mode[op.id] = m_djob_mode;
       seen_job_list[op.id] = m_djob_list;
       seen_job_excl[op.id] = m_djob_excl_valid;
     end
@@ -959,9 +1004,10 @@ module tb_dir;
         fail($sformatf("op %0d: non-forward snoop carries requester fields", op.id));
       if (m_djob_opcode !== job_op)
         fail($sformatf("op %0d: snoop opcode %0d, model %0d", op.id, m_djob_opcode, job_op));
-      if (m_djob_mode !== (job_bcast ? SJOB_BCAST : SJOB_LIST))
-        fail($sformatf("op %0d: snoop mode %b, model bcast %b", op.id, m_djob_mode, job_bcast));
-      if (!job_bcast && m_djob_list !== job_list)
+      if (job_mode == SJOB_COARSE) coarse_jobs++;
+      if (m_djob_mode !== job_mode)
+        fail($sformatf("op %0d: snoop mode %0d, model %0d", op.id, m_djob_mode, job_mode));
+      if (job_mode != SJOB_BCAST && m_djob_list !== job_list)
         fail($sformatf("op %0d: snoop list %h, model %h", op.id, m_djob_list, job_list));
       if (m_djob_excl_valid !== job_excl)
         fail($sformatf("op %0d: exclusion %b, model %b", op.id, m_djob_excl_valid, job_excl));
@@ -1200,6 +1246,7 @@ module tb_dir;
     op.line = line;
     op.agent = AGENT_W'(agent);
     op.txn = TXN_W'(rnd(256));
+    op.mode = mode_random ? rnd(2) : op_mode;
     op.not_before = 0;
     make_op = op;
   endfunction
@@ -1278,7 +1325,8 @@ module tb_dir;
         fail($sformatf(
              "%s: line %h state %0d, wanted %0d", what, line, m_state[slot_index(set, found)], state
              ));
-      if (state == DIR_CNT && int'(m_shr[slot_index(set, found)][CNT_W-1:0]) != count)
+      if ((state == DIR_CNT || state == DIR_COARSE) &&
+          int'(m_shr[slot_index(set, found)][CNT_W-1:0]) != count)
         fail($sformatf(
              "%s: count %0d, wanted %0d", what, m_shr[slot_index(set, found)][CNT_W-1:0], count));
     end
@@ -1607,6 +1655,395 @@ module tb_dir;
       drain();
     end
     if (ecc_events == 0) fail("no ECC event seen");
+  endtask
+
+  // RAM AUDIT
+  // After a drain, every way of a set in the RAM must hold the model's entry.
+  event audit_event;
+  logic [SET_W-1:0] audit_index;
+  logic [COLUMNS*MACRO_WIDTH-1:0] audit_row;
+
+  generate
+    for (bank = 0; bank < BANKS; bank++) begin : gen_audit_bank
+      for (column = 0; column < COLUMNS; column++) begin : gen_audit_column
+        always @(audit_event) begin
+          if (int'(audit_index) / MACRO_DEPTH == bank)
+            audit_row[column*MACRO_WIDTH+:MACRO_WIDTH] =
+                dut.u_ram.g_macros.bank[bank].column[column].g_64x64.regfile.mem[int'(audit_index) % MACRO_DEPTH];
+        end
+      end
+    end
+  endgenerate
+
+  task automatic audit_set(input logic [SET_W-1:0] set, input string what);
+    int idx;
+    logic [ENTRY_W-1:0] entry;
+    logic [STATE_W-1:0] state;
+    audit_index = set;
+    @(negedge clk);
+    ->audit_event;
+    #1;
+    audits++;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      idx = slot_index(set, w);
+      if (m_err[idx] != 0) continue;
+      entry = audit_row[w*CODE_W+:ENTRY_W];
+      state = entry[ENT_STATE_LSB+:STATE_W];
+      if (state !== m_state[idx] || (m_state[idx] != DIR_INV &&
+          (entry[ENT_TAG_LSB+:TAG_W] !== m_tag[idx] || entry[ENT_SHR_LSB+:SHR_W] !== m_shr[idx])))
+        fail($sformatf(
+             "%s: set %0d way %0d holds state %0d tag %h sharers %h, model %0d %h %h",
+             what,
+             set,
+             w,
+             state,
+             entry[ENT_TAG_LSB+:TAG_W],
+             entry[ENT_SHR_LSB+:SHR_W],
+             m_state[idx],
+             m_tag[idx],
+             m_shr[idx]
+             ));
+    end
+    @(posedge clk);
+    sync();
+  endtask
+
+  // COARSE TESTS
+  // groups of agents first .. first+count-1, as the plan's formula gives them
+  function automatic logic [NUM_GROUPS-1:0] groups_of_range(input int first, input int count);
+    groups_of_range = '0;
+    for (int a = first; a < first + count; a++) groups_of_range |= group_of(a);
+  endfunction
+
+  task automatic expect_coarse(input logic [LINE_W-1:0] line, input int count,
+                               input logic [NUM_GROUPS-1:0] groups, input string what);
+    logic [SET_W-1:0] set;
+    int idx;
+    expect_entry(line, DIR_COARSE, count, what);
+    set = line[LINE_SET_LSB+:SET_W];
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      idx = slot_index(set, w);
+      if (m_state[idx] == DIR_COARSE && m_tag[idx] == line[LINE_TAG_LSB+:TAG_W] &&
+          shr_groups(m_shr[idx]) !== groups)
+        fail($sformatf("%s: line %h groups %b, wanted %b", what, line, shr_groups(m_shr[idx]),
+                       groups));
+    end
+    audit_set(set, what);
+  endtask
+
+  // a coarse entry read by agents first .. first+NUM_PTRS
+  task automatic make_coarse(input logic [LINE_W-1:0] line, input int first, input int gap);
+    int id;
+    op_mode = 1'b1;
+    for (int a = first; a <= first + NUM_PTRS; a++) lookup(REQ_READ_SHARED, line, a % NUM_CA, gap, id);
+    drain();
+  endtask
+
+  // snoop job of an op: mode, groups and exclusion
+  task automatic expect_job(input int id, input logic [SNP_OP_W-1:0] job_op,
+                            input logic [SJOB_MODE_W-1:0] mode, input logic [NUM_GROUPS-1:0] groups,
+                            input bit excl, input string what);
+    if (!seen_job_op.exists(id)) begin
+      fail($sformatf("%s: op %0d sent no snoop job", what, id));
+      return;
+    end
+    if (seen_job_op[id] !== job_op || seen_job_mode[id] !== mode || seen_job_excl[id] !== excl ||
+        (mode == SJOB_COARSE && seen_job_list[id] !== {{(SHR_W - NUM_GROUPS) {1'b0}}, groups}))
+      fail($sformatf(
+           "%s: op %0d job op %0d mode %0d list %h excl %b, wanted %0d %0d %b %b",
+           what,
+           id,
+           seen_job_op[id],
+           seen_job_mode[id],
+           seen_job_list[id],
+           seen_job_excl[id],
+           job_op,
+           mode,
+           groups,
+           excl
+           ));
+  endtask
+
+  // every request kind on a coarse entry, with the mode changed under it
+  task automatic test_coarse_ops();
+    int id;
+    int pid;
+    int top;
+    int count;
+    logic [NUM_GROUPS-1:0] groups;
+    logic [NUM_GROUPS-1:0] all_groups;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] line;
+    top = NUM_CA - 1;
+    all_groups = groups_of_range(0, NUM_CA);
+    set = SET_W'(rnd(NUM_SETS));
+
+    // overflow, then a reader in a set group that holds nothing counts as a new sharer
+    line = make_line(2000, set);
+    make_coarse(line, 0, 0);
+    groups = groups_of_range(0, NUM_PTRS + 1);
+    expect_coarse(line, NUM_PTRS + 1, groups, "overflow to coarse");
+    lookup(REQ_READ_SHARED, line, NUM_PTRS + 1, 0, id);
+    expect_outcome_later(id, RPL_COMP_DATA);
+    drain();
+    check_pending();
+    if (outcome[id].grant !== LST_S) fail("coarse add granted other than S");
+    groups |= group_of(NUM_PTRS + 1);
+    expect_coarse(line, NUM_PTRS + 2, groups, "coarse add in a set group");
+    lookup(REQ_READ_SHARED, line, top, 0, id);
+    drain();
+    groups |= group_of(top);
+    expect_coarse(line, NUM_PTRS + 3, groups, "coarse add in the last group");
+
+    // mode 0 converts nothing: the coarse entry keeps its kind
+    op_mode = 1'b0;
+    lookup(REQ_READ_SHARED, line, top - 1, 0, id);
+    drain();
+    groups |= group_of(top - 1);
+    expect_coarse(line, NUM_PTRS + 4, groups, "coarse add under mode 0");
+
+    // a ReadUnique leaves out its requester; the entry returns to pointer mode
+    lookup(REQ_READ_UNIQUE, line, 1, 0, id);
+    expect_outcome_later(id, RPL_COMP_DATA);
+    drain();
+    check_pending();
+    expect_job(id, SNP_INV, SJOB_COARSE, groups, 1'b1, "ReadUnique on coarse");
+    expect_slot0(line, DIR_OWN, 1, "ReadUnique on coarse");
+    audit_set(set, "ReadUnique on coarse");
+
+    // an Upgrade from a sharer is served with data
+    set = set + 1'b1;
+    line = make_line(2001, set);
+    make_coarse(line, 2, 0);
+    groups = groups_of_range(2, NUM_PTRS + 1);
+    lookup(REQ_UPGRADE, line, 2, 0, id);
+    expect_outcome_later(id, RPL_COMP_DATA);
+    drain();
+    check_pending();
+    expect_job(id, SNP_INV, SJOB_COARSE, groups, 1'b1, "Upgrade on coarse");
+    expect_slot0(line, DIR_OWN, 2, "Upgrade on coarse");
+
+    // WritePartial, atomic and WriteStash leave nobody out
+    set = set + 1'b1;
+    line = make_line(2002, set);
+    make_coarse(line, 1, 0);
+    groups = groups_of_range(1, NUM_PTRS + 1);
+    lookup(REQ_WRITE_PARTIAL, line, NUM_CA, 0, id);
+    expect_outcome_later(id, RPL_COMP);
+    drain();
+    check_pending();
+    expect_job(id, SNP_INV, SJOB_COARSE, groups, 1'b0, "WritePartial on coarse");
+    expect_entry(line, DIR_INV, 0, "WritePartial on coarse");
+    make_coarse(line, 3, 0);
+    groups = groups_of_range(3, NUM_PTRS + 1);
+    lookup(REQ_ATOMIC_ALU, line, 3, 0, id);
+    expect_outcome_later(id, RPL_AMO_FILL);
+    drain();
+    check_pending();
+    expect_job(id, SNP_INV, SJOB_COARSE, groups, 1'b0, "atomic on coarse");
+    expect_entry(line, DIR_HOME, 0, "atomic on coarse");
+    set = set + 1'b1;
+    line = make_line(2003, set);
+    make_coarse(line, 0, 1);
+    groups = groups_of_range(0, NUM_PTRS + 1);
+    stash(line, 1, 0, id);
+    drain();
+    expect_stash(id, RPL_COMP, 1'b1, "stash on coarse");
+    expect_job(id, SNP_INV, SJOB_COARSE, groups, 1'b0, "stash on coarse");
+    expect_slot0(line, DIR_STASH, 1, "stash on coarse");
+    stash_pass(DOP_STASH_CONFIRM, line, 1, 0, pid);
+    drain();
+    expect_slot0(line, DIR_OWN, 1, "confirmed after coarse");
+
+    // a ReadOnce reads memory and changes nothing
+    set = set + 1'b1;
+    line = make_line(2004, set);
+    make_coarse(line, 4, 0);
+    groups = groups_of_range(4, NUM_PTRS + 1);
+    lookup(REQ_READ_ONCE, line, NUM_CA, 0, id);
+    expect_outcome_later(id, RPL_COMP_DATA);
+    drain();
+    check_pending();
+    if (outcome[id].snoop) fail("ReadOnce on coarse snooped");
+    expect_coarse(line, NUM_PTRS + 1, groups, "ReadOnce on coarse");
+
+    // Evicts and removals count down, groups stay, and the entry frees at zero
+    for (int a = 4; a < 4 + NUM_PTRS; a++) begin
+      if (a % 2) evict(line, a, 0, id);
+      else issue(make_op(1'b1, DOP_REMOVE, REQ_EVICT, line, a, 5), 0, id);
+    end
+    drain();
+    expect_coarse(line, 1, groups, "coarse count one");
+    evict(line, 4 + NUM_PTRS, 0, id);
+    drain();
+    expect_entry(line, DIR_INV, 0, "coarse freed at zero");
+    audit_set(set, "coarse freed at zero");
+    lookup(REQ_READ_SHARED, line, 6, 0, id);
+    drain();
+    if (outcome[id].grant !== LST_E) fail("reader after the coarse free not granted E");
+
+    // the count saturates at NUM_CA and every used group is set
+    set = set + 1'b1;
+    line = make_line(2005, set);
+    make_coarse(line, 0, 0);
+    for (int a = NUM_PTRS + 1; a < NUM_CA + 2; a++) lookup(REQ_READ_SHARED, line, a % NUM_CA, 0, id);
+    drain();
+    expect_coarse(line, NUM_CA, all_groups, "coarse saturated");
+    issue(make_op(1'b1, DOP_CLEAR, REQ_EVICT, line, 0, 3), 0, id);
+    drain();
+    expect_entry(line, DIR_INV, 0, "coarse cleared");
+
+    // a counted entry stays counted under mode 1
+    set = set + 1'b1;
+    line = make_line(2006, set);
+    op_mode = 1'b0;
+    for (int a = 0; a <= NUM_PTRS; a++) lookup(REQ_READ_SHARED, line, a, 0, id);
+    drain();
+    op_mode = 1'b1;
+    lookup(REQ_READ_SHARED, line, top, 0, id);
+    drain();
+    expect_entry(line, DIR_CNT, NUM_PTRS + 2, "counted under mode 1");
+    lookup(REQ_READ_UNIQUE, line, 0, 0, id);
+    drain();
+    expect_job(id, SNP_INV, SJOB_BCAST, '0, 1'b1, "ReadUnique on counted under mode 1");
+
+    // a full set of coarse lines gives a coarse victim
+    set = set + 1'b1;
+    for (int t = 0; t < NUM_WAYS; t++) make_coarse(make_line(2100 + t, set), t, 0);
+    audit_set(set, "coarse set");
+    lookup(REQ_READ_SHARED, make_line(2100 + NUM_WAYS, set), 1, 0, id);
+    drain();
+    if (!outcome[id].vc || outcome[id].vc_state !== DIR_COARSE) fail("no coarse victim");
+    audit_set(set, "coarse victim");
+
+    // ECC: a single error in the group field is corrected on the way through
+    set = set + 1'b1;
+    line = make_line(2200, set);
+    make_coarse(line, 0, 0);
+    groups = groups_of_range(0, NUM_PTRS + 1);
+    for (int w = 0; w < NUM_WAYS; w++)
+      if (m_state[slot_index(set, w)] == DIR_COARSE) begin
+        inject(set, w, ENT_SHR_LSB + SHR_GROUP_LSB + NUM_GROUPS - 1, -1);
+        lookup(REQ_READ_UNIQUE, line, 0, 0, id);
+        drain();
+        if (!outcome[id].ecc || outcome[id].ecc_fatal) fail("single error in a coarse entry not reported");
+        expect_job(id, SNP_INV, SJOB_COARSE, groups, 1'b1, "ReadUnique on a corrected coarse entry");
+      end
+    // a double error loses the entry, and a scrub reports it
+    make_coarse(line, 0, 0);
+    for (int w = 0; w < NUM_WAYS; w++)
+      if (m_state[slot_index(set, w)] == DIR_COARSE) inject(set, w, ENT_SHR_LSB, ENT_SHR_LSB + 1);
+    issue(make_op(1'b0, DOP_SCRUB, REQ_EVICT, make_line(0, set), 0, 0), 0, id);
+    drain();
+    if (!outcome[id].ecc || !outcome[id].ecc_fatal) fail("double error in a coarse entry not reported");
+    expect_entry(line, DIR_INV, 0, "coarse lost to a double error");
+    audit_set(set, "coarse lost");
+    if (coarse_jobs == 0) fail("no coarse job seen");
+  endtask
+
+  // two finishes on coarse lines of one set in consecutive cycles, at each distance
+  task automatic test_coarse_same_set();
+    int id;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] line_a;
+    logic [LINE_W-1:0] line_b;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int gap = 0; gap < 6; gap++) begin
+      set = set + 1'b1;
+      line_a = make_line(2300 + gap * 2, set);
+      line_b = make_line(2301 + gap * 2, set);
+      // overflows of both lines, interleaved at this distance
+      op_mode = 1'b1;
+      for (int a = 0; a <= NUM_PTRS; a++) begin
+        lookup(REQ_READ_SHARED, line_a, a, gap, id);
+        lookup(REQ_READ_SHARED, line_b, NUM_CA - 1 - a, gap, id);
+      end
+      drain();
+      expect_coarse(line_a, NUM_PTRS + 1, groups_of_range(0, NUM_PTRS + 1), "pair a");
+      expect_coarse(line_b, NUM_PTRS + 1, groups_of_range(NUM_CA - 1 - NUM_PTRS, NUM_PTRS + 1),
+                    "pair b");
+      // adds and removes back to back on both lines
+      lookup(REQ_READ_SHARED, line_a, NUM_CA - 1, 0, id);
+      lookup(REQ_READ_SHARED, line_b, 0, gap, id);
+      lookup(REQ_READ_SHARED, line_a, NUM_CA / 2, gap, id);
+      lookup(REQ_READ_SHARED, line_b, NUM_CA / 2, gap, id);
+      evict(line_a, 0, gap, id);
+      evict(line_b, NUM_CA - 1, gap, id);
+      drain();
+      expect_coarse(line_a, NUM_PTRS + 2,
+                    groups_of_range(0, NUM_PTRS + 1) | group_of(NUM_CA - 1) | group_of(NUM_CA / 2),
+                    "pair a after");
+      audit_set(set, "coarse pair");
+      // an add and a remove on one line right behind each other, then an invalidation
+      lookup(REQ_READ_SHARED, line_a, 1 + gap % (NUM_CA - 1), 0, id);
+      evict(line_a, 1 + gap % (NUM_CA - 1), gap, id);
+      lookup(REQ_READ_UNIQUE, line_b, 2, gap, id);
+      lookup(REQ_READ_SHARED, line_b, 3, gap, id);
+      drain();
+      audit_set(set, "coarse window");
+      // random ops on the set at this distance, each in a random mode
+      mode_random = 1'b1;
+      for (int n = 0; n < 16; n++) begin
+        case (rnd(4))
+          0, 1: lookup(REQ_READ_SHARED, make_line(2300 + gap * 2 + rnd(2), set), rnd(NUM_CA), gap, id);
+          2: evict(make_line(2300 + gap * 2 + rnd(2), set), rnd(NUM_CA), gap, id);
+          default: lookup(rnd(2) ? REQ_READ_UNIQUE : REQ_UPGRADE,
+                          make_line(2300 + gap * 2 + rnd(2), set), rnd(NUM_CA), gap, id);
+        endcase
+      end
+      drain();
+      mode_random = 1'b0;
+      audit_set(set, "coarse random pairs");
+    end
+  endtask
+
+  // an allocate racing a free on a coarse line, at each distance
+  task automatic test_coarse_alloc_free_race();
+    int id;
+    logic [SET_W-1:0] set;
+    logic [LINE_W-1:0] line;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int gap = 0; gap < 6; gap++) begin
+      line = make_line(2400 + gap, set + SET_W'(gap));
+      // down to one holder, then its Evict frees the entry right before a new reader
+      make_coarse(line, 0, gap);
+      for (int a = 0; a < NUM_PTRS; a++) evict(line, a, gap, id);
+      drain();
+      expect_coarse(line, 1, groups_of_range(0, NUM_PTRS + 1), "count one");
+      evict(line, NUM_PTRS, 0, id);
+      lookup(REQ_READ_SHARED, line, 1, gap, id);
+      drain();
+      if (outcome[id].grant !== LST_E) fail("reader behind the coarse free not granted E");
+      expect_slot0(line, DIR_OWN, 1, "allocated after coarse free");
+      audit_set(line[LINE_SET_LSB+:SET_W], "coarse free race");
+      // the reader ahead of the last Evict adds, so the Evict leaves one holder
+      make_coarse(line, 2, gap);
+      evict(line, 1, 0, id);
+      drain();
+      for (int a = 2; a < 2 + NUM_PTRS; a++) evict(line, a, 0, id);
+      drain();
+      lookup(REQ_READ_SHARED, line, 5 % NUM_CA, 0, id);
+      evict(line, 2 + NUM_PTRS, gap, id);
+      evict(line, 5 % NUM_CA, gap, id);
+      lookup(REQ_READ_SHARED, line, 6 % NUM_CA, gap, id);
+      drain();
+      if (outcome[id].grant !== LST_E) fail("reader after the second coarse free not granted E");
+      audit_set(line[LINE_SET_LSB+:SET_W], "coarse add before free");
+      // a WritePartial frees a coarse entry right ahead of an allocating ReadUnique
+      issue(make_op(1'b1, DOP_CLEAR, REQ_EVICT, line, 0, 3), 0, id);
+      drain();
+      make_coarse(line, 3, 0);
+      lookup(REQ_WRITE_PARTIAL, line, NUM_CA, 0, id);
+      lookup(REQ_READ_UNIQUE, line, 4, gap, id);
+      expect_outcome_later(id, RPL_COMP_DATA);
+      drain();
+      check_pending();
+      if (outcome[id].snoop) fail("ReadUnique behind the coarse free snooped");
+      expect_slot0(line, DIR_OWN, 4, "owner after coarse free");
+      audit_set(line[LINE_SET_LSB+:SET_W], "coarse clear race");
+      issue(make_op(1'b1, DOP_CLEAR, REQ_EVICT, line, 0, 3), 0, id);
+      drain();
+    end
   endtask
 
   // STASH TESTS
@@ -2036,14 +2473,20 @@ module tb_dir;
   task automatic test_random();
     int issued;
     resv_random = 1'b1;
+    mode_random = 1'b1;
     issued = 0;
     for (int phase = 0; phase < 4; phase++) begin
       num_hot_sets = 1 + rnd(3);
       for (int i = 0; i < num_hot_sets; i++) hot_sets[i] = SET_W'(rnd(NUM_SETS));
       num_tags   = NUM_WAYS + 2 + rnd(NUM_WAYS);
       num_agents = (NUM_CA < 12) ? NUM_CA : 6 + rnd(10);
-      // one phase mostly reads, so pointer lists overflow at every size
+      // one phase mostly reads few lines from many agents, so pointer lists overflow at
+      // every size
       read_heavy = phase == 2;
+      if (read_heavy) begin
+        num_tags   = 2 + rnd(4);
+        num_agents = (NUM_CA < 3 * NUM_PTRS + 8) ? NUM_CA : 3 * NUM_PTRS + rnd(8);
+      end
       top_rate   = 20 + rnd(70);
       aop_rate   = 20 + rnd(70);
       lock_min   = 6;
@@ -2065,6 +2508,10 @@ module tb_dir;
     end
     if (stash_seen[0] == 0 || stash_seen[1] == 0 || stash_seen[2] == 0)
       fail($sformatf("stash ops seen %0d/%0d/%0d", stash_seen[0], stash_seen[1], stash_seen[2]));
+    if (counted_seen == 0 || coarse_seen == 0 || coarse_jobs == 0)
+      fail($sformatf("counted %0d, coarse %0d, coarse jobs %0d", counted_seen, coarse_seen,
+                     coarse_jobs));
+    foreach (hot_sets[i]) if (i < num_hot_sets) audit_set(hot_sets[i], "random");
   endtask
 
   // RUN
@@ -2110,6 +2557,9 @@ module tb_dir;
       "dir_random": test_random();
       "dir_stash": test_stash();
       "dir_stash_evict": test_stash_evict();
+      "dir_coarse_ops": test_coarse_ops();
+      "dir_coarse_same_set": test_coarse_same_set();
+      "dir_coarse_alloc_free_race": test_coarse_alloc_free_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -2117,9 +2567,10 @@ module tb_dir;
 
     if (checked < 20) fail($sformatf("only %0d checks made", checked));
     $display(
-        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, stash %0d/%0d/%0d, %0d Evicts on offers",
+        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, %0d coarse entries, %0d coarse jobs, %0d set audits, stash %0d/%0d/%0d, %0d Evicts on offers",
         test_name, seed, next_id, checked, jobs, reads, victims, bounces[0], bounces[1], bounces[2],
-        ecc_events, counted_seen, stash_seen[0], stash_seen[1], stash_seen[2], stash_evicts);
+        ecc_events, counted_seen, coarse_seen, coarse_jobs, audits, stash_seen[0], stash_seen[1],
+        stash_seen[2], stash_evicts);
     if (errors != 0) begin
       $display("TEST %s FAILED (%0d errors)", test_name, errors);
       $fatal(1, "%s: %0d errors", test_name, errors);
