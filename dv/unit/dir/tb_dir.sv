@@ -79,6 +79,9 @@ module tb_dir;
   wire [WAY_W-1:0] ecc_way;
   wire [ECC_W-1:0] ecc_syndrome;
   reg overflow_mode = 1'b0;
+  wire rres_valid;
+  wire [SET_W-1:0] rres_set;
+  wire rres_again;
 
   mkh_dir #(
       .NUM_CA  (NUM_CA),
@@ -168,9 +171,9 @@ module tb_dir;
       .inj_valid        (1'b0),
       .inj_mask         ({CODE_W{1'b0}}),
       .inj_taken        (),
-      .rres_valid       (),
-      .rres_set         (),
-      .rres_again       ()
+      .rres_valid       (rres_valid),
+      .rres_set         (rres_set),
+      .rres_again       (rres_again)
   );
 
   always #5 clk = ~clk;
@@ -238,6 +241,8 @@ module tb_dir;
     logic [WAY_W-1:0] ecc_way;
     logic [ECC_W-1:0] ecc_syndrome;
     bit claim;
+    bit rres;
+    bit rres_again;
     longint d4_cycle;
   } expect_t;
 
@@ -260,6 +265,8 @@ module tb_dir;
   int coarse_seen = 0;
   int coarse_jobs = 0;
   int audits = 0;
+  int flushes = 0;  // flush ops that took a way
+  int coarse_flushes = 0;
   int stash_seen[3] = '{0, 0, 0};  // offers, confirms, frees
   int stash_evicts = 0;  // Evicts that found an offered entry
 
@@ -566,6 +573,9 @@ module tb_dir;
     logic [SHR_W-1:0] new_shr;
     logic [SHR_W-1:0] targets;
     bit many;
+    int flush_way;
+    int flush_count;
+    bit flush_busy;
     int idx;
 
     op = f.op;
@@ -845,7 +855,41 @@ module tb_dir;
     e.ecomp_tgt = op.agent;
     e.ecomp_txn = op.txn;
 
+    // A flush takes the lowest valid way that no tracker holds and writes it invalid, and
+    // asks again while another valid way is left or no victim tracker was usable.
+    flush_way = -1;
+    flush_count = 0;
+    flush_busy = 1'b0;
+    if (op.kind == DOP_FLUSH) begin
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        idx = slot_index(set, w);
+        if (m_state[idx] != DIR_INV && !busy[w]) begin
+          flush_way = w;
+          flush_count++;
+        end
+        if (m_state[idx] != DIR_INV && busy[w]) flush_busy = 1'b1;
+      end
+      e.rres = 1'b1;
+      e.rres_again = flush_count > 1 || flush_busy || (flush_way >= 0 && usable == '0);
+      if (usable == '0) flush_way = -1;
+    end
+
     if (!e.bounce) begin
+      // flushed way
+      if (flush_way >= 0) begin
+        idx = slot_index(set, flush_way);
+        e.vc = 1'b1;
+        e.vc_sel = usable[0] ? 2'b01 : 2'b10;
+        e.vc_line = make_line(int'(m_tag[idx]), set);
+        e.vc_state = m_state[idx];
+        e.vc_shr = m_shr[idx];
+        flushes++;
+        if (m_state[idx] == DIR_COARSE) coarse_flushes++;
+        m_state[idx] = DIR_INV;
+        m_tag[idx] = '0;
+        m_shr[idx] = '0;
+      end
+
       // victim out of the chosen way
       if (need_victim) begin
         idx = slot_index(set, way);
@@ -866,7 +910,7 @@ module tb_dir;
       for (int w = 0; w < NUM_WAYS; w++) m_err[slot_index(set, w)] = 0;
 
       // new entry and PLRU
-      if (hit_way >= 0 || need_alloc) begin
+      if (op.kind != DOP_FLUSH && (hit_way >= 0 || need_alloc)) begin
         idx = slot_index(set, way);
         m_state[idx] = new_state;
         m_shr[idx] = (new_state == DIR_INV) ? '0 : new_shr;
@@ -937,6 +981,7 @@ module tb_dir;
         if (res_valid !== 1'b0) fail("res_valid with no op in D4");
         if (vc_valid !== 1'b0) fail("vc_valid with no op in D4");
         if (m_ecomp_valid !== 1'b0) fail("m_ecomp_valid with no op in D4");
+        if (rres_valid !== 1'b0) fail("rres_valid with no op in D4");
         if (ecc_valid !== 1'b0) fail("ecc_valid with no op in D4");
       end
 
@@ -1086,6 +1131,11 @@ module tb_dir;
              e.vc_shr
              ));
     end
+    if (rres_valid !== e.rres)
+      fail($sformatf("op %0d: rres_valid %b, model %b", e.id, rres_valid, e.rres));
+    else if (e.rres && (rres_set !== e.set || rres_again !== e.rres_again))
+      fail($sformatf("op %0d: flush result set %0d again %b, model %0d %b", e.id, rres_set,
+                     rres_again, e.set, e.rres_again));
     if (m_ecomp_valid !== e.ecomp)
       fail($sformatf("op %0d: m_ecomp_valid %b, model %b", e.id, m_ecomp_valid, e.ecomp));
     else if (e.ecomp && (m_ecomp_tgt !== e.ecomp_tgt || m_ecomp_txn !== e.ecomp_txn))
@@ -2046,6 +2096,60 @@ module tb_dir;
     end
   endtask
 
+  function automatic int valid_ways(input logic [SET_W-1:0] set);
+    valid_ways = 0;
+    for (int w = 0; w < NUM_WAYS; w++) if (m_state[slot_index(set, w)] != DIR_INV) valid_ways++;
+  endfunction
+
+  // flush walks over sets of coarse and owned lines, some ways held by trackers
+  task automatic test_coarse_flush();
+    int id;
+    int tries;
+    int held;
+    logic [SET_W-1:0] set;
+    set = SET_W'(rnd(NUM_SETS));
+    for (int round = 0; round < 4; round++) begin
+      set = set + 1'b1;
+      for (int t = 0; t < NUM_WAYS; t++) begin
+        if (t % 3 == 2) lookup(REQ_READ_UNIQUE, make_line(2500 + t, set), t % NUM_CA, 0, id);
+        else make_coarse(make_line(2500 + t, set), t, 0);
+      end
+      drain();
+      held = (round % 2) ? rnd(NUM_WAYS) : -1;
+      if (held >= 0) begin
+        hold_way(set, held);
+        @(posedge clk);
+        sync();
+      end
+      audit_set(set, "before flush");
+      // A held way keeps the walk asking again, and it goes once the tracker lets go.
+      for (int pass = 0; pass < ((held >= 0) ? 2 : 1); pass++) begin
+        tries = 0;
+        do begin
+          issue(make_op(1'b1, DOP_FLUSH, REQ_EVICT, make_line(0, set), 0, 0), 0, id);
+          drain();
+          tries++;
+        end while (outcome[id].rres_again && tries < 4 * NUM_WAYS &&
+                   !(pass == 0 && held >= 0 && valid_ways(set) == 1));
+        if (outcome[id].rres_again != (pass == 0 && held >= 0))
+          fail($sformatf("flush of set %0d pass %0d ended with again %b", set, pass,
+                         outcome[id].rres_again));
+        for (int w = 0; w < NUM_WAYS; w++)
+          if ((w != held || pass == 1) && m_state[slot_index(set, w)] != DIR_INV)
+            fail($sformatf("flush left way %0d of set %0d", w, set));
+        audit_set(set, "after flush");
+        if (held >= 0 && pass == 0) begin
+          if (m_state[slot_index(set, held)] == DIR_INV) fail("flush took a held way");
+          drop_locks(set);
+          @(posedge clk);
+          sync();
+        end
+      end
+      @(posedge clk);
+    end
+    if (coarse_flushes == 0) fail("no coarse entry flushed");
+  endtask
+
   // STASH TESTS
   task automatic stash(input logic [LINE_W-1:0] line, input int target, input int gap,
                        output int id);
@@ -2438,8 +2542,12 @@ module tb_dir;
       kind   = DOP_CLEAR;
       opcode = REQ_EVICT;
     end else begin
-      kind   = DOP_SCRUB;
+      kind   = rnd(2) ? DOP_SCRUB : DOP_FLUSH;
       opcode = REQ_EVICT;
+    end
+    if (kind == DOP_FLUSH) begin
+      line = make_line(0, line[LINE_SET_LSB+:SET_W]);
+      top  = 1'b1;
     end
     if (opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL) agent = NUM_CA + rnd(NUM_IO);
     if (opcode == REQ_ATOMIC_ALU || opcode == REQ_ATOMIC_CAS)
@@ -2560,6 +2668,7 @@ module tb_dir;
       "dir_coarse_ops": test_coarse_ops();
       "dir_coarse_same_set": test_coarse_same_set();
       "dir_coarse_alloc_free_race": test_coarse_alloc_free_race();
+      "dir_coarse_flush": test_coarse_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
@@ -2567,9 +2676,10 @@ module tb_dir;
 
     if (checked < 20) fail($sformatf("only %0d checks made", checked));
     $display(
-        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, %0d coarse entries, %0d coarse jobs, %0d set audits, stash %0d/%0d/%0d, %0d Evicts on offers",
+        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, %0d coarse entries, %0d coarse jobs, %0d set audits, %0d flushes (%0d coarse), stash %0d/%0d/%0d, %0d Evicts on offers",
         test_name, seed, next_id, checked, jobs, reads, victims, bounces[0], bounces[1], bounces[2],
-        ecc_events, counted_seen, coarse_seen, coarse_jobs, audits, stash_seen[0], stash_seen[1],
+        ecc_events, counted_seen, coarse_seen, coarse_jobs, audits, flushes, coarse_flushes,
+        stash_seen[0], stash_seen[1],
         stash_seen[2], stash_evicts);
     if (errors != 0) begin
       $display("TEST %s FAILED (%0d errors)", test_name, errors);
