@@ -11,6 +11,9 @@ rtl/mkh_dir_match.v
 rtl/mkh_dir_resolve.v
 rtl/mkh_dir_commit.v
 rtl/mkh_dir.v
+rtl/mkh_rr_arb_below.v
+rtl/mkh_trk_oarb.v
+rtl/mkh_victim_eng.v
 dv/sva/mkh_dir_sva.sv
 dv/sva/mkh_sharer_enc_sva.sv
 dv/unit/dir/tb_dir.sv

@@ -176,6 +176,69 @@ module tb_dir;
       .rres_again       (rres_again)
   );
 
+  // VICTIM ENGINE
+  // Fed by the directory's victims, so each back-invalidation job can be checked against
+  // the victim the model expects. The bench's own tracker side still drives the
+  // directory's victim inputs.
+  localparam [TRK_W-1:0] FIRST_VIC = NUM_REQ_TRK[TRK_W-1:0];
+  reg [NUM_VIC-1:0] vjob_done = '0;
+  reg [NUM_VIC-1:0] vcopy_done = '0;
+  wire [NUM_VIC-1:0] vcopy_req;
+  wire m_tjob_valid;
+  wire [TRK_W-1:0] m_tjob_trk;
+  wire [SNP_OP_W-1:0] m_tjob_opcode;
+  wire [LINE_W-1:0] m_tjob_line;
+  wire [SJOB_MODE_W-1:0] m_tjob_mode;
+  wire [SHR_W-1:0] m_tjob_list;
+  wire m_tjob_excl_valid;
+
+  mkh_victim_eng #(
+      .NUM_CA  (NUM_CA),
+      .NUM_IO  (NUM_IO),
+      .NUM_PTRS(NUM_PTRS),
+      .NUM_TRK (NUM_TRK),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MAX_RD  (MAX_RD)
+  ) u_victims (
+      .clk              (clk),
+      .rst              (rst),
+      .vc_valid         (vc_valid),
+      .vc_sel           (vc_sel),
+      .vc_line          (vc_line),
+      .vc_state         (vc_state),
+      .vc_shr           (vc_shr),
+      .vc_link          (1'b0),
+      .alloc_link       ({NUM_VIC{1'b0}}),
+      .probe_line       ({LINE_W{1'b0}}),
+      .probe_match      (),
+      .snp_done         (vjob_done),
+      .snp_sum_data     ({NUM_VIC{1'b0}}),
+      .wr_done          ({NUM_VIC{1'b0}}),
+      .dbuf_busy        ({NUM_VIC{1'b0}}),
+      .amo_job_req      (vcopy_req),
+      .amo_job_done     (vcopy_done),
+      .m_tjob_valid     (m_tjob_valid),
+      .m_tjob_ready     (1'b1),
+      .m_tjob_trk       (m_tjob_trk),
+      .m_tjob_opcode    (m_tjob_opcode),
+      .m_tjob_line      (m_tjob_line),
+      .m_tjob_mode      (m_tjob_mode),
+      .m_tjob_list      (m_tjob_list),
+      .m_tjob_excl_valid(m_tjob_excl_valid),
+      .m_tjob_excl      (),
+      .m_tjob_fwd_id    (),
+      .m_tjob_fwd_txn   (),
+      .mreq_req         (),
+      .mreq_grant       ({NUM_VIC{1'b0}}),
+      .mreq_held        ({NUM_VIC{1'b0}}),
+      .vic_free         (),
+      .vic_live         (),
+      .vic_line         (),
+      .vic_has_succ     (),
+      .vic_done         ()
+  );
+
   always #5 clk = ~clk;
 
   // RANDOM NUMBERS
@@ -266,6 +329,19 @@ module tb_dir;
   int coarse_jobs = 0;
   int audits = 0;
   int flushes = 0;  // flush ops that took a way
+  int victim_jobs = 0;
+  int coarse_victim_jobs = 0;
+
+  // back-invalidation job each victim tracker owes
+  typedef struct {
+    bit valid;
+    int id;
+    logic [SNP_OP_W-1:0] opcode;
+    logic [SJOB_MODE_W-1:0] mode;
+    logic [SHR_W-1:0] list;
+    logic [LINE_W-1:0] line;
+  } vjob_t;
+  vjob_t vjob_owed[NUM_VIC];
   int coarse_flushes = 0;
   int stash_seen[3] = '{0, 0, 0};  // offers, confirms, frees
   int stash_evicts = 0;  // Evicts that found an offered entry
@@ -1116,6 +1192,7 @@ module tb_dir;
     if (vc_valid !== e.vc) fail($sformatf("op %0d: vc_valid %b, model %b", e.id, vc_valid, e.vc));
     else if (e.vc) begin
       victims++;
+      owe_victim_job(e);
       if (vc_sel !== e.vc_sel || vc_line !== e.vc_line || vc_state !== e.vc_state ||
           vc_shr !== e.vc_shr)
         fail($sformatf(
@@ -1160,6 +1237,66 @@ module tb_dir;
              ));
     end
   endtask
+
+  // The victim's snoop set: the owner with data, the listed pointers, every caching agent, or
+  // the agents of the set groups. No victim job leaves anyone out. A home-owned victim is
+  // copied from the home buffer instead.
+  task automatic owe_victim_job(input expect_t e);
+    int v;
+    vjob_t job;
+    v = e.vc_sel[0] ? 0 : 1;
+    if (vjob_owed[v].valid) fail($sformatf("op %0d: victim %0d made before its job left", e.id, v));
+    job = '{default: 0};
+    job.id = e.id;
+    job.line = e.vc_line;
+    job.opcode = SNP_INV;
+    job.valid = 1'b1;
+    case (e.vc_state)
+      DIR_OWN: begin
+        job.opcode = SNP_INV_DATA;
+        job.list[SLOT_W-1:0] = e.vc_shr[SLOT_W-1:0];
+      end
+      DIR_PTR: job.list = e.vc_shr;
+      DIR_CNT: job.mode = SJOB_BCAST;
+      DIR_COARSE: begin
+        job.mode = SJOB_COARSE;
+        job.list[NUM_GROUPS-1:0] = shr_groups(e.vc_shr);
+      end
+      default: job.valid = 1'b0;
+    endcase
+    vjob_owed[v] = job;
+  endtask
+
+  always @(posedge clk) begin
+    int v;
+    vjob_done <= '0;
+    vcopy_done <= vcopy_req;
+    if (!rst && m_tjob_valid === 1'b1) begin
+      v = int'(m_tjob_trk) - int'(FIRST_VIC);
+      if (v < 0 || v >= NUM_VIC || !vjob_owed[v].valid) begin
+        fail($sformatf("victim job from tracker %0d that owes none", m_tjob_trk));
+      end else begin
+        victim_jobs++;
+        if (vjob_owed[v].mode == SJOB_COARSE) coarse_victim_jobs++;
+        if (m_tjob_opcode !== vjob_owed[v].opcode || m_tjob_mode !== vjob_owed[v].mode ||
+            m_tjob_line !== vjob_owed[v].line || m_tjob_excl_valid !== 1'b0 ||
+            (vjob_owed[v].mode != SJOB_BCAST && m_tjob_list !== vjob_owed[v].list))
+          fail($sformatf(
+               "victim of op %0d: job op %0d mode %0d list %h excl %b, model %0d %0d %h",
+               vjob_owed[v].id,
+               m_tjob_opcode,
+               m_tjob_mode,
+               m_tjob_list,
+               m_tjob_excl_valid,
+               vjob_owed[v].opcode,
+               vjob_owed[v].mode,
+               vjob_owed[v].list
+               ));
+        vjob_owed[v].valid = 1'b0;
+        vjob_done[v] <= 1'b1;
+      end
+    end
+  end
 
   // locks and victims follow the results, one cycle later as tracker registers would
   task automatic refresh_mask(input logic [SET_W-1:0] set);
@@ -2147,7 +2284,7 @@ module tb_dir;
       end
       @(posedge clk);
     end
-    if (coarse_flushes == 0) fail("no coarse entry flushed");
+    if (coarse_flushes == 0 || coarse_victim_jobs == 0) fail("no coarse entry flushed");
   endtask
 
   // STASH TESTS
@@ -2644,6 +2781,7 @@ module tb_dir;
       resv_release_at[v] = -1;
     end
     d4_expect.valid = 1'b0;
+    for (int v = 0; v < NUM_VIC; v++) vjob_owed[v].valid = 1'b0;
 
     repeat (4) @(posedge clk);
     rst <= 1'b0;
@@ -2673,12 +2811,16 @@ module tb_dir;
     endcase
     drain();
     check_pending();
+    repeat (4) @(posedge clk);
+    for (int v = 0; v < NUM_VIC; v++)
+      if (vjob_owed[v].valid) fail($sformatf("victim of op %0d never sent its job", vjob_owed[v].id));
 
     if (checked < 20) fail($sformatf("only %0d checks made", checked));
     $display(
-        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, %0d coarse entries, %0d coarse jobs, %0d set audits, %0d flushes (%0d coarse), stash %0d/%0d/%0d, %0d Evicts on offers",
+        "%s seed %0d: %0d ops, %0d checks, %0d jobs, %0d reads, %0d victims, bounces %0d/%0d/%0d, %0d ECC events, %0d counted entries, %0d coarse entries, %0d coarse jobs, %0d set audits, %0d flushes (%0d coarse), %0d victim jobs (%0d coarse), stash %0d/%0d/%0d, %0d Evicts on offers",
         test_name, seed, next_id, checked, jobs, reads, victims, bounces[0], bounces[1], bounces[2],
         ecc_events, counted_seen, coarse_seen, coarse_jobs, audits, flushes, coarse_flushes,
+        victim_jobs, coarse_victim_jobs,
         stash_seen[0], stash_seen[1],
         stash_seen[2], stash_evicts);
     if (errors != 0) begin
