@@ -22,9 +22,9 @@ active-high reset ``rst``. There are no clock crossings.
 Build status
 ============
 
-The far-atomic engine, the RAS and configuration unit and cache stashing
-are all part of the current build, and every flow of this document is
-served.
+The far-atomic engine, the RAS and configuration unit, cache stashing and
+the coarse-vector overflow mode of release 1.2 are all part of the current
+build, and every flow of this document is served.
 
 Parameters
 ==========
@@ -907,9 +907,10 @@ Response flit, home to agent
      - T
      - [23:18]
      - Tracker. Meaningful in DBIDResp, CompDBIDResp and in the Comp that
-       grants an Upgrade. No meaning in responses sent by admission
-       (RetryAck, CreditGrant, request errors) or in any other Comp (Evict,
-       WriteBack, WritePartial, WriteStash).
+       grants an Upgrade. Zero in responses sent by admission (RetryAck,
+       CreditGrant, request errors) and in every other Comp, all of which
+       are in state I (Evict, WriteBack, WritePartial, the writer's Comp of
+       a WriteStash).
    * - state
      - 11 + A + T
      - 2
@@ -1159,10 +1160,16 @@ Directory outcomes
 ------------------
 
 Requests are served as in the tables below. "Memory" reads the line. "+R"
-adds R to the list, overflowing to counted mode with count ``NUM_PTRS+1``
-when every slot is full. A request that a legal agent cannot send from the
-state that the entry shows (a ReadShared or ReadUnique from the listed owner,
-for example) is served from memory with the entry unchanged.
+adds R to the list. When every slot is full the add overflows instead, to
+counted S or to coarse S as ``OVERFLOW_MODE`` selects, with count
+``NUM_PTRS+1`` (see Overflow modes). Coarse S is served wherever counted S
+is, with a smaller snoop set. Its "set groups" are the caching agents below
+``NUM_CA`` whose group bit is set in the entry (see Directory entry).
+
+A request that a legal agent cannot send from the state that the entry shows
+(a ReadShared or ReadUnique from the listed owner, for example) is served
+from memory with the entry unchanged. Counted and coarse S list no agent, so
+this never applies to them, whatever the group bits say.
 
 ReadShared (caching agent in I):
 
@@ -1190,10 +1197,15 @@ ReadShared (caching agent in I):
      - memory, CompData S
      - counted, c+1
      - CompAck
+   * - coarse S, c
+     - none
+     - memory, CompData S
+     - coarse, c+1, R's group bit set
+     - CompAck
    * - owner O
      - SnpFwdShared to O
      - O forwards CompData S
-     - pointer S {O, R}
+     - {O}+R, which is pointer S {O, R} unless ``NUM_PTRS`` is 1
      - CompAck
    * - home owned
      - none
@@ -1229,6 +1241,11 @@ ReadUnique (caching agent in I) and Upgrade (caching agent in S):
      - CompAck
    * - counted S
      - SnpInv to every caching agent but R
+     - memory, CompData E
+     - owner R
+     - CompAck
+   * - coarse S
+     - SnpInv to the set groups but R
      - memory, CompData E
      - owner R
      - CompAck
@@ -1273,6 +1290,10 @@ WriteBack (caching agent in M) and Evict (caching agent in S or E):
      - Comp
      - c-1, freed at zero
    * - Evict
+     - coarse S
+     - Comp
+     - c-1 with the group bits unchanged, freed at zero
+   * - Evict
      - owner R
      - Comp
      - none (freed)
@@ -1294,7 +1315,7 @@ ReadOnce and WritePartial (I/O agent):
      - Reply and memory
      - New entry
    * - ReadOnce
-     - none, pointer S, counted S
+     - none, pointer S, counted S, coarse S
      - none
      - memory, CompData I
      - unchanged
@@ -1324,6 +1345,11 @@ ReadOnce and WritePartial (I/O agent):
      - partial memory write, Comp
      - none (freed)
    * - WritePartial
+     - coarse S
+     - SnpInv to the set groups
+     - partial memory write, Comp
+     - none (freed)
+   * - WritePartial
      - owner O
      - SnpInvData to O
      - merged full-line write if O sent data, partial write if not, Comp
@@ -1341,6 +1367,95 @@ reported to R. ReadOnce and WritePartial need no CompAck.
 
 Atomics are served as in Far atomics, and WriteStash as in Cache stashing
 below.
+
+Overflow modes
+--------------
+
+A pointer S entry with every slot full overflows on its next add, to one of
+two kinds that ``OVERFLOW_MODE`` of the ``FEATURE_CTRL`` register selects
+(see "Manukau-HN registers"). With the bit at 0, its reset value, the entry
+becomes counted S. With the bit at 1 it becomes coarse S. Both kinds hold
+the number of holders, which starts at ``NUM_PTRS+1``. Coarse S also holds a
+group vector with one bit per group of ``GROUP_SIZE`` agent IDs, and agent
+*a* belongs to group *a* >> ``GROUP_SHIFT``. The overflow sets the bits of
+the groups of the listed agents and of R. At one pointer an owned entry
+overflows as well, on a ReadShared that its owner forwards, and the bits of
+the groups of O and R are set.
+
+Neither kind lists agents. An add raises the count by one, up to
+``NUM_CA``, and in coarse S sets the group bit of the agent added, whether
+that bit was set already or not. A remove (an Evict, the was-evicting
+fix-up, or the removal after a read error) lowers the count by one and
+leaves the group bits as they are, and the entry frees when the count
+reaches zero. Every invalidation rewrites the entry as owned, home owned or
+stash offered, or frees it, as it does for counted S. An Upgrade on a coarse
+entry is served as a ReadUnique, with memory data, even when the requester's
+group bit is set.
+
+An invalidation of a coarse entry sends SnpInv to every caching agent in a
+set group and leaves out exactly the agent that the broadcast of the same
+request to a counted entry leaves out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invalidation of a coarse entry
+     - Left out of the set groups
+   * - ReadUnique or Upgrade from R
+     - R
+   * - WritePartial
+     - nobody
+   * - WriteStash lookup
+     - nobody, T included
+   * - Atomic fill, from either kind of agent
+     - nobody, the requester included
+   * - Victim, from a replacing miss or the flush walk
+     - nobody, the agent whose miss made the victim included
+
+Only agents below ``NUM_CA`` are snooped, so when ``NUM_CA`` is not a power
+of two the last group in use has fewer agents than ``GROUP_SIZE``. The
+snoops of one job leave in ascending agent ID, as those of a broadcast do.
+An agent in a set group that holds nothing answers SnpResp with state I, as
+for any SnpInv. An agent whose group bit is clear holds no copy and gets no
+snoop.
+
+Group bits are cleared only when an invalidation or a free rewrites the
+entry, so they cover every group that held the line since it last
+overflowed, and not only the groups of its present holders. At the default
+size an invalidation of a coarse entry with *k* set groups therefore sends
+at most 4 *k* snoops instead of 63, and waits for as many answers. An entry
+whose sharers keep changing can drift toward the broadcast set, but its
+snoop set never exceeds that of a broadcast.
+
+Software may write ``OVERFLOW_MODE`` at any time, in the middle of traffic
+included, and the write is safe. It converts no entry. An entry keeps its
+kind until an invalidation rewrites it or it frees, so counted and coarse
+entries can be present together, and each op acts on the kind of the entry
+that it finds. Transactions in flight are not disturbed.
+
+The home decides the kind when it applies the add, which the ports do not
+show, and an add can wait in its line's chain for any time. At the ports a
+write of the bit therefore acts as follows. The register takes the write in
+the APB access cycle in which ``PREADY`` is high.
+
+- Every request flit presented at the request input in a later cycle sees
+  the new mode if its add overflows an entry.
+- An overflowing add whose request had any answer at the ports (its forward
+  snoop, its AXI AR, its CompData or Comp) before the write's setup cycle
+  (the first cycle of ``PSEL``) saw the old mode.
+- For every other overflowing add the kind is free.
+
+When writes of ``FEATURE_CTRL`` follow one another closely, an add is judged
+against the last write whose setup cycle is no later than its request's
+first answer. An add whose request was answered before the setup cycle of
+every write since reset saw the reset mode.
+
+An entry that an add of free kind overflowed may be counted or coarse. Its
+next invalidation may send either snoop set, the broadcast of counted S or
+the set groups of coarse S (the groups of the agents listed at the overflow
+and of every agent added since), and tests must accept both. The freedom
+ends when that invalidation rewrites the entry or the entry frees.
 
 Message sequences
 -----------------
@@ -1423,6 +1538,7 @@ as if it were a request::
 
     pointer S:   SnpInv to every listed agent
     counted S:   SnpInv to every caching agent
+    coarse S:    SnpInv to the set groups
     owner O:     SnpInvData to O, memory write if O sends data
     home owned:  the home buffer line is written to memory and released
 
@@ -1506,6 +1622,10 @@ then executes as above:
      - home owned
    * - counted S
      - SnpInv to every caching agent
+     - memory
+     - home owned
+   * - coarse S
+     - SnpInv to the set groups
      - memory
      - home owned
    * - owner O
@@ -1649,6 +1769,10 @@ Lookup of a WriteStash (W an I/O agent, T the target):
      - stash offered to T
    * - counted S
      - SnpInv to every caching agent, T included
+     - W's bytes over memory
+     - stash offered to T
+   * - coarse S
+     - SnpInv to the set groups, T included when T's group bit is set
      - W's bytes over memory
      - stash offered to T
    * - owner O, clean (SnpResp)
@@ -2041,8 +2165,14 @@ QoS classes
   ``QOS_LOW_WEIGHT``. Within a class, agents are granted round robin.
 
 Snoop channel
-  Pointer-list jobs and broadcast jobs alternate when both wait. Broadcast
-  jobs take turns round robin.
+  Pointer-list jobs and the broadcast group, which holds the broadcast and
+  coarse jobs, alternate when both wait. The jobs of the broadcast group
+  take turns round robin.
+
+Overflow mode write crossing an overflow
+  See Overflow modes. An overflow decided near a write of
+  ``OVERFLOW_MODE`` may take either kind, and tests must accept the snoop
+  set of either kind for that entry where that section allows it.
 
 Free orders
   The order of the CompAck and the snoop answers of one transaction, the
@@ -2064,12 +2194,13 @@ The five corner cases of the requirements come out as follows:
      - The invalidating ReadUnique or Upgrade already wrote owner R and
        holds the line. The fifth ReadShared waits, then finds owner R and is
        forwarded. Evicts of the old sharers that cross the broadcast find
-       owner R and change nothing.
+       owner R and change nothing. A coarse invalidation behaves the same.
    * - A clean evict crosses a snoop to the same line
      - See Evict crossing a snoop.
    * - A broadcast entry is victimized while an AMO waits on it
-     - The victim sends SnpInv to every caching agent ahead of the atomic,
-       then the atomic misses, allocates and fills from memory.
+     - The victim sends SnpInv to every caching agent (to the set groups
+       for a coarse entry) ahead of the atomic, then the atomic misses,
+       allocates and fills from memory.
    * - An AMO to a line held dirty by another agent
      - SnpInvData to the owner, which sends its dirty line. The home fills
        with it, takes the line in M, executes, and returns the old value
@@ -2318,7 +2449,10 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
      - Last snoop of any snoop job sent. The broadcast group gets at least
        every second snoop slot, each broadcast job at least every
        ``NUM_TRK``-th group slot, and a job has at most ``NUM_CA`` snoops.
-       List jobs are bounded the same way with ``NUM_PTRS`` snoops.
+       Coarse jobs take their turns in the broadcast group, and a coarse job
+       is never longer than a broadcast job, so the broadcast term stays the
+       worst case. List jobs are bounded the same way with ``NUM_PTRS``
+       snoops.
    * - ``S``
      - ``B`` + ``Ts``
      - Every snoop of a job answered
@@ -2409,9 +2543,12 @@ Terms, each with a short derivation (``NA`` = ``NUM_CA+NUM_IO``, ``W`` =
    * - Broadcast duration
      - 2 ``J`` ``Nb`` ``Tc`` + 1 to the last snoop, plus ``Ts`` to the last
        answer
-     - ``J`` broadcast jobs active (at most ``NUM_TRK``), ``Nb`` snoops in the
-       job (``NUM_CA``, or ``NUM_CA-1`` with the requester excluded). Alone on
-       the channel with credits it takes ``Nb`` cycles.
+     - ``J`` broadcast and coarse jobs active (at most ``NUM_TRK``), ``Nb``
+       snoops in the job (``NUM_CA``, or ``NUM_CA-1`` with the requester
+       excluded). A coarse job is bounded the same way with ``Nb`` the agents
+       of its set groups less any excluded one, which is never more than for
+       a broadcast. Alone on the channel with credits a job takes ``Nb``
+       cycles.
 
 The completion bound covers any load. A request alone in the slice (no
 other transaction in flight, its line idle, every output channel holding
@@ -2487,7 +2624,8 @@ work that the flush finds:
   ``AMO_LINES`` = 32.
 - ``E`` valid directory entries when the walk starts, at most ``NUM_SETS``
   ``NUM_WAYS``. Entry *k* needs *n_k* snoops (1 for an owner, one per listed
-  sharer, ``NUM_CA`` for a counted entry) and is dirty when its owner
+  sharer, ``NUM_CA`` for a counted entry, the caching agents of its set
+  groups for a coarse entry) and is dirty when its owner
   returns data.
 - ``Ne`` Evicts reaching the home during the walk.
 
@@ -2606,16 +2744,22 @@ bits above it.
      - 4
      - 9
      - 7
-   * - ``SHR_W``
+   * - ``LIST_W``
      - ``NUM_PTRS`` ``SLOT_W``
      - 28
      - 4
      - 72
      - 28
+   * - ``SHR_W``
+     - max(``LIST_W``, ``CNT_W`` + 2)
+     - 28
+     - 6
+     - 72
+     - 28
    * - ``ENTRY_W``
      - 3 + ``TAG_W`` + ``SHR_W``
      - 57
-     - 39
+     - 41
      - 101
      - 60
    * - ``ECC_W``
@@ -2627,18 +2771,50 @@ bits above it.
    * - ``CODE_W``
      - ``ENTRY_W`` + ``ECC_W``
      - 64
-     - 46
+     - 48
      - 109
      - 68
    * - ``ROW_W``
      - ``NUM_WAYS`` ``CODE_W`` + ``NUM_WAYS`` - 1
      - 1039
-     - 187
+     - 195
      - 1759
      - 1103
+   * - ``G`` (``NUM_GROUPS``)
+     - the largest power of two not above ``SHR_W`` - ``CNT_W`` and not
+       above 2^``PTR_W``
+     - 16
+     - 2
+     - 32
+     - 16
+   * - ``GROUP_SHIFT``
+     - ``PTR_W`` - log2(``G``)
+     - 2
+     - 2
+     - 3
+     - 2
+   * - ``GROUP_SIZE``
+     - 2^``GROUP_SHIFT``
+     - 4
+     - 4
+     - 8
+     - 4
+   * - ``GROUPS_USED``
+     - ((``NUM_CA`` - 1) >> ``GROUP_SHIFT``) + 1
+     - 16
+     - 2
+     - 32
+     - 16
 
 ``TAG_W`` is 48 - 6 - 4 - ``SET_W``. The widest entry allowed by the ranges
 (256 agents, 8 pointers, 64 sets) has 107 data and 8 check bits.
+
+The sharer field is wide enough for the pointer slots and for a count with
+at least two group bits above it. It is wider than the slots only at one
+pointer, where the minimum set's field grows from 4 to 6 bits. The default,
+maximum and layout sets keep the widths that they had with pointer slots
+alone. A group holds ``GROUP_SIZE`` consecutive agent IDs (see Overflow
+modes), and groups ``GROUPS_USED`` and above hold no caching agent.
 
 Entry fields:
 
@@ -2659,7 +2835,7 @@ Entry fields:
    * - state
      - [``ENTRY_W-1`` : ``SHR_W+TAG_W``]
      - 0 invalid, 1 pointer S, 2 counted S, 3 owned, 4 home owned, 5 stash
-       offered. Codes 6 and 7 are read as invalid.
+       offered, 6 coarse S. Code 7 is read as invalid.
 
 .. list-table::
    :header-rows: 1
@@ -2672,18 +2848,37 @@ Entry fields:
    * - pointer S
      - Slot *i* at [*i* ``SLOT_W`` + ``PTR_W`` : *i* ``SLOT_W``], a valid bit
        (bit ``PTR_W`` of the slot) above a ``PTR_W``-bit agent ID. At least
-       one slot is valid, and no agent appears twice.
+       one slot is valid, and no agent appears twice. Any bits above the
+       slots (at one pointer) are zero.
    * - counted S
-     - Count of holders in bits [``CNT_W-1`` : 0], from ``NUM_PTRS+1`` down
-       to 1, the other bits zero
+     - Count of holders in bits [``CNT_W-1`` : 0], from 1 to ``NUM_CA``,
+       the other bits zero
+   * - coarse S
+     - Count of holders in bits [``CNT_W-1`` : 0], from 1 to ``NUM_CA``.
+       Group vector in bits [``CNT_W`` + ``G`` - 1 : ``CNT_W``], bit *g*
+       for group *g*. Any bits above the vector are zero.
    * - owned
-     - Slot 0 holds the owner with its valid bit set, the other slots zero
+     - Slot 0 holds the owner with its valid bit set, the rest of the
+       field zero
    * - home owned
      - Zero
    * - stash offered
      - As owned, with the stash target in slot 0 as the owner to be. Only a
        WriteStash lookup writes this state, and its confirm or free pass
        replaces it (see Cache stashing).
+
+At the default size a coarse entry keeps the count in sharer bits [6:0] and
+groups 0 to 15 in bits [22:7], and bits [27:23] are zero.
+
+Every valid entry keeps these invariants whenever no transaction holds its
+line. An agent counts as a holder of the line until its Evict or WriteBack
+has been applied to the entry.
+
+- In pointer S the list is exact.
+- In counted and coarse S the count equals the number of holders.
+- In coarse S every holder lies in a set group.
+- A coarse entry's count is never zero, and its group bits at and above
+  ``GROUPS_USED`` are zero.
 
 The check code is an extended Hamming code. Hamming positions 1 to
 ``ENTRY_W`` + *r* hold check bit *j* at position 2^j and the entry bits, bit 0
