@@ -46,13 +46,13 @@ Map
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D48_0101
+     - 0x4D48_0102
      - Block identification and version
    * - 0x004
      - ``PARAM0``
      - RO
      - build
-     - Agent and pointer parameters
+     - Agent, pointer and group parameters
    * - 0x008
      - ``PARAM1``
      - RO
@@ -72,7 +72,7 @@ Map
      - ``FEATURE_CTRL``
      - RW
      - 0x0000_0001
-     - Feature enables
+     - Feature enables and overflow mode
    * - 0x020
      - ``SCRUB_CTRL``
      - RW
@@ -194,11 +194,15 @@ Identification and parameters
    * - ``ID``
      - [7:0]
      - ``MINOR``
-     - 1
+     - 2
    * - ``PARAM0``
      - [8:0]
      - ``NUM_CA``
      - Caching agents
+   * - ``PARAM0``
+     - [15:10]
+     - ``GROUPS``
+     - Group bits of a coarse entry (``G``)
    * - ``PARAM0``
      - [20:16]
      - ``NUM_IO``
@@ -207,6 +211,10 @@ Identification and parameters
      - [27:24]
      - ``NUM_PTRS``
      - Pointers per entry
+   * - ``PARAM0``
+     - [31:28]
+     - ``GROUP_SHIFT``
+     - Agent *a* is in group *a* >> ``GROUP_SHIFT``
    * - ``PARAM1``
      - [7:0]
      - ``NUM_TRK``
@@ -273,12 +281,26 @@ Features
      - 1
      - WriteStash offers its line to the target. While clear, a WriteStash
        is served exactly as a WritePartial.
+   * - [1]
+     - ``OVERFLOW_MODE``
+     - 0
+     - Kind of entry that a full pointer entry overflows to on its next
+       add. 0 gives counted S, whose invalidations snoop every caching
+       agent, and 1 gives coarse S, whose invalidations snoop only the
+       groups of agents that held the line since the overflow.
 
 Admission samples ``STASH_EN`` when it takes a WriteStash, so a write takes
 effect for requests admitted from the next cycle and a stash already taken
 runs to its end. The request checks of WriteStash (code 3 of
 ``REQ_ERR_LOG``) apply whatever the bit says. Stashing is described in
 "Manukau-HN interface", section Cache stashing.
+
+The directory reads ``OVERFLOW_MODE`` when it applies an add that
+overflows, and an add can wait in its line's chain for any time. Which
+requests a write binds is therefore stated in port terms in "Manukau-HN
+interface", section Overflow modes. A write converts no entry and is safe
+in the middle of traffic. ``GROUPS`` and ``GROUP_SHIFT`` of ``PARAM0`` give
+the group mapping of coarse entries.
 
 Scrub
 -----
