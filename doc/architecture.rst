@@ -47,14 +47,14 @@ Units
      - D0 to D4, forwarding, bounces, victim creation, init sweep
    * - Sharer encoder
      - ``mkh_sharer_enc.v``
-     - Pointer and counted sharer updates, in D3
+     - Pointer, counted and coarse sharer updates, in D3
    * - ECC and replacement
      - ``mkh_secded_enc.v``, ``mkh_secded_syn.v``, ``mkh_secded_cor.v``,
        ``mkh_plru.v``
      - SECDED check bits, syndrome and correction per way, tree PLRU
    * - Snoop engine
      - ``mkh_snoop_eng.v``
-     - Snoop jobs, list and broadcast fan-out, ack counting
+     - Snoop jobs, list, broadcast and coarse fan-out, ack counting
    * - Line data buffer
      - ``mkh_dbuf.v``
      - One line per tracker, requester-byte merge, CompData and W reads
@@ -267,10 +267,10 @@ Lookup results
 --------------
 
 A tracker writes the final directory entry at its lookup, in D4, and holds the
-line lock until it completes. A broadcast invalidation therefore writes the
-new owner at once, and no request sees the line until every ack is in. Only
-Evicts and victim choice look at a locked line. Evicts act on the final state,
-and victim choice skips busy ways. The only second passes are the
+line lock until it completes. A broadcast or coarse invalidation therefore
+writes the new owner at once, and no request sees the line until every ack
+is in. Only Evicts and victim choice look at a locked line. Evicts act on
+the final state, and victim choice skips busy ways. The only second passes are the
 was-evicting fix-up, the removal after a memory read error, and the clear when
 a line leaves the home buffer. Stashing adds its confirm and free passes (see
 Cache stashing).
@@ -294,15 +294,61 @@ Sharer encoder
 The encoder sits in D3. Its ops are add, remove, set owner, set home and
 clear.
 
-- Pointer mode is exact. An add with every slot full switches to counted
-  mode with count ``NUM_PTRS+1``.
-- A remove in counted mode decrements, and the entry frees at zero.
-- Adding an agent already listed and removing one not listed change nothing.
-- Set owner, the result of any invalidation, always gives an owned entry.
-- An owned entry is read as a list holding its owner in slot 0.
+- Pointer mode is exact. An add with every slot full overflows with count
+  ``NUM_PTRS+1``. With ``cfg_overflow_mode`` low the entry becomes counted
+  (``DIR_CNT``). With it high the entry becomes coarse (``DIR_COARSE``),
+  and the group bits of the listed pointers and of the new agent are set.
+- An owned entry is read as a list holding its owner in slot 0, so at one
+  pointer a forwarded ReadShared overflows it in the same way.
+- In pointer mode, adding an agent already listed and removing one not
+  listed change nothing.
+- Counted and coarse entries have no membership. An add always increments
+  the count, saturating at ``NUM_CA``, and in a coarse entry always sets the
+  agent's group bit. A remove always decrements and leaves the group bits
+  alone, and the entry frees at zero.
+- Set owner, the result of any invalidation, gives an owned entry from
+  every kind, so an invalidation is the only op besides a free that clears
+  group bits.
 
-The encoder also reports membership, the snoop targets (a slot list, or all
-caching agents but one), and whether the entry frees.
+The encoder reads ``cfg_overflow_mode`` in D3 of every op, but the bit only
+matters to an add that overflows a pointer entry. Every other op acts on the
+kind that it reads, so a change of the bit converts nothing, and counted and
+coarse entries coexist.
+
+The encoder also reports membership, the snoop targets (a slot list, all
+caching agents but one, or the set groups less one), and whether the entry
+frees. Membership comes only from the slots of a pointer or owned entry. No
+rule that asks whether an agent is listed reads a group bit, so an Upgrade
+on a coarse entry is served as a ReadUnique with data, exactly as on a
+counted one, and a ReadShared from an agent in a set group is an add like
+any other.
+
+The sharer field is ``SHR_W`` = max(``LIST_W``, ``CNT_W`` + 2) bits, where
+``LIST_W`` = ``NUM_PTRS`` ``SLOT_W`` holds the pointer slots. Counted and
+coarse entries keep the count in bits [``CNT_W-1`` : 0]. A coarse entry
+keeps its group vector of ``NUM_GROUPS`` bits at ``SHR_GROUP_LSB`` =
+``CNT_W``, and every bit above it is zero. ``NUM_GROUPS`` is the largest
+power of two that fits in ``SHR_W`` - ``CNT_W`` bits and is not above
+2^``PTR_W``, and the group of agent *a* is *a* >> ``GROUP_SHIFT`` with
+``GROUP_SHIFT`` = ``PTR_W`` - log2(``NUM_GROUPS``). A group therefore
+holds ``GROUP_SIZE`` = 2^``GROUP_SHIFT`` agent IDs, and its decode is the
+top bits of the pointer, with no divide. Group bits at and above
+``GROUPS_USED`` = ((``NUM_CA`` - 1) >> ``GROUP_SHIFT``) + 1 are never set.
+
+At the default size the field is 28 bits, and a coarse entry holds the
+count in bits [6:0] and 16 groups of 4 agents in bits [22:7]. Only
+``NUM_PTRS`` = 1 widens the field, at the minimum set from 4 to 6 bits. The
+default, maximum and layout sets keep their entry, RAM and check bit
+widths. The values at every set are in "Manukau-HN interface", section
+Directory entry.
+
+The overflow's group vector is a one-hot decode of the top bits of each
+slot's pointer and of the new agent, ORed together, which D3 absorbs beside
+the slot update. A coarse entry's snoop job needs no decode, because the
+stored vector is the job's list. Coarse writes are forwarded through the
+same D2 and D3 patches as every other way write. The agents whose groups
+an overflow sets are ``NUM_PTRS`` + 1 distinct caching agents, so a coarse
+job always has at least one snoop, even with the requester left out.
 
 ECC
 ---
@@ -360,9 +406,11 @@ which keep a single register.
 Two fields are cleared behind the output registers, from their registered
 contents, so the arbiters and payloads are unchanged:
 
-- A Comp in state I (WriteBack, WritePartial) leaves with ``htxn`` zero. The
-  Comp that grants an Upgrade is the only Comp in state E, and it keeps its
-  tracker for the CompAck.
+- A Comp in state I leaves with ``htxn`` zero. These are the Comps of
+  WriteBack and WritePartial (a WriteStash served as one included) and the
+  writer's Comp of a WriteStash. The Comp that grants an Upgrade is the only
+  Comp in state E, and it keeps its tracker for the CompAck. The mesh port
+  builds the Comps of Evicts and of request errors with ``htxn`` zero.
 - A CompData request with ``STS_DATA_ERR`` carries state I.
 
 Admission
@@ -410,10 +458,13 @@ request trackers (see Cache stashing). Each tracker has at most one job.
 
 - A single-target job that finds the engine idle passes straight to the snoop
   output register.
+- A job's mode is two bits (``SJOB_MODE_W``): ``SJOB_LIST``,
+  ``SJOB_BCAST`` or ``SJOB_COARSE``, on both job inputs.
 - Other jobs wait in the list queue (single and pointer-list jobs) or the
-  broadcast group. When both wait, they take the channel in turn. Broadcast
-  jobs share their turns round robin, and each steps through caching agents
-  ``0 .. NUM_CA-1``, skipping the excluded one.
+  broadcast group (broadcast and coarse jobs). When both wait, they take the
+  channel in turn. The jobs of the broadcast group share their turns round
+  robin. A broadcast job steps through caching agents ``0 .. NUM_CA-1``,
+  skipping the excluded one.
 - The channel carries one snoop per cycle under credit.
 - The broadcast cursor and skip flags of a job from D3 are loaded one cycle
   after the job, from registered copies, because the excluded agent leaves
@@ -427,6 +478,38 @@ request trackers (see Cache stashing). Each tracker has at most one job.
   summary that holds until the tracker's next job: data received, not
   forwarded, was-evicting, and a copy kept (some answer with a final state
   other than I).
+
+A coarse job brings its group vector in bits [``NUM_GROUPS-1`` : 0] of the
+job's list field and its exclusion in ``excl_valid`` and ``excl``, exactly
+as a broadcast job does. D3 leaves out the requester of a caching agent's
+ReadUnique or Upgrade and nobody else, as for a broadcast. The engine keeps
+a group vector per job beside the broadcast cursor. The cursor starts at the
+first agent of the lowest set group and steps by one within a group. From
+the last agent of a group it jumps to the first agent of the next set group
+above, found by a find-first over the vector, so a clear group costs no
+cycle. It skips the excluded agent as a broadcast does and never passes
+agent ``NUM_CA-1``, so the job ends with the highest agent below ``NUM_CA``
+in its highest set group. A coarse job therefore sends one snoop in each of
+its turns, in ascending agent order, and never more snoops than a broadcast
+of the same request. Because coarse jobs take the broadcast group's turns,
+the alternation with the list queue and the broadcast bound of "Manukau-HN
+interface" hold unchanged. Its cursor is loaded a cycle after the job from
+registered copies, for the same reason as a broadcast's.
+
+The expected ack count of a coarse job must be exact before any of its
+answers can arrive, as for every other job, or the engine must count the
+snoops it issues and close the job only once its last snoop has been issued
+and answered. Either way no early answer can underflow the count and the
+done pulse never precedes the last snoop. The exact count is the number of
+agents below ``NUM_CA`` in set groups (``GROUP_SIZE`` per set bit, less the
+missing agents of a partial last group when its bit is set), less one when
+the excluded agent is among them. A popcount of ``NUM_GROUPS`` bits must not
+sit in the D3 cycle that hands the job over, so it is computed in a
+registered step, from the entry before D3 or in the engine's job load
+cycle, which is in time because a broadcast-group job is served two cycles
+after it starts at the earliest. [Snoop engine figures, to be completed:
+the count is made exact by METHOD, at a cost of N flops and M cycles per
+coarse job.]
 
 Line data buffer
 ================
@@ -493,9 +576,9 @@ Victim engine
 
 A miss that replaces a valid entry moves the old entry into a free victim
 tracker in D4, and the new line takes the way at once. The victim tracker
-invalidates the sharers (the list, or a broadcast with no exclusion), recalls
-an owner with SnpInvData, writes dirty data from its own buffer line to
-memory, and frees. A home-owned victim instead asks the engine to copy the
+invalidates the sharers (the list, a broadcast, or the set groups of a
+coarse entry, with no exclusion), recalls an owner with SnpInvData, writes
+dirty data from its own buffer line to memory, and frees. A home-owned victim instead asks the engine to copy the
 home buffer line into its buffer line and release it, then writes it to
 memory. The engine's own replacement of a resident line runs the same way: a
 ``DOP_REPLACE`` op clears the entry in D3 and creates the victim in D4.
@@ -757,9 +840,9 @@ stashing RTL follows.
   ``REQ_WRITE_PARTIAL``, so no unit behind admission sees the stash. The
   tracker keeps ``stash_tgt`` with its other request fields.
 - Directory. D3 decides a WriteStash lookup as a WritePartial for its
-  snoops (SnpInv to the list or to every caching agent with no exclusion,
-  SnpInvData to an owner), and as a read miss for its way (allocation,
-  victim, bounces and set queue). It writes ``DIR_STASH`` with the target
+  snoops (SnpInv to the list, to every caching agent or to the set groups of
+  a coarse entry with no exclusion, SnpInvData to an owner), and as a read
+  miss for its way (allocation, victim, bounces and set queue). It writes ``DIR_STASH`` with the target
   in slot 0 and launches no memory read. A home-owned line is decided
   exactly as for WritePartial. ``DOP_STASH_CONFIRM`` rewrites the tracker's
   held way from ``DIR_STASH`` to ``DIR_OWN`` with the same slot, and
@@ -800,7 +883,9 @@ admission hold and the injection mask).
 - APB. The decode and read mux work in the first cycle of the access phase,
   and ``PREADY``, ``PSLVERR`` and ``PRDATA`` leave registers in the second.
 - Configuration. ``QOS`` drives ``cfg_low_weight`` and ``cfg_high_reserve``
-  of admission directly.
+  of admission directly. ``FEATURE_CTRL`` drives ``cfg_stash_en`` of
+  admission and ``cfg_overflow_mode`` of the directory, where the sharer
+  encoder reads it in D3.
 - Logs. The ECC events come from D4, the memory errors from the memory port
   (tracker, line, response, once per read) and the refusals from admission
   (code, source, txn, address). Each event updates its count, log and
@@ -870,9 +955,10 @@ Storage
 =======
 
 An entry is 3 state bits, a tag of ``48 - 6 - 4 - clog2(NUM_SETS)`` bits and
-``NUM_PTRS * (clog2(NUM_CA) + 1)`` sharer bits, plus the SECDED check bits
-for that width. At the default sizes that is 57 data bits and 7 check bits,
-and one more data bit would need 8.
+``SHR_W`` sharer bits (see Sharer encoder), plus the SECDED check bits for
+that width. At the default sizes that is 57 data bits and 7 check bits, and
+one more data bit would need 8. At the minimum set it is 41 data bits and 7
+check bits, two data bits more than with pointer slots alone.
 
 .. list-table::
    :header-rows: 1
