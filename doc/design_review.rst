@@ -11,7 +11,8 @@ come from comparing stated bounds with the figures that their tests measure. Eve
 below is part of "Manukau-HN interface" and "Manukau-HN architecture". Every
 test named in the first table passes in ``make test`` at the default,
 minimum and maximum parameter sets, unless its row names fewer sets. The
-review of cache stashing has a table of its own at the end.
+reviews of cache stashing and of the coarse-vector overflow mode have
+tables of their own at the end.
 
 JU-1 was found in the RTL of the far-atomic job unit, against the rule that
 no one-request-at-a-time state machine sits where throughput is specified.
@@ -522,3 +523,106 @@ maximum parameter sets, and the models named pass in ``make model``.
        sweep, and drives the response and data inputs in the first cycles
        after reset as the other reset tests do.
      - ``top_stash_reset`` at the default, minimum and maximum sets
+
+Coarse-vector overflow
+======================
+
+Findings CV-1 to CV-5 come from the review of the coarse-vector plan of
+release 1.2. One reviewer who had no part in the plan read the requirements
+and the plan, and worked cases through it against the release 1.1
+specification. The fixes are in the sections Directory outcomes, Overflow
+modes, Bounds and Directory entry of "Manukau-HN interface", in the section
+Features of "Manukau-HN registers", and in the sections Sharer encoder and
+Snoop engine of "Manukau-HN architecture".
+
+Each row names the tests and runs that cover its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CV-1
+     - At the default size, pointer S {0, 4, 8, 12} overflows on agent 16
+       to coarse S with count 5 and groups 0 to 4. Agent 1, in I, sends
+       ReadShared. If the bit of group 0 counted as listing agent 1, the
+       add would change nothing and the count would stay 5 with six
+       holders. Five Evicts would then free the entry while agent 1 holds
+       S, and agent 2's ReadUnique would miss and write while agent 1 still
+       reads the old data.
+     - high
+     - A coarse entry has no membership, as counted S has none. An add
+       always increments the count and sets the agent's group bit, a remove
+       always decrements, and no rule that asks whether an agent is listed
+       reads a group bit. An Upgrade on a coarse entry is served as a
+       ReadUnique.
+     - The sharer encoder proof of the coarse ops in ``make formal``, and
+       ``top_coarse_nonmember_read`` (a non-holder in a set group reads,
+       the first sharers evict, and a third agent writes)
+   * - CV-2
+     - The plan had every coarse invalidation leave out the requester.
+       Agent 4 holds coarse line X and misses on line Y of the same full
+       set, and X becomes a victim. Leaving out agent 4 (the miss's
+       requester, or agent 0 from a zero requester field) ends the victim
+       with agent 4 still in S and no entry for X, so agent 9's ReadUnique
+       gets E from memory and writes.
+     - high
+     - A coarse job leaves out exactly whom the counted broadcast of the
+       same request leaves out. Only a caching agent's own ReadUnique or
+       Upgrade leaves out its requester. Atomic, victim, flush,
+       WritePartial and WriteStash jobs leave out nobody.
+     - The scoreboard's exact snoop-set check (every caching agent in a set
+       group but the one left out, and no other), and
+       ``top_coarse_victim_sharer`` at the default, minimum and maximum
+       sets
+   * - CV-3
+     - With the mode at 0, agent 16's ReadShared that will overflow line L
+       waits in L's chain behind a memory read, and the mode is written to
+       1. The add then makes L coarse. A model that orders the add at
+       acceptance expects counted S and fails on the next invalidation's 20
+       snoops, and the cycle in which the home applies the add is not
+       visible at the ports.
+     - medium
+     - The interface states the effect of a mode write in port terms. A
+       request presented after the write's ``PREADY`` cycle sees the new
+       mode, an overflowing add whose request had an answer at the ports
+       before the write's setup cycle saw the old one, and the kind of every
+       other overflowing add is free. The reference model accepts either
+       snoop set for an entry that such an add overflowed until the entry
+       is next invalidated or freed.
+     - The random tests with the mode toggling (``top_random_mode_toggle``),
+       and ``top_coarse_mode_chain`` (an overflowing add held in its line's
+       chain across a mode write)
+   * - CV-4
+     - At three caching agents and two pointers an overflow needs all three
+       agents, and at four agents with groups {0, 1} and {2, 3} any three
+       agents span both groups. Every reachable coarse entry then snoops
+       what a broadcast snoops, and the new risk, an agent in a clear group
+       that is not snooped while its own traffic crosses the invalidation,
+       is never checked.
+     - medium
+     - The protocol model also runs coarse mode at one pointer with groups
+       {0, 1} and {2}, and the directory proof gains a task at one pointer
+       with groups {0, 1} and {2, 3}, each with a cover of a coarse entry
+       with a clear group.
+     - ``make model`` (the protocol model at one pointer with groups {0, 1}
+       and {2}) and ``make formal`` (the directory proof task at one pointer
+       with groups {0, 1} and {2, 3}), each with its cover of a coarse entry
+       with a clear group
+   * - CV-5
+     - Pointer S {0, 4, 8, 12} overflows on agent 16 to groups 0 to 4. Four
+       Evicts and three ReadShareds from agents 1 to 3 leave every holder in
+       group 0, yet agent 40's ReadUnique snoops 20 agents, not 4.
+     - low
+     - The budget counts the groups set since the last overflow, not the
+       groups of the present holders, because group bits are cleared only
+       when an invalidation or a free rewrites the entry. At the default
+       size an invalidation of a coarse entry with *k* set groups sends at
+       most 4 *k* snoops instead of 63.
+     - The information figure of ``make coarse-info``, with the snoops and
+       cycles per invalidation of an overflowed entry in each mode, for a
+       fresh entry and for a churned one
