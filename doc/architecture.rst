@@ -270,10 +270,10 @@ A tracker writes the final directory entry at its lookup, in D4, and holds the
 line lock until it completes. A broadcast or coarse invalidation therefore
 writes the new owner at once, and no request sees the line until every ack
 is in. Only Evicts and victim choice look at a locked line. Evicts act on
-the final state, and victim choice skips busy ways. The only second passes are the
-was-evicting fix-up, the removal after a memory read error, and the clear when
-a line leaves the home buffer. Stashing adds its confirm and free passes (see
-Cache stashing).
+the final state, and victim choice skips busy ways. The only second passes
+are the was-evicting fix-up, the removal after a memory read error, and the
+clear when a line leaves the home buffer. Stashing adds its confirm and free
+passes (see Cache stashing).
 
 D3 decides the action with the table of "Manukau-HN interface", section
 Directory outcomes, and D4 hands the tracker its reply kind (``RPL_*``), the
@@ -576,14 +576,14 @@ Victim engine
 
 A miss that replaces a valid entry moves the old entry into a free victim
 tracker in D4, and the new line takes the way at once. The victim tracker
-invalidates the sharers (the list, a broadcast, or the set groups of a
-coarse entry, with no exclusion), recalls an owner with SnpInvData, writes
-dirty data from its own buffer line to memory, and frees. A home-owned victim instead asks the engine to copy the
-home buffer line into its buffer line and release it, then writes it to
-memory. The engine's own replacement of a resident line runs the same way: a
-``DOP_REPLACE`` op clears the entry in D3 and creates the victim in D4.
-Victims need only snoop answers, engine copies and memory writes, which
-always drain, so they always finish.
+invalidates the sharers (the list, a broadcast, or the set groups of a coarse
+entry, with no exclusion), recalls an owner with SnpInvData, writes dirty data
+from its own buffer line to memory, and frees. A home-owned victim instead
+asks the engine to copy the home buffer line into its buffer line and release
+it, then writes it to memory. The engine's own replacement of a resident line
+runs the same way: a ``DOP_REPLACE`` op clears the entry in D3 and creates the
+victim in D4. Victims need only snoop answers, engine copies and memory
+writes, which always drain, so they always finish.
 
 Far-atomic engine
 =================
@@ -839,16 +839,16 @@ stashing RTL follows.
   While it is low, admission allocates a WriteStash with the opcode
   ``REQ_WRITE_PARTIAL``, so no unit behind admission sees the stash. The
   tracker keeps ``stash_tgt`` with its other request fields.
-- Directory. D3 decides a WriteStash lookup as a WritePartial for its
-  snoops (SnpInv to the list, to every caching agent or to the set groups of
-  a coarse entry with no exclusion, SnpInvData to an owner), and as a read
-  miss for its way (allocation, victim, bounces and set queue). It writes ``DIR_STASH`` with the target
-  in slot 0 and launches no memory read. A home-owned line is decided
-  exactly as for WritePartial. ``DOP_STASH_CONFIRM`` rewrites the tracker's
-  held way from ``DIR_STASH`` to ``DIR_OWN`` with the same slot, and
-  ``DOP_STASH_FREE`` writes it invalid. Both are tracker passes, decided in
-  D3 on the entry as the forwarding window leaves it, and a pass that does
-  not find ``DIR_STASH`` on its line writes nothing. An Evict that finds
+- Directory. D3 decides a WriteStash lookup as a WritePartial for its snoops
+  (SnpInv to the list, to every caching agent or to the set groups of a coarse
+  entry with no exclusion, SnpInvData to an owner), and as a read miss for its
+  way (allocation, victim, bounces and set queue). It writes ``DIR_STASH``
+  with the target in slot 0 and launches no memory read. A home-owned line is
+  decided exactly as for WritePartial. ``DOP_STASH_CONFIRM`` rewrites the
+  tracker's held way from ``DIR_STASH`` to ``DIR_OWN`` with the same slot, and
+  ``DOP_STASH_FREE`` writes it invalid. Both are tracker passes, decided in D3
+  on the entry as the forwarding window leaves it, and a pass that does not
+  find ``DIR_STASH`` on its line writes nothing. An Evict that finds
   ``DIR_STASH`` gets its Comp and writes nothing, and D3 decodes that case
   ahead of the sharer encoder's remove. ``DOP_W`` is 4 bits for the two new
   ops.
