@@ -121,7 +121,9 @@ endtask
 // DIRECTORY CODE WORD
 // Widths from the entry layout of the interface specification, kept apart from the RTL's own.
 localparam int RAS_SET_W = $clog2(NUM_SETS);
-localparam int RAS_ENTRY_W = 3 + (LINE_W - SLICE_W - RAS_SET_W) + NUM_PTRS * ($clog2(NUM_CA) + 1);
+localparam int RAS_LIST_W = NUM_PTRS * ($clog2(NUM_CA) + 1);
+localparam int RAS_SHR_W = RAS_LIST_W > $clog2(NUM_CA + 1) + 2 ? RAS_LIST_W : $clog2(NUM_CA + 1) + 2;
+localparam int RAS_ENTRY_W = 3 + (LINE_W - SLICE_W - RAS_SET_W) + RAS_SHR_W;
 
 function automatic int ecc_r();
   for (int r = 1; r < 16; r++) if ((1 << r) >= RAS_ENTRY_W + r + 1) return r;

@@ -13,6 +13,7 @@ module enc_slot #(
     op_owner,
     op_home,
     op_clear,
+    overflow_mode,
     state_in,
     shr_in,
     agent_valid,
@@ -25,6 +26,7 @@ module enc_slot #(
   input wire op_owner;
   input wire op_home;
   input wire op_clear;
+  input wire overflow_mode;
   input wire [STATE_W-1:0] state_in;
   input wire [SHR_W-1:0] shr_in;
   input wire agent_valid;
@@ -36,6 +38,7 @@ module enc_slot #(
   wire member;
   wire [SHR_W-1:0] tgt_list;
   wire tgt_bcast;
+  wire tgt_coarse;
   wire tgt_excl_valid;
   wire [PTR_W-1:0] tgt_excl;
   wire tgt_any;
