@@ -610,7 +610,7 @@ module mkh_snoop_eng #(
       wire list_served = serve_list && (list_sel == t);
       wire bcast_served = serve_bcast && (bcast_sel == t);
       wire coarse_served = bcast_served && coarse_left_reg;
-      wire [ACK_W-1:0] coarse_acks = acks_reg + {{(ACK_W - 1) {1'b0}}, coarse_served} -
+      wire [ACK_W-1:0] acks_next = acks_reg + {{(ACK_W - 1) {1'b0}}, coarse_served} -
           {{(ACK_W - 2) {1'b0}}, ack_dec};
       wire coarse_close = !coarse_left_reg && (acks_reg == {{(ACK_W - 2) {1'b0}}, ack_dec});
       wire [SUM_W-1:0] sum_in = ({SUM_W{rsp_hit}} & rsp_sum_base) |
@@ -623,30 +623,38 @@ module mkh_snoop_eng #(
       always @(posedge clk) begin
         if (rst) begin
           busy_reg <= 1'b0;
-          acks_reg <= {ACK_W{1'b0}};
           sum_reg  <= {SUM_W{1'b0}};
           fwd_reg  <= 1'b0;
           done_reg <= 1'b0;
           coarse_reg <= 1'b0;
         end else if (dstart || tstart) begin
           busy_reg <= start_coarse || (start_acks != {ACK_W{1'b0}});
-          acks_reg <= start_coarse ? {ACK_W{1'b0}} : start_acks;
           sum_reg  <= {SUM_W{1'b0}};
           fwd_reg  <= dstart ? djob_fwd : tjob_fwd;
           done_reg <= !start_coarse && (start_acks == {ACK_W{1'b0}});
           coarse_reg <= start_coarse;
         end else if (busy_reg && coarse_reg) begin
           busy_reg <= !coarse_close;
-          acks_reg <= coarse_acks;
           sum_reg  <= sum_reg | (sum_in & sum_mask);
           done_reg <= coarse_close;
         end else if (busy_reg && (ack_dec != 2'd0)) begin
           busy_reg <= acks_reg != {{(ACK_W - 2) {1'b0}}, ack_dec};
-          acks_reg <= acks_reg - {{(ACK_W - 2) {1'b0}}, ack_dec};
           sum_reg  <= sum_reg | (sum_in & sum_mask);
           done_reg <= acks_reg == {{(ACK_W - 2) {1'b0}}, ack_dec};
         end else begin
           done_reg <= 1'b0;
+        end
+      end
+
+      // The count takes every answer and coarse snoop outside a job start. An idle tracker gets
+      // neither, and its count is not read, so the start stays out of the adder's operands.
+      always @(posedge clk) begin
+        if (rst) begin
+          acks_reg <= {ACK_W{1'b0}};
+        end else if (dstart || tstart) begin
+          acks_reg <= start_coarse ? {ACK_W{1'b0}} : start_acks;
+        end else begin
+          acks_reg <= acks_next;
         end
       end
 
@@ -695,11 +703,20 @@ module mkh_snoop_eng #(
       end
 
       // group vector, read by the serve step only
-      always @(posedge clk) begin
-        if (dstart) begin
-          groups_reg <= s_djob_list[NUM_GROUPS-1:0];
-        end else if (tstart) begin
-          groups_reg <= s_tjob_list[NUM_GROUPS-1:0];
+      // Coarse jobs come from D3 to request trackers and from the job input to victim trackers
+      // only, so each list input drives the vectors of its own trackers. A D3 job's vector
+      // comes from the load copy, because its list bits are late.
+      if (t < NUM_REQ_TRK) begin : g_req
+        always @(posedge clk) begin
+          if (dload) begin
+            groups_reg <= dload_groups_reg;
+          end
+        end
+      end else begin : g_vic
+        always @(posedge clk) begin
+          if (tstart) begin
+            groups_reg <= s_tjob_list[NUM_GROUPS-1:0];
+          end
         end
       end
 
