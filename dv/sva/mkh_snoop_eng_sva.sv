@@ -335,7 +335,10 @@ module mkh_snoop_eng_sva #(
   end
 
   // COARSE SNOOPS
-  wire snoop_coarse = snoop_taken && job_coarse[m_snpo_htxn];
+  // A snoop passed through from D3 belongs to the job that starts in its cycle, whatever the
+  // tracker's last job was.
+  wire snoop_passed = s_djob_valid && (s_djob_trk == m_snpo_htxn);
+  wire snoop_coarse = snoop_taken && !snoop_passed && job_coarse[m_snpo_htxn];
   wire [AGENT_W-1:0] snoop_group = m_snpo_tgt >> GROUP_SHIFT;
 
   a_coarse_below_num_ca :

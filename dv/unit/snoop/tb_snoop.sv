@@ -184,6 +184,7 @@ module tb_snoop;
   int n_stalled_snoops;
   int n_both_group_kinds;  // cycles with a coarse and a broadcast job issuing
   int n_zero_jobs;
+  int n_pass_after_coarse;  // single snoops passed through on a tracker whose last job was coarse
   int last_group_kind;
   int max_wait_ratio_num;
   int max_wait_ratio_den;
@@ -416,8 +417,10 @@ module tb_snoop;
     if (!rst) begin
       bit coarse_issuing;
       bit bcast_issuing;
+      bit after_coarse;
       cycle <= cycle + 1;
       check_done();
+      after_coarse = s_djob_valid && kind[s_djob_trk] == KIND_COARSE;
       if (s_djob_valid)
         start_job(int'(s_djob_trk), 1'b1, s_djob_opcode, s_djob_line, s_djob_mode, s_djob_list,
                   s_djob_excl_valid, s_djob_excl, s_djob_fwd_id, s_djob_fwd_txn);
@@ -436,6 +439,8 @@ module tb_snoop;
       if (coarse_issuing && bcast_issuing) n_both_group_kinds++;
       if (m_snpo_valid && !m_snpo_ready) n_stalled_snoops++;
       if (m_snpo_valid && m_snpo_ready) take_snoop();
+      if (after_coarse && m_snpo_valid && m_snpo_ready && m_snpo_htxn == s_djob_trk)
+        n_pass_after_coarse++;
       if (s_tjob_valid && s_tjob_ready) tjob_taken = 1'b1;
       if (s_rspi_valid && s_rspi_opcode == RSPI_SNP_RESP)
         take_answer(int'(s_rspi_htxn), 1'b0, s_rspi_state, s_rspi_fwd, s_rspi_evicting);
@@ -666,7 +671,9 @@ module tb_snoop;
   bit tjob_taken;
   bit directed_pending;  // a job of a directed test, for the next falling edge
   bit directed_d3;
+  int directed_trk;  // tracker of the directed job, or -1 for any free one
   job_t directed_job;
+  int last_directed_trk;
   bit dat_second_beat;
   answer_t dat_answer;
   int dat_gap;
@@ -680,13 +687,12 @@ module tb_snoop;
     end
     if (directed_pending && !s_tjob_valid) begin
       directed_pending = 1'b0;
-      if (directed_d3) begin
-        t = free_tracker(0, NUM_REQ_TRK - 1);
-        drive_djob(t, directed_job);
-      end else begin
-        t = free_tracker(NUM_REQ_TRK, NUM_TRK - 1);
-        drive_tjob(t, directed_job);
-      end
+      if (directed_trk >= 0) t = directed_trk;
+      else if (directed_d3) t = free_tracker(0, NUM_REQ_TRK - 1);
+      else t = free_tracker(NUM_REQ_TRK, NUM_TRK - 1);
+      last_directed_trk = t;
+      if (directed_d3) drive_djob(t, directed_job);
+      else drive_tjob(t, directed_job);
       return;
     end
     if (jobs_left > 0 && live_count < max_live && $urandom_range(99, 0) < d3_percent) begin
@@ -873,6 +879,8 @@ module tb_snoop;
         job.fwd_txn = '0;
         from_d3 = (g + e) % 2 == 0;
         single_job(job, from_d3);
+        // a single snoop passed through on the same tracker, right after its coarse job
+        if (from_d3) single_job(single_target(), 1'b1, last_directed_trk);
       end
     end
     for (int v = 0; v < 3; v++) begin
@@ -896,9 +904,25 @@ module tb_snoop;
     run_jobs(200);
   endtask
 
-  task automatic single_job(job_t job, bit from_d3);
+  function automatic job_t single_target();
+    job_t job;
+    job.opcode = $urandom_range(SNP_FWD_ONCE, SNP_INV);
+    job.mode = SJOB_LIST;
+    job.list = '0;
+    job.list[PTR_W-1:0] = random_ca();
+    job.list[PTR_W] = 1'b1;
+    job.excl_valid = 1'b0;
+    job.excl = '0;
+    job.line = random_line();
+    job.fwd_id = $urandom_range((1 << AGENT_W) - 1, 0);
+    job.fwd_txn = $urandom_range((1 << TXN_W) - 1, 0);
+    return job;
+  endfunction
+
+  task automatic single_job(job_t job, bit from_d3, int trk = -1);
     directed_job = job;
     directed_d3 = from_d3;
+    directed_trk = trk;
     directed_pending = 1'b1;
     @(posedge clk);
     while (directed_pending || live_count > 0 || s_tjob_valid || s_djob_valid) @(posedge clk);
@@ -998,7 +1022,10 @@ module tb_snoop;
         require(n_stalled_snoops, "stalled snoop");
       end
     endcase
-    if (test_name == "snoop_coarse_edges") require(n_zero_jobs, "coarse job without snoops");
+    if (test_name == "snoop_coarse_edges") begin
+      require(n_zero_jobs, "coarse job without snoops");
+      require(n_pass_after_coarse, "single snoop passed through after a coarse job");
+    end
     if (errors != 0) begin
       $display("TEST %s FAILED (%0d errors)", test_name, errors);
       $fatal(1, "%s: %0d errors", test_name, errors);
