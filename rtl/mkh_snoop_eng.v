@@ -215,13 +215,15 @@ module mkh_snoop_eng #(
   reg [PTR_W-1:0] issue_agent_reg;
   reg [JOB_W-1:0] vic_job_reg[0:NUM_VIC-1];
   reg issue_req_tjob_reg;  // the issued job came from a request tracker's job input
+  reg issue_new_reg;  // the stage took its snoop last cycle
+  reg issue_coarse_reg;  // the snoop belongs to a coarse job
 
   // PER-TRACKER VIEWS
   // Read only by the bound checker.
   // verilator lint_off UNUSEDSIGNAL
   wire [NUM_TRK-1:0] busy;
-  wire [NUM_TRK-1:0] coarse_left;
   // verilator lint_on UNUSEDSIGNAL
+  wire [NUM_TRK-1:0] coarse_left;
   wire [NUM_TRK-1:0] list_pend;
   wire [NUM_TRK-1:0] bcast_pend;
   wire [NUM_TRK*NUM_PTRS-1:0] list_left;
@@ -452,12 +454,21 @@ module mkh_snoop_eng #(
   end
 
   always @(posedge clk) begin
+    if (rst) begin
+      issue_new_reg <= 1'b0;
+    end else begin
+      issue_new_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
     if (issue) begin
       issue_trk_reg   <= serve_trk;
       issue_list_reg  <= serve_list;
       issue_slot_reg  <= list_slot;
       issue_agent_reg <= bcast_agent;
       issue_req_tjob_reg <= serve_list && req_tjob[list_sel];
+      issue_coarse_reg <= serve_bcast && coarse_left[bcast_sel];
     end
   end
 
@@ -610,16 +621,20 @@ module mkh_snoop_eng #(
       wire list_served = serve_list && (list_sel == t);
       wire bcast_served = serve_bcast && (bcast_sel == t);
       wire coarse_served = bcast_served && coarse_left_reg;
-      wire [ACK_W-1:0] acks_next = acks_reg + {{(ACK_W - 1) {1'b0}}, coarse_served} -
+      wire coarse_sent = issue_new_reg && issue_coarse_reg && (issue_trk_reg == t);
+      wire [ACK_W-1:0] acks_next = acks_reg + {{(ACK_W - 1) {1'b0}}, coarse_sent} -
           {{(ACK_W - 2) {1'b0}}, ack_dec};
-      wire coarse_close = !coarse_left_reg && (acks_reg == {{(ACK_W - 2) {1'b0}}, ack_dec});
+      wire coarse_close = !coarse_left_reg && !coarse_sent &&
+          (acks_reg == {{(ACK_W - 2) {1'b0}}, ack_dec});
       wire [SUM_W-1:0] sum_in = ({SUM_W{rsp_hit}} & rsp_sum_base) |
           ({SUM_W{dat_hit}} & dat_sum_base);
       wire [SUM_W-1:0] sum_mask = fwd_reg ? {SUM_W{1'b1}} : ~(1 << SUM_NOT_FWD);
 
       // ack count and summary
       // A coarse job counts its snoops out and its answers in, and closes once the last one it
-      // issued is answered, so no count of its agents is needed when it starts.
+      // issued is answered, so no count of its agents is needed when it starts. A snoop counts
+      // a cycle after its serve, as it enters the issue stage, which keeps the count off the
+      // turn logic. No answer can come before that.
       always @(posedge clk) begin
         if (rst) begin
           busy_reg <= 1'b0;
