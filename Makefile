@@ -26,7 +26,7 @@ define step
 	  tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-slots formal-fill formal-setq formal-return formal-sva \
+.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-dir-one formal-slots formal-fill formal-setq formal-return formal-sva \
   coverage coverage-build coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr \
   pnr pnr-summary mutants clean
 
@@ -188,7 +188,7 @@ model-%:
 FORMAL_TIMEOUT ?= 1800
 FORMAL_SBY = TMPDIR=/tmp dv/run_limited.sh $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
 
-formal: formal-enc formal-dir formal-slots formal-fill formal-setq formal-return formal-sva
+formal: formal-enc formal-dir formal-dir-one formal-slots formal-fill formal-setq formal-return formal-sva
 
 # The groups run side by side, and the step fails unless the sub-make passes.
 FORMAL_BG := $(BUILD)/formal-bg
@@ -209,6 +209,10 @@ formal-wait:
 formal-enc:
 	$(call step,formal-sharer-enc-prove,$(call FORMAL_SBY,sharer_enc_prove,sharer_enc,prove))
 	$(call step,formal-sharer-enc-cover,$(call FORMAL_SBY,sharer_enc_cover,sharer_enc,cover))
+	$(call step,formal-sharer-enc-prove-one,$(call FORMAL_SBY,sharer_enc_prove_one,sharer_enc,prove_one))
+	$(call step,formal-sharer-enc-cover-one,$(call FORMAL_SBY,sharer_enc_cover_one,sharer_enc,cover_one))
+	$(call step,formal-sharer-enc-prove-odd,$(call FORMAL_SBY,sharer_enc_prove_odd,sharer_enc,prove_odd))
+	$(call step,formal-sharer-enc-cover-odd,$(call FORMAL_SBY,sharer_enc_cover_odd,sharer_enc,cover_odd))
 
 formal-dir: formal-dir-prove formal-dir-covers
 
@@ -219,6 +223,12 @@ formal-dir-covers:
 	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
 	$(call step,formal-dir-cover-victim,$(call FORMAL_SBY,dir_cover_victim,dir,cover_victim))
 	$(call step,formal-dir-cover-held,$(call FORMAL_SBY,dir_cover_held,dir,cover_held))
+	$(call step,formal-dir-cover-coarse,$(call FORMAL_SBY,dir_cover_coarse,dir,cover_coarse))
+
+# one pointer, where a coarse entry can leave a group clear
+formal-dir-one:
+	$(call step,formal-dir-induct-one,$(call FORMAL_SBY,dir_induct_one,dir,induct_one))
+	$(call step,formal-dir-cover-one,$(call FORMAL_SBY,dir_cover_one,dir,cover_one))
 
 formal-slots:
 	$(call step,formal-amo-slots-pair,$(call FORMAL_SBY,amo_slots_pair,amo_slots,pair))

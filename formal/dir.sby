@@ -3,8 +3,11 @@ bmc
 cover covers
 cover_victim covers
 cover_held covers
-induct
+cover_coarse covers
+induct inducts
 pdr
+induct_one inducts one
+cover_one covers one
 
 [options]
 bmc: mode bmc
@@ -15,14 +18,16 @@ cover_victim: skip 19
 cover_victim: depth 20
 cover_held: skip 20
 cover_held: depth 21
-induct: mode prove
-induct: depth 2
+cover_coarse: depth 20
+cover_one: depth 19
+inducts: mode prove
+inducts: depth 2
 pdr: mode prove
 
 [engines]
 bmc: abc bmc3
 covers: smtbmc yices
-induct: smtbmc bitwuzla
+inducts: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
@@ -30,7 +35,10 @@ bmc: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
 cover: read_slang -D FORMAL -D COVER_GROUP -D COVER_ENTRY -I rtl --top mkh_dir_fv \
 cover_victim: read_slang -D FORMAL -D COVER_GROUP -D COVER_VICTIM -I rtl --top mkh_dir_fv \
 cover_held: read_slang -D FORMAL -D COVER_GROUP -D COVER_HELD -I rtl --top mkh_dir_fv \
+cover_coarse: read_slang -D FORMAL -D COVER_GROUP -D COVER_COARSE -I rtl --top mkh_dir_fv \
+cover_one: read_slang -D FORMAL -D COVER_GROUP -D COVER_COARSE -D COVER_CLEAR -G NUM_PTRS=1 -I rtl --top mkh_dir_fv \
 induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
+induct_one: read_slang -D FORMAL -D LEMMAS -G NUM_PTRS=1 -I rtl --top mkh_dir_fv \
 pdr: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
   rtl/mkh_ram_1r1w.v rtl/mkh_secded_enc.v rtl/mkh_secded_syn.v rtl/mkh_secded_cor.v \
   rtl/mkh_plru.v rtl/mkh_sharer_enc.v rtl/mkh_dir_match.v rtl/mkh_dir_resolve.v \
@@ -40,9 +48,9 @@ bmc: memory_map -formal
 bmc: techmap
 bmc: opt -fast
 bmc: setundef -anyseq
-induct: flatten
-induct: memory_map
-induct: opt -fast
+inducts: flatten
+inducts: memory_map
+inducts: opt -fast
 pdr: memory_map -formal
 pdr: techmap
 pdr: opt -fast

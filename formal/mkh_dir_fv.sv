@@ -36,7 +36,8 @@ module mkh_dir_fv #(
     input wire [1:0] victim_done,
     input wire [1:0] resv_pick,
     input wire [2*$clog2(NUM_TRK)-1:0] resv_trk_pick,
-    input wire held_pick  // the op's tracker heads its set's queue, when that is open
+    input wire held_pick,  // the op's tracker heads its set's queue, when that is open
+    input wire overflow_mode  // FEATURE_CTRL OVERFLOW_MODE, free in every cycle
 );
   `include "mkh_defs.vh"
 
@@ -117,6 +118,7 @@ module mkh_dir_fv #(
   reg [ENTRIES*TAG_BITS-1:0] shadow_tag_reg;
   reg [ENTRIES*NUM_CA-1:0] shadow_holders_reg;
   reg [ENTRIES*CNT_W-1:0] shadow_count_reg;
+  reg [ENTRIES*NUM_GROUPS-1:0] shadow_groups_reg;
 
   // op pipe, stage k holds the op now in Dk
   reg [4:1] stage_valid_reg;
@@ -165,40 +167,124 @@ module mkh_dir_fv #(
     end
   endfunction
 
-  // SHARERS HELD BY A LINE NOW, PLUS LOOKUPS ON IT FROM STAGE first ON
-  // Each lookup ahead of a ReadShared can raise the count it sees by at most one. A
-  // ReadShared is held back where this could pass NUM_CA, because more sharers than
-  // caching agents breaks the protocol and the count would saturate.
-  function [TALLY_W-1:0] line_load;
-    input [SET_W-1:0] set;
-    input [TAG_BITS-1:0] tag;
+  // GROUPS OF AGENTS
+  localparam [NUM_GROUPS-1:0] GROUPS_LIVE = {NUM_GROUPS{1'b1}} >> (NUM_GROUPS - GROUPS_USED);
+
+  function [NUM_GROUPS-1:0] groups_of;
+    input [NUM_CA-1:0] agents;
+    integer index;
+    begin
+      groups_of = {NUM_GROUPS{1'b0}};
+      for (index = 0; index < NUM_CA; index = index + 1)
+        if (agents[index]) groups_of[index>>GROUP_SHIFT] = 1'b1;
+    end
+  endfunction
+
+  function [NUM_CA-1:0] agents_of;
+    input [NUM_GROUPS-1:0] groups;
+    integer index;
+    begin
+      agents_of = {NUM_CA{1'b0}};
+      for (index = 0; index < NUM_CA; index = index + 1) agents_of[index] = groups[index>>GROUP_SHIFT];
+    end
+  endfunction
+
+  // OP RECORD FIELDS
+  function [DOP_W-1:0] kind_of;
+    input [OP_W-1:0] op;
+    kind_of = op[OP_W-1-:DOP_W];
+  endfunction
+
+  function [SET_W+TAG_BITS-1:0] line_key;
+    input [OP_W-1:0] op;
+    line_key = op[AGENT_W+TXN_W+:SET_W+TAG_BITS];
+  endfunction
+
+  function [AGENT_W-1:0] agent_of;
+    input [OP_W-1:0] op;
+    agent_of = op[TXN_W+:AGENT_W];
+  endfunction
+
+  // ReadShared lookups, Evicts and removes add or take away their own agent
+  function sharer_op;
+    input [OP_W-1:0] op;
+    sharer_op = (kind_of(op) == DOP_LOOKUP && op[OP_W-DOP_W-1-:REQ_OP_W] == REQ_READ_SHARED) ||
+        kind_of(op) == DOP_EVICT || kind_of(op) == DOP_REMOVE;
+  endfunction
+
+  // SHARER OPS KEEP THE PROTOCOL
+  // A counted or coarse entry has no list, so the count stays equal to the holders only
+  // when a ReadShared comes from an agent that does not hold the line and an Evict or
+  // remove from one that does, as the agents ensure. The harness gives each such op
+  // its holder status from the model when it is issued. Only sharer ops of other agents
+  // may then be ahead of it on the line, since they leave its own agent alone. Any
+  // other op is also allowed while the entry cannot be counted or coarse when it gets
+  // there, that is, while it is not now and no ReadShared of the line is ahead.
+  // An Evict or remove whose line was replaced meanwhile finds no entry, because the
+  // victim tracker stays live until it has passed.
+  function sharer_ok;
+    input [OP_W-1:0] op;
+    input [4:1] ahead;  // stages ahead of the op
+    input extra_valid;  // one more op ahead, issued in the same cycle
+    input [OP_W-1:0] extra;
+    input [4:1] valids;
+    input [4*OP_W-1:0] ops;
     input [ENTRIES*STATE_W-1:0] states;
     input [ENTRIES*TAG_BITS-1:0] tags;
     input [ENTRIES*NUM_CA-1:0] holders;
-    input [ENTRIES*CNT_W-1:0] counts;
-    input [4:1] valids;
-    input [4*OP_W-1:0] ops;
-    input integer first;
+    input [NUM_VIC-1:0] victims_live;
+    input [NUM_VIC*LINE_W-1:0] victims_line;
     integer way;
-    integer stage;
     integer entry;
-    reg [OP_W-1:0] op;
+    integer stage;
+    integer vic;
+    reg [OP_W-1:0] other;
+    reg other_valid;
+    reg [SET_W+TAG_BITS-1:0] key;
+    reg [AGENT_W-1:0] agent;
+    reg present;
+    reg many;
+    reg holder;
+    reg compatible;
+    reg shared_ahead;
+    reg gone;
     begin
-      line_load = {TALLY_W{1'b0}};
+      key = line_key(op);
+      agent = agent_of(op);
+      present = 1'b0;
+      many = 1'b0;
+      holder = 1'b0;
       for (way = 0; way < NUM_WAYS; way = way + 1) begin
-        entry = set * NUM_WAYS + way;
-        if (states[entry*STATE_W+:STATE_W] != DIR_INV && tags[entry*TAG_BITS+:TAG_BITS] == tag) begin
-          if (states[entry*STATE_W+:STATE_W] == DIR_CNT)
-            line_load = line_load + counts[entry*CNT_W+:CNT_W];
-          else line_load = line_load + popcount(holders[entry*NUM_CA+:NUM_CA]);
+        entry = key[TAG_BITS+:SET_W] * NUM_WAYS + way;
+        if (states[entry*STATE_W+:STATE_W] != DIR_INV && tags[entry*TAG_BITS+:TAG_BITS] == key[TAG_BITS-1:0]) begin
+          present = 1'b1;
+          many = states[entry*STATE_W+:STATE_W] == DIR_CNT || states[entry*STATE_W+:STATE_W] == DIR_COARSE;
+          holder = agent < NUM_CA && holders[entry*NUM_CA+agent[PTR_W-1:0]];
         end
       end
-      for (stage = 1; stage <= 4; stage = stage + 1) begin
-        op = ops[(stage-1)*OP_W+:OP_W];
-        if (stage >= first && valids[stage] && op[OP_W-1-:DOP_W] == DOP_LOOKUP &&
-            op[AGENT_W+TXN_W+:SET_W+TAG_BITS] == {set, tag})
-          line_load = line_load + 1'b1;
+
+      compatible = 1'b1;
+      shared_ahead = 1'b0;
+      for (stage = 1; stage <= 5; stage = stage + 1) begin
+        other = (stage == 5) ? extra : ops[(stage-1)*OP_W+:OP_W];
+        other_valid = (stage == 5) ? extra_valid : (valids[stage] && ahead[stage]);
+        if (other_valid && line_key(other) == key) begin
+          if (!sharer_op(other) || agent_of(other) == agent) compatible = 1'b0;
+          if (kind_of(other) == DOP_LOOKUP && other[OP_W-DOP_W-1-:REQ_OP_W] == REQ_READ_SHARED)
+            shared_ahead = 1'b1;
+        end
       end
+
+      gone = 1'b0;
+      for (vic = 0; vic < NUM_VIC; vic = vic + 1) begin
+        if (victims_live[vic] && victims_line[vic*LINE_W+:LINE_W] == line_of(key[TAG_BITS+:SET_W], key[TAG_BITS-1:0]))
+          gone = 1'b1;
+      end
+
+      sharer_ok = !sharer_op(op) ||
+          (((kind_of(op) == DOP_LOOKUP) ? !holder : holder) && compatible) ||
+          (!many && !shared_ahead) ||
+          (kind_of(op) != DOP_LOOKUP && !present && gone);
     end
   endfunction
 
@@ -266,22 +352,11 @@ module mkh_dir_fv #(
   wire [OP_W-1:0] aop_fresh = {aop_kind, aop_opcode, aop_set, aop_tag, aop_agent, aop_txn};
   wire [OP_W-1:0] aop_op = aop_pending_reg ? aop_held_reg : aop_fresh;
 
-  wire top_shared = top_lookup && top_opcode == REQ_READ_SHARED;
-  wire aop_shared = !aop_evict && aop_opcode == REQ_READ_SHARED;
-  wire held_shared = aop_pending_reg && aop_held_reg[OP_W-1-:DOP_W] == DOP_LOOKUP &&
-      aop_held_reg[OP_W-DOP_W-1-:REQ_OP_W] == REQ_READ_SHARED;
-  wire held_shared_top = held_shared &&
-      aop_held_reg[AGENT_W+TXN_W+:SET_W+TAG_BITS] == {top_set, top_tag};
-  wire top_same_aop = s_top_valid && top_lookup && {top_set, top_tag} == {aop_set, aop_tag};
-
-  wire [TALLY_W-1:0] top_load = line_load(top_set, top_tag, shadow_state_reg, shadow_tag_reg,
-      shadow_holders_reg, shadow_count_reg, stage_valid_reg, stage_op_reg, 1);
-  wire [TALLY_W-1:0] aop_load = line_load(aop_set, aop_tag, shadow_state_reg, shadow_tag_reg,
-      shadow_holders_reg, shadow_count_reg, stage_valid_reg, stage_op_reg, 1) + top_same_aop;
-
-  // A tracker lookup passes a held ReadShared on its line, so it counts against that one too.
-  wire top_blocked = top_lookup && ((top_shared && top_load >= NUM_CA) ||
-      (held_shared_top && top_load + 1'b1 >= NUM_CA));
+  // A tracker op would pass a held sharer op of its line, so it waits for that one.
+  wire top_sharer_ok = sharer_ok(top_op, 4'b1111, 1'b0, top_op, stage_valid_reg, stage_op_reg,
+      shadow_state_reg, shadow_tag_reg, shadow_holders_reg, victim_live_reg, victim_line_reg);
+  wire top_behind_held = aop_pending_reg && sharer_op(aop_held_reg) && line_key(aop_held_reg) == {top_set, top_tag};
+  wire top_blocked = !top_sharer_ok || top_behind_held;
 
   // A stash lookup also waits for an admission op of its line that it would pass.
   wire top_offered = offered(top_set, top_tag, shadow_state_reg, shadow_tag_reg);
@@ -303,7 +378,10 @@ module mkh_dir_fv #(
   // The admission op holds its payload until it is taken.
   wire aop_locked = !aop_evict && (offered(aop_set, aop_tag, shadow_state_reg, shadow_tag_reg) ||
       line_stash_ops(aop_set, aop_tag, stage_valid_reg, stage_op_reg, 1'b0, aop_held_reg) != 2'b00);
-  wire aop_fresh_valid = init_done && aop_want && !(aop_shared && aop_load >= NUM_CA) && !aop_locked;
+  // The tracker op of the same cycle goes ahead of a fresh admission op if both are taken.
+  wire aop_sharer_ok = sharer_ok(aop_fresh, 4'b1111, s_top_valid, top_op, stage_valid_reg, stage_op_reg,
+      shadow_state_reg, shadow_tag_reg, shadow_holders_reg, victim_live_reg, victim_line_reg);
+  wire aop_fresh_valid = init_done && aop_want && aop_sharer_ok && !aop_locked;
   assign s_aop_valid = aop_pending_reg || aop_fresh_valid;
   assign s_aop_kind = aop_op[OP_W-1-:DOP_W];
   assign s_aop_opcode = aop_op[OP_W-DOP_W-1-:REQ_OP_W];
@@ -330,15 +408,33 @@ module mkh_dir_fv #(
   assign vic_line = victim_line_reg;
   assign vic_resv_valid = resv_pick & ~victim_live_reg;
 
+  // A victim tracker waits for the snoop answers of the holders, and a holder with an
+  // Evict outstanding answers after its Comp, so no Evict or remove of the line is
+  // offered or in flight when the victim frees.
   genvar vic;
   generate
     for (vic = 0; vic < NUM_VIC; vic = vic + 1) begin : gen_victim
+      wire [LINE_W-1:0] line = victim_line_reg[vic*LINE_W+:LINE_W];
+      reg takes_in_flight;
+      reg [OP_W-1:0] op;
+      integer stage;
+      always @* begin
+        takes_in_flight = (s_aop_valid && s_aop_kind == DOP_EVICT && s_aop_line == line) ||
+            (s_top_valid && top_kind == DOP_REMOVE && s_top_line == line);
+        for (stage = 1; stage <= 4; stage = stage + 1) begin
+          op = stage_op_reg[(stage-1)*OP_W+:OP_W];
+          if (stage_valid_reg[stage] && (op[OP_W-1-:DOP_W] == DOP_EVICT || op[OP_W-1-:DOP_W] == DOP_REMOVE) &&
+              line_of(op[AGENT_W+TXN_W+TAG_BITS+:SET_W], op[AGENT_W+TXN_W+:TAG_BITS]) == line)
+            takes_in_flight = 1'b1;
+        end
+      end
+
       always @(posedge clk) begin
         if (rst) begin
           victim_live_reg[vic] <= 1'b0;
         end else if (vc_valid && vc_sel[vic]) begin
           victim_live_reg[vic] <= 1'b1;
-        end else if (victim_done[vic]) begin
+        end else if (victim_done[vic] && !takes_in_flight) begin
           victim_live_reg[vic] <= 1'b0;
         end
       end
@@ -382,7 +478,7 @@ module mkh_dir_fv #(
       .bw_trk           (bw_trk),
       .bw_held          (bw_held),
       .bw_own_wait      (bw_own_wait),
-      .cfg_overflow_mode(1'b0),
+      .cfg_overflow_mode(overflow_mode),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
       .vic_resv_trk     (resv_trk_pick),
@@ -514,7 +610,14 @@ module mkh_dir_fv #(
   wire [STATE_W-1:0] cur_state = hit ? shadow_state_reg[target_entry*STATE_W+:STATE_W] : DIR_INV;
   wire [NUM_CA-1:0] cur_holders = hit ? shadow_holders_reg[target_entry*NUM_CA+:NUM_CA] : {NUM_CA{1'b0}};
   wire [CNT_W-1:0] cur_count = hit ? shadow_count_reg[target_entry*CNT_W+:CNT_W] : {CNT_W{1'b0}};
+  wire [NUM_GROUPS-1:0] cur_groups = hit ? shadow_groups_reg[target_entry*NUM_GROUPS+:NUM_GROUPS] :
+      {NUM_GROUPS{1'b0}};
   wire member = |(cur_holders & agent4_bit);
+  wire cur_many = cur_state == DIR_CNT || cur_state == DIR_COARSE;
+
+  // the overflow mode that the op saw in D3
+  reg mode4_reg;
+  always @(posedge clk) mode4_reg <= overflow_mode;
 
   // SET QUEUE ANSWERS
   // A tracker waits in its set's queue from a lookup bounced for want of a way or a
@@ -592,6 +695,7 @@ module mkh_dir_fv #(
   reg [STATE_W-1:0] new_state;
   reg [NUM_CA-1:0] new_holders;
   reg [CNT_W-1:0] new_count;
+  reg [NUM_GROUPS-1:0] new_groups;
   reg take_away;
 
   always @* begin
@@ -600,19 +704,23 @@ module mkh_dir_fv #(
     new_state = cur_state;
     new_holders = cur_holders;
     new_count = cur_count;
+    new_groups = cur_groups;
     if (lookup4 && !bounced && (hit || alloc)) begin
       apply = 1'b1;
       if (read_shared4) begin
         if (cur_state == DIR_INV) begin
           new_state = DIR_OWN;
           new_holders = agent4_bit;
-        end else if (cur_state == DIR_CNT) begin
+        end else if (cur_many) begin
           new_count = cur_count + 1'b1;
+          new_holders = cur_holders | agent4_bit;
+          new_groups = cur_groups | groups_of(agent4_bit);
         end else if (!member) begin
           if (popcount(cur_holders) == NUM_PTRS) begin
-            new_state = DIR_CNT;
-            new_holders = {NUM_CA{1'b0}};
+            new_state = mode4_reg ? DIR_COARSE : DIR_CNT;
+            new_holders = cur_holders | agent4_bit;
             new_count = COUNT_OVERFLOW;
+            new_groups = groups_of(cur_holders | agent4_bit);
           end else begin
             new_state = DIR_PTR;
             new_holders = cur_holders | agent4_bit;
@@ -647,8 +755,9 @@ module mkh_dir_fv #(
     end
 
     if (take_away) begin
-      if (cur_state == DIR_CNT) begin
+      if (cur_many) begin
         new_count = cur_count - 1'b1;
+        new_holders = cur_holders & ~agent4_bit;
         if (cur_count == 1) new_state = DIR_INV;
       end else if (member) begin
         new_holders = cur_holders & ~agent4_bit;
@@ -659,33 +768,37 @@ module mkh_dir_fv #(
     if (new_state == DIR_INV) begin
       new_holders = {NUM_CA{1'b0}};
       new_count = {CNT_W{1'b0}};
-    end else if (new_state == DIR_CNT) begin
-      new_holders = {NUM_CA{1'b0}};
-    end else begin
+    end else if (new_state != DIR_CNT && new_state != DIR_COARSE) begin
       new_count = {CNT_W{1'b0}};
     end
+    if (new_state != DIR_COARSE) new_groups = {NUM_GROUPS{1'b0}};
   end
 
   wire new_list = new_state == DIR_PTR || new_state == DIR_OWN || new_state == DIR_STASH;
+  wire new_many = new_state == DIR_CNT || new_state == DIR_COARSE;
   wire changes = apply && (alloc || new_state != cur_state ||
-      (new_list && new_holders != cur_holders) || (new_state == DIR_CNT && new_count != cur_count));
+      (new_list && new_holders != cur_holders) || (new_many && new_count != cur_count) ||
+      (new_state == DIR_COARSE && new_groups != cur_groups));
 
   // SHADOW NEXT
   reg [ENTRIES*STATE_W-1:0] shadow_state_next;
   reg [ENTRIES*TAG_BITS-1:0] shadow_tag_next;
   reg [ENTRIES*NUM_CA-1:0] shadow_holders_next;
   reg [ENTRIES*CNT_W-1:0] shadow_count_next;
+  reg [ENTRIES*NUM_GROUPS-1:0] shadow_groups_next;
 
   always @* begin
     shadow_state_next = shadow_state_reg;
     shadow_tag_next = shadow_tag_reg;
     shadow_holders_next = shadow_holders_reg;
     shadow_count_next = shadow_count_reg;
+    shadow_groups_next = shadow_groups_reg;
     if (apply) begin
       shadow_state_next[target_entry*STATE_W+:STATE_W] = new_state;
       shadow_tag_next[target_entry*TAG_BITS+:TAG_BITS] = tag4;
       shadow_holders_next[target_entry*NUM_CA+:NUM_CA] = new_holders;
       shadow_count_next[target_entry*CNT_W+:CNT_W] = new_count;
+      shadow_groups_next[target_entry*NUM_GROUPS+:NUM_GROUPS] = new_groups;
     end
   end
 
@@ -695,11 +808,13 @@ module mkh_dir_fv #(
       shadow_tag_reg <= {ENTRIES * TAG_BITS{1'b0}};
       shadow_holders_reg <= {ENTRIES * NUM_CA{1'b0}};
       shadow_count_reg <= {ENTRIES * CNT_W{1'b0}};
+      shadow_groups_reg <= {ENTRIES * NUM_GROUPS{1'b0}};
     end else begin
       shadow_state_reg <= shadow_state_next;
       shadow_tag_reg <= shadow_tag_next;
       shadow_holders_reg <= shadow_holders_next;
       shadow_count_reg <= shadow_count_next;
+      shadow_groups_reg <= shadow_groups_next;
     end
   end
 
@@ -738,6 +853,10 @@ module mkh_dir_fv #(
   wire [NUM_WAYS-1:0] way_pointer_exact;
   wire [NUM_WAYS-1:0] way_owner_form;
   wire [NUM_WAYS-1:0] way_count_exact;
+  wire [NUM_WAYS-1:0] way_count_holders;
+  wire [NUM_WAYS-1:0] way_groups;
+  wire [NUM_WAYS-1:0] way_groups_cover;
+  wire [NUM_WAYS-1:0] way_coarse_form;
   wire [NUM_WAYS-1:0] way_kept;
 
   genvar way_index;
@@ -754,8 +873,12 @@ module mkh_dir_fv #(
       wire [TAG_BITS-1:0] exp_tag = shadow_tag_next[index*TAG_BITS+:TAG_BITS];
       wire [NUM_CA-1:0] exp_holders = shadow_holders_next[index*NUM_CA+:NUM_CA];
       wire [CNT_W-1:0] exp_count = shadow_count_next[index*CNT_W+:CNT_W];
+      wire [NUM_GROUPS-1:0] exp_groups = shadow_groups_next[index*NUM_GROUPS+:NUM_GROUPS];
       wire [TAG_W-1:0] exp_tag_full = {{(TAG_W - TAG_BITS) {1'b0}}, exp_tag};
       wire owner_form = shr[SLOT_VALID_BIT] && (shr >> SLOT_W) == {SHR_W{1'b0}};
+      wire many = state == DIR_CNT || state == DIR_COARSE;
+      wire coarse = state == DIR_COARSE;
+      wire [NUM_GROUPS-1:0] groups = shr[SHR_GROUP_LSB+:NUM_GROUPS];
 
       assign way_written[way_index] = ram_wr_en && ram_wr_mask[way_index*CODE_W];
       assign way_no_duplicate[way_index] = !way_written[way_index] || !list_mode || !slots[NUM_CA];
@@ -766,8 +889,14 @@ module mkh_dir_fv #(
           slots[NUM_CA-1:0] == exp_holders;
       assign way_owner_form[way_index] = !way_written[way_index] ||
           (state != DIR_OWN && state != DIR_STASH) || owner_form;
-      assign way_count_exact[way_index] = !way_written[way_index] || state != DIR_CNT ||
-          shr[CNT_W-1:0] == exp_count;
+      assign way_count_exact[way_index] = !way_written[way_index] || !many || shr[CNT_W-1:0] == exp_count;
+      assign way_count_holders[way_index] = !way_written[way_index] || !many ||
+          {{(TALLY_W - CNT_W) {1'b0}}, shr[CNT_W-1:0]} == popcount(exp_holders);
+      assign way_groups[way_index] = !way_written[way_index] || !coarse || groups == exp_groups;
+      assign way_groups_cover[way_index] = !way_written[way_index] || !coarse ||
+          (exp_holders & ~agents_of(groups)) == {NUM_CA{1'b0}};
+      assign way_coarse_form[way_index] = !way_written[way_index] || !coarse ||
+          (shr[CNT_W-1:0] != {CNT_W{1'b0}} && (groups & ~GROUPS_LIVE) == {NUM_GROUPS{1'b0}});
       assign way_kept[way_index] = !(changes && target_way == way_index) ||
           (way_written[way_index] && ram_wr_addr == set4);
     end
@@ -778,8 +907,11 @@ module mkh_dir_fv #(
   wire [STATE_W-1:0] victim_state = shadow_state_reg[victim_entry*STATE_W+:STATE_W];
   wire [NUM_CA-1:0] victim_holders = shadow_holders_reg[victim_entry*NUM_CA+:NUM_CA];
   wire [CNT_W-1:0] victim_count = shadow_count_reg[victim_entry*CNT_W+:CNT_W];
+  wire [NUM_GROUPS-1:0] victim_groups = shadow_groups_reg[victim_entry*NUM_GROUPS+:NUM_GROUPS];
   wire [NUM_CA:0] victim_slots = slots_of(vc_shr);
   wire victim_sharers_match = (victim_state == DIR_CNT) ? vc_shr[CNT_W-1:0] == victim_count :
+      (victim_state == DIR_COARSE) ? (vc_shr[CNT_W-1:0] == victim_count &&
+          vc_shr[SHR_GROUP_LSB+:NUM_GROUPS] == victim_groups) :
       victim_slots[NUM_CA-1:0] == victim_holders;
 
   // STORED ROWS AGAINST THE SHADOW
@@ -823,7 +955,9 @@ module mkh_dir_fv #(
         wire [TAG_BITS-1:0] exp_tag = shadow_tag_reg[ENTRY*TAG_BITS+:TAG_BITS];
         wire [NUM_CA-1:0] exp_holders = shadow_holders_reg[ENTRY*NUM_CA+:NUM_CA];
         wire [CNT_W-1:0] exp_count = shadow_count_reg[ENTRY*CNT_W+:CNT_W];
+        wire [NUM_GROUPS-1:0] exp_groups = shadow_groups_reg[ENTRY*NUM_GROUPS+:NUM_GROUPS];
         wire owner_form = shr[SLOT_VALID_BIT] && (shr >> SLOT_W) == {SHR_W{1'b0}};
+        wire exp_many = exp_state == DIR_CNT || exp_state == DIR_COARSE;
         reg tag_alone;
         integer other;
 
@@ -850,13 +984,20 @@ module mkh_dir_fv #(
             (tag == {{(TAG_W - TAG_BITS) {1'b0}}, exp_tag} &&
              (!list_mode || (!slots[NUM_CA] && slots[NUM_CA-1:0] == exp_holders)) &&
              ((state != DIR_OWN && state != DIR_STASH) || owner_form) &&
-             (state != DIR_CNT || shr[CNT_W-1:0] == exp_count)));
-        assign entry_count_range[ENTRY] = exp_state != DIR_CNT ||
-            (exp_count != {CNT_W{1'b0}} && exp_count <= NUM_CA);
+             ((state != DIR_CNT && state != DIR_COARSE) || shr[CNT_W-1:0] == exp_count) &&
+             (state != DIR_COARSE || shr[SHR_GROUP_LSB+:NUM_GROUPS] == exp_groups)));
+        assign entry_count_range[ENTRY] = (!exp_many ||
+            (exp_count != {CNT_W{1'b0}} && {{(TALLY_W - CNT_W) {1'b0}}, exp_count} == popcount(exp_holders))) &&
+            (exp_state != DIR_COARSE || ((exp_holders & ~agents_of(exp_groups)) == {NUM_CA{1'b0}} &&
+                (exp_groups & ~GROUPS_LIVE) == {NUM_GROUPS{1'b0}})) &&
+            (exp_state == DIR_COARSE || exp_groups == {NUM_GROUPS{1'b0}}) &&
+            (exp_many || exp_count == {CNT_W{1'b0}});
         assign entry_tag_unique[ENTRY] = tag_alone;
         assign entry_state_legal[ENTRY] = (exp_state == DIR_INV || exp_state == DIR_PTR ||
-            exp_state == DIR_CNT || exp_state == DIR_OWN || exp_state == DIR_STASH) &&
-            (exp_state != DIR_PTR || exp_holders != {NUM_CA{1'b0}});
+            exp_state == DIR_CNT || exp_state == DIR_OWN || exp_state == DIR_STASH ||
+            exp_state == DIR_COARSE) &&
+            (exp_state != DIR_PTR || exp_holders != {NUM_CA{1'b0}}) &&
+            (exp_state != DIR_INV || exp_holders == {NUM_CA{1'b0}});
       end
     end
   endgenerate
@@ -901,23 +1042,51 @@ module mkh_dir_fv #(
   wire idle_before_init = shadow_empty && stage_valid_reg == 4'b0 && !aop_pending_reg &&
       victim_live_reg == {NUM_VIC{1'b0}};
 
-  // every ReadShared in flight or held keeps its line within NUM_CA sharers
-  reg load_ok;
-  integer load_stage;
-  reg [OP_W-1:0] load_op;
-  reg load_valid;
+  // every sharer op in flight or held still keeps the protocol against the ops ahead of it
+  reg sharers_ok;
+  reg [OP_W-1:0] sharer_stage_op;
+  integer sharer_stage;
   always @* begin
-    load_ok = 1'b1;
-    for (load_stage = 1; load_stage <= 5; load_stage = load_stage + 1) begin
-      load_op = (load_stage == 5) ? aop_held_reg : stage_op_reg[(load_stage-1)*OP_W+:OP_W];
-      load_valid = (load_stage == 5) ? aop_pending_reg : stage_valid_reg[load_stage];
-      if (load_valid && load_op[OP_W-1-:DOP_W] == DOP_LOOKUP &&
-          load_op[OP_W-DOP_W-1-:REQ_OP_W] == REQ_READ_SHARED &&
-          line_load(load_op[AGENT_W+TXN_W+TAG_BITS+:SET_W], load_op[AGENT_W+TXN_W+:TAG_BITS],
-                    shadow_state_reg, shadow_tag_reg, shadow_holders_reg, shadow_count_reg,
-                    stage_valid_reg, stage_op_reg, (load_stage == 5) ? 1 : load_stage) +
-          (load_stage == 5) > NUM_CA)
-        load_ok = 1'b0;
+    sharers_ok = !aop_pending_reg || sharer_ok(aop_held_reg, 4'b1111, 1'b0, aop_held_reg,
+        stage_valid_reg, stage_op_reg, shadow_state_reg, shadow_tag_reg, shadow_holders_reg,
+        victim_live_reg, victim_line_reg);
+    for (sharer_stage = 1; sharer_stage <= 4; sharer_stage = sharer_stage + 1) begin
+      sharer_stage_op = stage_op_reg[(sharer_stage-1)*OP_W+:OP_W];
+      if (stage_valid_reg[sharer_stage] && !sharer_ok(sharer_stage_op, 4'b1111 << sharer_stage, 1'b0,
+          aop_held_reg, stage_valid_reg, stage_op_reg, shadow_state_reg, shadow_tag_reg,
+          shadow_holders_reg, victim_live_reg, victim_line_reg))
+        sharers_ok = 1'b0;
+    end
+  end
+
+  // A live victim's line has no entry, and an op of that line in D4 saw the victim in D3.
+  wire [LINE_W-1:0] line4 = line_of(set4, tag4);
+  wire [ENTRIES*LINE_W-1:0] entry_lines;
+  wire [ENTRIES-1:0] entry_valid;
+  genvar entry_index;
+  generate
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin : gen_entry_line
+      assign entry_lines[entry_index*LINE_W+:LINE_W] =
+          line_of(entry_index / NUM_WAYS, shadow_tag_reg[entry_index*TAG_BITS+:TAG_BITS]);
+      assign entry_valid[entry_index] = shadow_state_reg[entry_index*STATE_W+:STATE_W] != DIR_INV;
+    end
+  endgenerate
+
+  reg victims_ok;
+  integer victim_index;
+  integer victim_entry_index;
+  always @* begin
+    victims_ok = 1'b1;
+    for (victim_index = 0; victim_index < NUM_VIC; victim_index = victim_index + 1) begin
+      if (victim_live_reg[victim_index]) begin
+        if (valid4 && line4 == victim_line_reg[victim_index*LINE_W+:LINE_W] && !victim_match4)
+          victims_ok = 1'b0;
+        for (victim_entry_index = 0; victim_entry_index < ENTRIES; victim_entry_index = victim_entry_index + 1) begin
+          if (entry_valid[victim_entry_index] &&
+              entry_lines[victim_entry_index*LINE_W+:LINE_W] == victim_line_reg[victim_index*LINE_W+:LINE_W])
+            victims_ok = 1'b0;
+        end
+      end
     end
   end
 
@@ -951,6 +1120,33 @@ module mkh_dir_fv #(
     end
   end
 
+  // SNOOP JOB OF D3, checked with the op's result in D4
+  reg job_valid_reg;
+  reg [SJOB_MODE_W-1:0] job_mode_reg;
+  reg [SHR_W-1:0] job_list_reg;
+  reg job_excl_valid_reg;
+  reg [AGENT_W-1:0] job_excl_reg;
+  always @(posedge clk) begin
+    job_valid_reg <= m_djob_valid && !rst;
+    job_mode_reg <= m_djob_mode;
+    job_list_reg <= m_djob_list;
+    job_excl_valid_reg <= m_djob_excl_valid;
+    job_excl_reg <= m_djob_excl;
+  end
+
+  // An invalidation of a coarse entry snoops its groups and leaves out only the
+  // requester of a ReadUnique or Upgrade, and a coarse job comes from nothing else.
+  wire invalidates4 = unique4 || opcode4 == REQ_WRITE_PARTIAL || stash4;
+  wire coarse_hit4 = lookup4 && !bounced && hit && cur_state == DIR_COARSE;
+  wire ok_coarse_job = (!(coarse_hit4 && invalidates4) ||
+      (job_valid_reg && job_mode_reg == SJOB_COARSE &&
+       job_list_reg == {{(SHR_W - NUM_GROUPS) {1'b0}}, cur_groups} &&
+       job_excl_valid_reg == (unique4 && agent4_ca) &&
+       (!job_excl_valid_reg || job_excl_reg == agent4))) &&
+      (!(job_valid_reg && job_mode_reg == SJOB_COARSE) || (coarse_hit4 && invalidates4));
+  wire ok_coarse_upgrade = !(coarse_hit4 && opcode4 == REQ_UPGRADE) ||
+      (res_mem_rd && res_reply == RPL_COMP_DATA);
+
   // EVICT COMPLETIONS, one per Evict issued, in issue order
   wire expect_comp = evict4;
 
@@ -966,6 +1162,10 @@ module mkh_dir_fv #(
   wire ok_pointer_exact = &way_pointer_exact;
   wire ok_owner_form = &way_owner_form;
   wire ok_count_exact = &way_count_exact;
+  wire ok_count_holders = &way_count_holders;
+  wire ok_groups = &way_groups;
+  wire ok_groups_cover = &way_groups_cover;
+  wire ok_coarse_form = &way_coarse_form;
   wire ok_kept = &way_kept;
   wire ok_hit_way = !(lookup4 && hit && !bounced) || (res_way_valid && res_way == hit_way);
   wire ok_alloc_way = !alloc || (res_way_valid && (!any_free || free_ways[res_way]));
@@ -1021,7 +1221,8 @@ module mkh_dir_fv #(
   wire ok_tags_unique = &entry_tag_unique;
   wire ok_states = &entry_state_legal;
   wire ok_sweep = init_done_reg ? !init_active : (sweep_rows_clean && idle_before_init);
-  wire ok_load = load_ok;
+  wire ok_sharer_ops = sharers_ok;
+  wire ok_victim_line = victims_ok;
   wire ok_lock = lock_ok;
   wire ok_pipe = !init_done_reg || pipe_match;
   wire ok_evict_comp = m_ecomp_valid == expect_comp &&
@@ -1135,7 +1336,7 @@ module mkh_dir_fv #(
       wire patch2 = dut.hist2_way_write && hist2_way == way_index;
       wire [CODE_W-1:0] code3 = dut.d3_code_row[way_index*CODE_W+:CODE_W];
       wire [STATE_W-1:0] state3 = code3[ENT_STATE_LSB+:STATE_W];
-      wire valid3 = state3 >= DIR_PTR && state3 <= DIR_STASH;
+      wire valid3 = state3 >= DIR_PTR && state3 <= DIR_COARSE;
 
       assign way_read1_ok[way_index] = (patch1 && hist1_set == set1) ||
           read1_row[way_index*CODE_W+:CODE_W] == row1[way_index*CODE_W+:CODE_W];
@@ -1213,12 +1414,21 @@ module mkh_dir_fv #(
     prev_tag_reg <= tag4;
   end
 
-  wire seen_overflow = changes && cur_state == DIR_PTR && new_state == DIR_CNT;
+  wire seen_overflow = changes && (cur_state == DIR_PTR || cur_state == DIR_OWN) && new_state == DIR_CNT;
+  wire seen_overflow_coarse = changes && cur_state != DIR_COARSE && new_state == DIR_COARSE;
+  wire seen_coarse_add = changes && cur_state == DIR_COARSE && new_state == DIR_COARSE && lookup4;
+  wire seen_coarse_remove = changes && cur_state == DIR_COARSE && new_state == DIR_COARSE && take_away;
+  wire seen_coarse_free = changes && cur_state == DIR_COARSE && new_state == DIR_INV && take_away;
+  wire seen_coarse_owner = changes && cur_state == DIR_COARSE && new_state == DIR_OWN;
+  wire seen_coarse_clear = changes && new_state == DIR_COARSE && (new_groups & GROUPS_LIVE) != GROUPS_LIVE;
   wire seen_count_free = changes && cur_state == DIR_CNT && new_state == DIR_INV;
   wire seen_count_owner = changes && cur_state == DIR_CNT && new_state == DIR_OWN;
   wire seen_same_set = changes && prev_write_reg && prev_set_reg == set4 && prev_tag_reg != tag4;
   wire seen_race = changes && prev_set_reg == set4 && prev_tag_reg == tag4 &&
       ((prev_add_reg && take_away) || (prev_remove_reg && lookup4 && read_shared4));
+  wire seen_coarse_race = seen_race && cur_state == DIR_COARSE;
+  wire seen_coarse_same_set = seen_same_set && (cur_state == DIR_COARSE || new_state == DIR_COARSE);
+  wire seen_coarse_victim = replace && victim_state == DIR_COARSE;
   wire seen_victim = replace && victim_state != DIR_INV;
   wire seen_evict_victim = evict4 && victim_match4;
   wire seen_held_bounce = bounced && held4 && !victim_match4 && !(needs_way && !any_free);
@@ -1238,6 +1448,12 @@ module mkh_dir_fv #(
   a_pointer_exact: assert property (@(posedge clk) !checking || ok_pointer_exact);
   a_owner_form: assert property (@(posedge clk) !checking || ok_owner_form);
   a_count_exact: assert property (@(posedge clk) !checking || ok_count_exact);
+  a_count_holders: assert property (@(posedge clk) !checking || ok_count_holders);
+  a_groups: assert property (@(posedge clk) !checking || ok_groups);
+  a_groups_cover: assert property (@(posedge clk) !checking || ok_groups_cover);
+  a_coarse_form: assert property (@(posedge clk) !checking || ok_coarse_form);
+  a_coarse_job: assert property (@(posedge clk) !checking || ok_coarse_job);
+  a_coarse_upgrade: assert property (@(posedge clk) !checking || ok_coarse_upgrade);
   a_no_lost_update: assert property (@(posedge clk) !checking || ok_kept);
   a_hit_way: assert property (@(posedge clk) !checking || ok_hit_way);
   a_alloc_way: assert property (@(posedge clk) !checking || ok_alloc_way);
@@ -1258,7 +1474,8 @@ module mkh_dir_fv #(
   a_tags_unique: assert property (@(posedge clk) !checking || ok_tags_unique);
   a_states: assert property (@(posedge clk) !checking || ok_states);
   a_sweep: assert property (@(posedge clk) !checking || ok_sweep);
-  a_load: assert property (@(posedge clk) !checking || ok_load);
+  a_sharer_ops: assert property (@(posedge clk) !checking || ok_sharer_ops);
+  a_victim_line: assert property (@(posedge clk) !checking || ok_victim_line);
   a_lock: assert property (@(posedge clk) !checking || ok_lock);
   a_pipe: assert property (@(posedge clk) !checking || ok_pipe);
   a_ops_legal: assert property (@(posedge clk) !checking || ops_legal);
@@ -1279,6 +1496,7 @@ module mkh_dir_fv #(
 `define COVER_ENTRY
 `define COVER_VICTIM
 `define COVER_HELD
+`define COVER_COARSE
 `endif
 `ifdef COVER_ENTRY
   c_overflow: cover property (@(posedge clk) checking && seen_overflow);
@@ -1294,6 +1512,16 @@ module mkh_dir_fv #(
 `endif
 `ifdef COVER_HELD
   c_held_bounce: cover property (@(posedge clk) checking && seen_held_bounce);
+`endif
+`ifdef COVER_COARSE
+  c_overflow_coarse: cover property (@(posedge clk) checking && seen_overflow_coarse);
+  c_coarse_add: cover property (@(posedge clk) checking && seen_coarse_add);
+  c_coarse_remove: cover property (@(posedge clk) checking && seen_coarse_remove);
+  c_coarse_free: cover property (@(posedge clk) checking && seen_coarse_free);
+  c_coarse_owner: cover property (@(posedge clk) checking && seen_coarse_owner);
+`endif
+`ifdef COVER_CLEAR
+  c_coarse_clear: cover property (@(posedge clk) checking && seen_coarse_clear);
 `endif
 `endif
 

@@ -55,6 +55,22 @@ module mkh_dir_fv_sva #(
     ok_pointer_exact,
     ok_owner_form,
     ok_count_exact,
+    ok_count_holders,
+    ok_groups,
+    ok_groups_cover,
+    ok_coarse_form,
+    coarse_hit4,
+    invalidates4,
+    unique4,
+    agent4,
+    cur_groups,
+    m_djob_valid,
+    m_djob_mode,
+    m_djob_list,
+    m_djob_excl_valid,
+    m_djob_excl,
+    opcode4,
+    res_reply,
     ok_victim_entry,
     ok_rows,
     ok_codes,
@@ -62,7 +78,8 @@ module mkh_dir_fv_sva #(
     ok_tags_unique,
     ok_states,
     ok_sweep,
-    ok_load,
+    ok_sharer_ops,
+    ok_victim_line,
     ok_lock,
     ok_pipe,
     ops_legal,
@@ -126,6 +143,22 @@ module mkh_dir_fv_sva #(
   input wire ok_pointer_exact;
   input wire ok_owner_form;
   input wire ok_count_exact;
+  input wire ok_count_holders;
+  input wire ok_groups;
+  input wire ok_groups_cover;
+  input wire ok_coarse_form;
+  input wire coarse_hit4;  // a lookup taken on a coarse entry in D4
+  input wire invalidates4;  // the lookup in D4 invalidates the line
+  input wire unique4;  // ReadUnique or Upgrade in D4
+  input wire [AGENT_W-1:0] agent4;
+  input wire [NUM_GROUPS-1:0] cur_groups;  // the model's groups of that entry
+  input wire m_djob_valid;
+  input wire [SJOB_MODE_W-1:0] m_djob_mode;
+  input wire [SHR_W-1:0] m_djob_list;
+  input wire m_djob_excl_valid;
+  input wire [AGENT_W-1:0] m_djob_excl;
+  input wire [REQ_OP_W-1:0] opcode4;
+  input wire [RPL_W-1:0] res_reply;
   input wire ok_victim_entry;
   input wire ok_rows;
   input wire ok_codes;
@@ -133,7 +166,8 @@ module mkh_dir_fv_sva #(
   input wire ok_tags_unique;
   input wire ok_states;
   input wire ok_sweep;
-  input wire ok_load;
+  input wire ok_sharer_ops;
+  input wire ok_victim_line;
   input wire ok_lock;
   input wire ok_pipe;
   input wire ops_legal;
@@ -178,6 +212,33 @@ module mkh_dir_fv_sva #(
   a_count_exact :
   assert property (ram_wr_en |-> ok_count_exact);
 
+  a_count_holders :
+  assert property (ram_wr_en |-> ok_count_holders);
+
+  // COARSE ENTRIES WRITTEN IN D4
+  a_groups :
+  assert property (ram_wr_en |-> ok_groups);
+
+  a_groups_cover :
+  assert property (ram_wr_en |-> ok_groups_cover);
+
+  a_coarse_form :
+  assert property (ram_wr_en |-> ok_coarse_form);
+
+  // SNOOP JOBS OF COARSE ENTRIES
+  // The job leaves D3 one cycle before the op's result.
+  a_coarse_job :
+  assert property (coarse_hit4 && invalidates4 |-> $past(m_djob_valid) &&
+      $past(m_djob_mode) == SJOB_COARSE && $past(m_djob_list) == {{(SHR_W - NUM_GROUPS) {1'b0}}, cur_groups} &&
+      $past(m_djob_excl_valid) == (unique4 && agent4 < NUM_CA) &&
+      (!$past(m_djob_excl_valid) || $past(m_djob_excl) == agent4));
+
+  a_coarse_job_source :
+  assert property (m_djob_valid && m_djob_mode == SJOB_COARSE |=> coarse_hit4 && invalidates4);
+
+  a_coarse_upgrade :
+  assert property (coarse_hit4 && opcode4 == REQ_UPGRADE |-> res_mem_rd && res_reply == RPL_COMP_DATA);
+
   a_no_lost_update :
   assert property (changes |-> ram_wr_en && ram_wr_addr == set4 && ram_wr_mask[target_way*CODE_W]);
 
@@ -221,8 +282,11 @@ module mkh_dir_fv_sva #(
   a_sweep :
   assert property (ok_sweep);
 
-  a_load :
-  assert property (ok_load);
+  a_sharer_ops :
+  assert property (ok_sharer_ops);
+
+  a_victim_line :
+  assert property (ok_victim_line);
 
   a_lock :
   assert property (ok_lock);
@@ -347,6 +411,22 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .ok_pointer_exact(ok_pointer_exact),
     .ok_owner_form   (ok_owner_form),
     .ok_count_exact  (ok_count_exact),
+    .ok_count_holders(ok_count_holders),
+    .ok_groups       (ok_groups),
+    .ok_groups_cover (ok_groups_cover),
+    .ok_coarse_form  (ok_coarse_form),
+    .coarse_hit4     (coarse_hit4),
+    .invalidates4    (invalidates4),
+    .unique4         (unique4),
+    .agent4          (agent4),
+    .cur_groups      (cur_groups),
+    .m_djob_valid    (m_djob_valid),
+    .m_djob_mode     (m_djob_mode),
+    .m_djob_list     (m_djob_list),
+    .m_djob_excl_valid(m_djob_excl_valid),
+    .m_djob_excl     (m_djob_excl),
+    .opcode4         (opcode4),
+    .res_reply       (res_reply),
     .ok_victim_entry (ok_victim_entry),
     .ok_rows         (ok_rows),
     .ok_codes        (ok_codes),
@@ -354,7 +434,8 @@ bind mkh_dir_fv mkh_dir_fv_sva #(
     .ok_tags_unique  (ok_tags_unique),
     .ok_states       (ok_states),
     .ok_sweep        (ok_sweep),
-    .ok_load         (ok_load),
+    .ok_sharer_ops   (ok_sharer_ops),
+    .ok_victim_line  (ok_victim_line),
     .ok_lock         (ok_lock),
     .ok_pipe         (ok_pipe),
     .ops_legal       (ops_legal),
