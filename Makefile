@@ -223,6 +223,7 @@ formal-dir-covers:
 	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
 	$(call step,formal-dir-cover-victim,$(call FORMAL_SBY,dir_cover_victim,dir,cover_victim))
 	$(call step,formal-dir-cover-held,$(call FORMAL_SBY,dir_cover_held,dir,cover_held))
+	$(call step,formal-dir-cover-race,$(call FORMAL_SBY,dir_cover_race,dir,cover_race))
 	$(call step,formal-dir-cover-coarse,$(call FORMAL_SBY,dir_cover_coarse,dir,cover_coarse))
 
 # one pointer, where a coarse entry can leave a group clear

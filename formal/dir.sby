@@ -3,6 +3,7 @@ bmc
 cover covers
 cover_victim covers
 cover_held covers
+cover_race covers
 cover_coarse covers
 induct inducts
 pdr
@@ -18,8 +19,10 @@ cover_victim: skip 19
 cover_victim: depth 20
 cover_held: skip 20
 cover_held: depth 21
+cover_race: skip 19
+cover_race: depth 20
 cover_coarse: depth 20
-cover_one: depth 19
+cover_one: depth 21
 inducts: mode prove
 inducts: depth 2
 pdr: mode prove
@@ -35,8 +38,9 @@ bmc: read_slang -D FORMAL -I rtl --top mkh_dir_fv \
 cover: read_slang -D FORMAL -D COVER_GROUP -D COVER_ENTRY -I rtl --top mkh_dir_fv \
 cover_victim: read_slang -D FORMAL -D COVER_GROUP -D COVER_VICTIM -I rtl --top mkh_dir_fv \
 cover_held: read_slang -D FORMAL -D COVER_GROUP -D COVER_HELD -I rtl --top mkh_dir_fv \
+cover_race: read_slang -D FORMAL -D COVER_GROUP -D COVER_RACE -I rtl --top mkh_dir_fv \
 cover_coarse: read_slang -D FORMAL -D COVER_GROUP -D COVER_COARSE -I rtl --top mkh_dir_fv \
-cover_one: read_slang -D FORMAL -D COVER_GROUP -D COVER_COARSE -D COVER_CLEAR -G NUM_PTRS=1 -I rtl --top mkh_dir_fv \
+cover_one: read_slang -D FORMAL -D COVER_GROUP -D COVER_ONE -G NUM_PTRS=1 -I rtl --top mkh_dir_fv \
 induct: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \
 induct_one: read_slang -D FORMAL -D LEMMAS -G NUM_PTRS=1 -I rtl --top mkh_dir_fv \
 pdr: read_slang -D FORMAL -D LEMMAS -I rtl --top mkh_dir_fv \

@@ -1421,7 +1421,8 @@ module mkh_dir_fv #(
   wire seen_coarse_free = changes && cur_state == DIR_COARSE && new_state == DIR_INV && take_away;
   wire seen_coarse_owner = changes && cur_state == DIR_COARSE && new_state == DIR_OWN;
   wire seen_coarse_clear = changes && new_state == DIR_COARSE && (new_groups & GROUPS_LIVE) != GROUPS_LIVE;
-  wire seen_count_free = changes && cur_state == DIR_CNT && new_state == DIR_INV;
+  wire seen_coarse_clear_snoop = coarse_hit4 && invalidates4 && (cur_groups & GROUPS_LIVE) != GROUPS_LIVE;
+  wire seen_count_free = changes && cur_state == DIR_CNT && new_state == DIR_INV && take_away;
   wire seen_count_owner = changes && cur_state == DIR_CNT && new_state == DIR_OWN;
   wire seen_same_set = changes && prev_write_reg && prev_set_reg == set4 && prev_tag_reg != tag4;
   wire seen_race = changes && prev_set_reg == set4 && prev_tag_reg == tag4 &&
@@ -1496,14 +1497,13 @@ module mkh_dir_fv #(
 `define COVER_ENTRY
 `define COVER_VICTIM
 `define COVER_HELD
+`define COVER_RACE
 `define COVER_COARSE
 `endif
 `ifdef COVER_ENTRY
   c_overflow: cover property (@(posedge clk) checking && seen_overflow);
-  c_count_free: cover property (@(posedge clk) checking && seen_count_free);
   c_count_owner: cover property (@(posedge clk) checking && seen_count_owner);
   c_same_set: cover property (@(posedge clk) checking && seen_same_set);
-  c_race: cover property (@(posedge clk) checking && seen_race);
   c_stash_evict: cover property (@(posedge clk) checking && seen_stash_evict);
   c_stash_confirm: cover property (@(posedge clk) checking && seen_stash_confirm);
 `endif
@@ -1513,15 +1513,22 @@ module mkh_dir_fv #(
 `ifdef COVER_HELD
   c_held_bounce: cover property (@(posedge clk) checking && seen_held_bounce);
 `endif
+`ifdef COVER_RACE
+  // A remove needs a holder whose own lookup has reached D4 first.
+  c_race: cover property (@(posedge clk) checking && seen_race);
+`endif
 `ifdef COVER_COARSE
   c_overflow_coarse: cover property (@(posedge clk) checking && seen_overflow_coarse);
   c_coarse_add: cover property (@(posedge clk) checking && seen_coarse_add);
   c_coarse_remove: cover property (@(posedge clk) checking && seen_coarse_remove);
-  c_coarse_free: cover property (@(posedge clk) checking && seen_coarse_free);
   c_coarse_owner: cover property (@(posedge clk) checking && seen_coarse_owner);
 `endif
-`ifdef COVER_CLEAR
+`ifdef COVER_ONE
+  // one pointer, where an overflow can leave a group clear and the count starts at 2
   c_coarse_clear: cover property (@(posedge clk) checking && seen_coarse_clear);
+  c_coarse_clear_snoop: cover property (@(posedge clk) checking && seen_coarse_clear_snoop);
+  c_coarse_free: cover property (@(posedge clk) checking && seen_coarse_free);
+  c_count_free: cover property (@(posedge clk) checking && seen_count_free);
 `endif
 `endif
 

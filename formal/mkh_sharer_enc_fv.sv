@@ -304,7 +304,7 @@ module mkh_sharer_enc_fv #(
   wire seen_coarse_new_group = seen_coarse_add && groups_written != groups;
   wire seen_coarse_same_group = seen_coarse_add && groups_written == groups;
   wire seen_coarse_remove = op_remove && coarse_mode && state_next == DIR_COARSE;
-  wire seen_coarse_free = coarse_mode && frees;
+  wire seen_coarse_free = coarse_mode && op_remove && frees;
   wire seen_coarse_owner = coarse_mode && op_owner && !offer;
   wire seen_coarse_full = coarse_mode && count == NUM_CA;
   wire seen_coarse_clear_group = coarse_mode && (groups != GROUPS_LIVE);

@@ -15,11 +15,11 @@ module tb_formal;
   always #5 clk = ~clk;
 
   // SHARER ENCODER STIMULUS
-  // The same ops drive the encoder at two pointers, at one pointer, and at five agents,
-  // where the last of the four groups is never used.
-  reg [2:0] enc_op_pick;
-  reg enc_agent_io;
-  reg [2:0] enc_agent_pick;
+  // The encoder runs at two pointers, at one pointer, and at five agents, where the last
+  // of the four groups is never used. Each bench draws its own ops.
+  reg [2:0] enc_op_pick[0:2];
+  reg enc_agent_io[0:2];
+  reg [2:0] enc_agent_pick[0:2];
   reg enc_mode;
 
   mkh_sharer_enc_fv #(
@@ -28,9 +28,9 @@ module tb_formal;
   ) u_enc (
       .clk          (clk),
       .rst          (rst),
-      .op_pick      (enc_op_pick),
-      .agent_io     (enc_agent_io),
-      .agent_pick   (enc_agent_pick[PTR_W-1:0]),
+      .op_pick      (enc_op_pick[0]),
+      .agent_io     (enc_agent_io[0]),
+      .agent_pick   (enc_agent_pick[0][PTR_W-1:0]),
       .overflow_mode(enc_mode)
   );
 
@@ -40,9 +40,9 @@ module tb_formal;
   ) u_enc_one (
       .clk          (clk),
       .rst          (rst),
-      .op_pick      (enc_op_pick),
-      .agent_io     (enc_agent_io),
-      .agent_pick   (enc_agent_pick[PTR_W-1:0]),
+      .op_pick      (enc_op_pick[1]),
+      .agent_io     (enc_agent_io[1]),
+      .agent_pick   (enc_agent_pick[1][PTR_W-1:0]),
       .overflow_mode(enc_mode)
   );
 
@@ -52,9 +52,9 @@ module tb_formal;
   ) u_enc_odd (
       .clk          (clk),
       .rst          (rst),
-      .op_pick      (enc_op_pick),
-      .agent_io     (enc_agent_io),
-      .agent_pick   (enc_agent_pick),
+      .op_pick      (enc_op_pick[2]),
+      .agent_io     (enc_agent_io[2]),
+      .agent_pick   (enc_agent_pick[2]),
       .overflow_mode(enc_mode)
   );
 
@@ -191,9 +191,11 @@ module tb_formal;
 
   task automatic draw;
     int bench;
-    enc_op_pick = $urandom;
-    enc_agent_io = chance(10);
-    enc_agent_pick = $urandom;
+    for (bench = 0; bench < 3; bench++) begin
+      enc_op_pick[bench] = chance(35) ? 3'd1 : chance(50) ? 3'd2 : $urandom;
+      enc_agent_io[bench] = chance(10);
+      enc_agent_pick[bench] = $urandom;
+    end
     if (chance(10)) enc_mode = $urandom;
     for (bench = 0; bench < BENCHES; bench++) begin
       top_want[bench] = chance(45);
@@ -237,6 +239,12 @@ module tb_formal;
       end \
     end
 
+  `define PICK_ENC_HOLDER(index, bench) \
+    if (enc_op_pick[index] == 3'd2 && bench.holders_reg != 0 && chance(80)) begin \
+      do enc_agent_pick[index] = $urandom; \
+      while (enc_agent_pick[index] >= $bits(bench.holders_reg) || !bench.holders_reg[enc_agent_pick[index]]); \
+    end
+
   task automatic pick_holders;
     logic [NUM_CA-1:0] holders;
     int way;
@@ -244,6 +252,9 @@ module tb_formal;
     `PICK_HOLDER(0, u_dir_ways2, 2, 2)
     `PICK_HOLDER(1, u_dir_ways4, 4, 3)
     `PICK_HOLDER(2, u_dir_one, 2, 2)
+    `PICK_ENC_HOLDER(0, u_enc)
+    `PICK_ENC_HOLDER(1, u_enc_one)
+    `PICK_ENC_HOLDER(2, u_enc_odd)
   endtask
 
   // SCENARIO COUNTS
