@@ -3,11 +3,13 @@ Formal proofs
 ==============
 
 We prove the slot-allocation invariants of the sharer encoder and of the
-directory pipeline at four caching agents, two pointers and four sets, the
-directory for every reachable state, the home buffer line table and the
-fill order of the far-atomic engine, and the set queues of the trackers.
-The directory and encoder jobs run at this size, and the engine's and the
-trackers' jobs at the sizes given in their sections:
+directory pipeline at four caching agents, two pointers and four sets, with
+counted and coarse entries side by side, the directory for every reachable
+state, the home buffer line table and the fill order of the far-atomic
+engine, and the set queues of the trackers. The directory and encoder jobs
+run at this size, with a second task of each at one pointer (section Coarse
+entries), and the engine's and the trackers' jobs at the sizes given in
+their sections:
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +38,15 @@ states every property as a clocked assertion of one expression, which is the
 form the proof front end accepts. A random testbench (``tb_formal``) runs the
 same harnesses in the simulator, with the properties written again as
 concurrent assertions in bound checkers, so every property is also checked
-over many thousands of cycles and after resets in mid-traffic.
+over many thousands of cycles and after resets in mid-traffic. It runs the
+encoder at the three sizes of section Coarse entries and the directory with
+2 ways, with 4 ways and at one pointer with 2 ways. Each bench changes its
+overflow mode at random, on about one cycle in twenty. Four in five Evicts
+name an agent that holds the line in the model, since the harness holds back
+most of the others on a counted or coarse entry. The testbench fails unless
+every scenario it counts was reached in every bench, and unless a coarse
+entry with a clear group was seen at one pointer and at five agents and
+never at two pointers and four agents.
 
 Results
 =======
@@ -49,21 +59,26 @@ Results
      - Engine
      - Result
      - Run time
-   * - ``sharer_enc.sby prove``
-     - sharer encoder
+   * - ``sharer_enc.sby prove``, ``prove_one``, ``prove_odd``
+     - sharer encoder, at 2 pointers, 1 pointer and 5 agents
      - abc pdr
      - full proof, passes
-     - 6 s
-   * - ``sharer_enc.sby cover``
-     - sharer encoder
+     - 2 s, 1 s and 3 s
+   * - ``sharer_enc.sby cover``, ``cover_one``, ``cover_odd``
+     - sharer encoder, at 2 pointers, 1 pointer and 5 agents
      - smtbmc yices, depth 12
-     - all 6 cover points reached by step 6
-     - 4 s
+     - all 17, 18 and 19 cover points reached by step 7, 6 and 7
+     - 2 s each
    * - ``dir.sby induct``
      - directory pipeline, 2 ways
      - smtbmc bitwuzla, k-induction depth 2
      - full proof, passes
-     - 6 min 50 s
+     - 2 min 41 s
+   * - ``dir.sby induct_one``
+     - directory pipeline, 2 ways, 1 pointer
+     - smtbmc bitwuzla, k-induction depth 2
+     - full proof, passes
+     - 1 min 13 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
      - abc bmc3
@@ -77,18 +92,33 @@ Results
    * - ``dir.sby cover``
      - directory pipeline, 2 ways
      - smtbmc yices, depth 18
-     - all 5 entry and 2 stash cover points reached by step 17
-     - 87 s
+     - all 3 entry and 2 stash cover points reached by step 17
+     - 15 s
    * - ``dir.sby cover_victim``
      - directory pipeline, 2 ways
      - smtbmc yices, step 19 only
      - ``c_victim`` reached at step 19
-     - 59 s
+     - 11 s
    * - ``dir.sby cover_held``
      - directory pipeline, 2 ways
      - smtbmc yices, step 20 only
      - ``c_held_bounce`` reached at step 20
-     - 54 s
+     - 11 s
+   * - ``dir.sby cover_race``
+     - directory pipeline, 2 ways
+     - smtbmc yices, step 19 only
+     - ``c_race`` reached at step 19
+     - 10 s
+   * - ``dir.sby cover_coarse``
+     - directory pipeline, 2 ways
+     - smtbmc yices, depth 20
+     - all 4 coarse cover points reached by step 19
+     - 22 s
+   * - ``dir.sby cover_one``
+     - directory pipeline, 2 ways, 1 pointer
+     - smtbmc yices, depth 21
+     - all 3 coarse and the counted free cover points reached by step 20
+     - 33 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
@@ -140,10 +170,10 @@ Results
      - all 8 cover points reached, three waiters at step 9
      - 4 min 4 s
    * - ``tb_formal``, seeds 1 to 3
-     - both, 2 and 4 ways
-     - simulator, 8 segments of 2,500 cycles
+     - encoder at 3 sizes, directory with 2 and 4 ways and at 1 pointer
+     - simulator, 8 segments of 20,000 cycles
      - passes, every scenario count above zero
-     - 0 to 2 s per seed
+     - 1 s per seed
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
@@ -167,11 +197,20 @@ the induction replaced it, at a load average of about 60, its pdr row from
 a single run at about 80, and the fill order's prove row from its ``sby``
 command at 60 to 80.
 
+The encoder rows and the directory's induction and cover rows come from
+``make formal-enc formal-dir formal-dir-one`` on the harnesses with coarse
+entries, which ran one job at a time at a load average of 24 to 50 from
+other work on the machine. The ``cover_race`` and ``cover_one`` rows come
+from a second run of ``make formal-dir-covers`` and ``make
+formal-dir-one``. The directory's bounded and pdr rows were not rerun with
+coarse entries.
+
 Before the directory's cover job was split into its three tasks, the single
 job reached the five entry points by step 17 within 4 minutes in a
 ``.ci/run`` at a load average of 40 to 53, then searched step 18 for over 25
-minutes and was stopped at ``FORMAL_TIMEOUT``. The three tasks now take
-200 s together in the run above and 297 s in the earlier one.
+minutes and was stopped at ``FORMAL_TIMEOUT``. The three tasks took 200 s
+together in the ``.ci/run`` of the release commit and 297 s in the earlier
+one.
 
 Sharer encoder
 ==============
@@ -179,12 +218,13 @@ Sharer encoder
 The harness feeds one entry through ``mkh_sharer_enc`` and back into a
 register every cycle, so a sequence of ops runs on one entry. The abstract
 model holds the mode and the exact set of caching agents that hold the line,
-counted mode included, plus the adds and removes since the last overflow.
-Ops follow the protocol. In counted mode an add comes only from an agent that
-does not hold the line and a remove only from one that does, because the
-encoder cannot tell them apart there. A home-owned line takes no add. In
-pointer mode an add of a listed agent and a remove of an unlisted one are
-allowed, and must change nothing.
+counted and coarse mode included, plus the adds and removes since the last
+overflow and the groups that a coarse entry must have set. The overflow mode
+input is free in every cycle. Ops follow the protocol. In counted and coarse
+mode an add comes only from an agent that does not hold the line and a
+remove only from one that does, because the encoder cannot tell them apart
+there. A home-owned line takes no add. In pointer mode an add of a listed
+agent and a remove of an unlisted one are allowed, and must change nothing.
 
 .. list-table::
    :header-rows: 1
@@ -195,15 +235,16 @@ allowed, and must change nothing.
      - A pointer or owner entry never lists one agent in two slots.
    * - ``a_mode``
      - The entry state equals the model's mode (invalid, pointer, counted,
-       owned, home).
+       coarse, owned, home). An overflow gives coarse S when the mode input
+       is high in that cycle and counted S when it is low.
    * - ``a_pointer_exact``
      - A pointer or owner entry lists exactly the agents added and not
        removed.
    * - ``a_owner_form``
      - An owned entry holds its owner in slot 0 and nothing else.
    * - ``a_count_ops``
-     - A counted entry's count equals NUM_PTRS + 1 plus the adds minus the
-       removes since it overflowed.
+     - A counted or coarse entry's count equals NUM_PTRS + 1 plus the adds
+       minus the removes since it overflowed.
    * - ``a_count_holders``
      - The same count equals the number of agents that hold the line.
    * - ``a_free_at_zero``
@@ -213,13 +254,18 @@ allowed, and must change nothing.
      - ``frees`` is high exactly on the op that takes the last sharer away.
    * - ``a_member``, ``a_targets``, ``a_bcast``, ``a_any_target``
      - Membership and snoop targets match the model, with the requester left
-       out of the list.
+       out of the list. ``tgt_bcast`` is high for a counted entry and
+       ``tgt_coarse`` for a coarse one.
+   * - ``a_count_targets``
+     - A counted entry leaves out exactly the requester, when it is a
+       caching agent that the op names.
 
 Set owner always gives the owned state, which is pointer mode with one slot,
 whatever the entry held before. Overflow happens on the add that would need
 slot NUM_PTRS + 1. The cover points show overflow, a full count (NUM_CA), a
 counted entry freed by its last remove, counted to owned, owned to shared and
-a list freed by its last remove.
+a list freed by its last remove. The coarse properties and cover points are
+given in section Coarse entries.
 
 Directory pipeline
 ==================
@@ -235,7 +281,8 @@ quickly.
 
 The tracker side is free but legal. The busy-way mask is a free input. Each
 victim tracker becomes live when D4 creates a victim in it, keeps the victim's
-line, and frees at any later cycle. Reservations are free on victim trackers
+line, and frees at any later cycle in which no Evict or remove of that line
+is offered or in flight. Reservations are free on victim trackers
 that are not live.
 
 The set-queue answers of the busy-way query (``bw_held``, ``bw_own_wait``)
@@ -255,12 +302,34 @@ and the order inside a queue is left to the simulation assertions of
 ``mkh_set_queue_sva``.
 
 We do not serialize tracker lookups per line in the harness, which is more
-than the trackers ever issue. We do hold back a ReadShared that could take a
-line past NUM_CA sharers, counting every lookup on the line still in flight
-ahead of it, because a legal system never has more sharers than caching
-agents and the count is not specified past that point.
+than the trackers ever issue. Sharer ops (ReadShared lookups, Evicts and
+removes) are held to the protocol instead, because counted and coarse
+entries keep no list and their count equals the holders only if every add
+comes from a new sharer and every remove from a holder. When a sharer op is
+issued, the harness takes the holder status of its agent from the model
+and lets it through in one of three cases:
 
-The abstract model keeps state, tag, holders and count for every (set, way).
+- It comes from a new sharer (ReadShared) or a holder (Evict, remove), and
+  every op ahead of it on the line in the pipeline, or in the same cycle on
+  the other source, is a sharer op of another agent. Those leave its own
+  agent's status alone.
+- The line's entry is not counted or coarse, and no ReadShared of the line
+  is ahead of it. The entry then cannot become counted or coarse before the
+  op reaches it, so a ReadShared of a listed agent and an Evict of an
+  unlisted one (an Evict crossing a snoop) are still allowed, and must
+  change nothing.
+- It is an Evict or remove of a line that is now the line of a live victim.
+
+A tracker op waits while an admission sharer op of its line is held,
+because it would pass that op. A victim tracker does not free while an
+Evict or remove of its line is offered or in flight, as the victim's
+back-invalidation waits for the holder's snoop answer, which follows its
+Evict's Comp. The count never passes NUM_CA under these rules, so the
+earlier hold-back of a ReadShared that could take a line past NUM_CA
+sharers is no longer needed.
+
+The abstract model keeps state, tag, holders, count and groups for every
+(set, way), with the exact holders in every state.
 It is updated when an op reaches D4, in issue order, from the op, the model's
 own entry and the directory action table of the specification. The pipeline's
 reported way (``res_way``) is taken only where the specification leaves the
@@ -281,8 +350,11 @@ changes nothing.
      - Every way written in D4 in pointer or owner state lists exactly the
        model's holders, which are the agents added and not removed.
    * - ``a_count_exact``
-     - Every way written in counted state holds the model's count, which is
-       NUM_PTRS + 1 plus the adds minus the removes since it overflowed.
+     - Every way written in counted or coarse state holds the model's count,
+       which is NUM_PTRS + 1 plus the adds minus the removes since it
+       overflowed.
+   * - ``a_count_holders``
+     - That count equals the number of the model's holders.
    * - ``a_frees_at_zero``
      - A written way is invalid exactly when the model's list or count has
        reached zero (or the action frees it).
@@ -312,8 +384,10 @@ changes nothing.
      - After ``init_done`` every stored way equals the model's entry and has
        a clean SECDED code.
    * - ``a_sweep``, ``a_pipe``, ``a_states``, ``a_count_range``,
-       ``a_tags_unique``, ``a_load``
-     - Invariants of the init sweep, the op pipe and the model.
+       ``a_tags_unique``
+     - Invariants of the init sweep, the op pipe and the model. In the
+       model a counted or coarse entry's count is above zero and equals its
+       holders, and a coarse entry's holders lie in its groups.
 
 The last two rows, and the pipeline invariants below, are checked in the
 testbench and in the induction job. The bounded job leaves them out,
@@ -327,7 +401,12 @@ points ``c_same_set`` (two different lines of one set written in consecutive
 cycles) and ``c_race`` (a ReadShared add and a remove on one line in
 consecutive cycles, in either order) show that both are reachable. The
 others reach overflow, a counted entry freed by an Evict, and counted to
-owned.
+owned. Since a remove or Evict that changes an entry must come from a
+holder whose own lookup has reached D4 (section Directory pipeline), a
+race needs step 19 and a counted entry freed by its last Evict step 21 at
+two pointers. ``c_race`` therefore has a task of its own
+(``cover_race``), and the counted free is covered at one pointer in
+``dir.sby cover_one``, where the count starts at 2.
 
 A replacement needs the set full and the replaced way outside the claim window
 of the three ops ahead. The cover point ``c_victim`` shows a victim created
@@ -337,9 +416,9 @@ after a victim is live at any depth. The testbench reaches each of them
 hundreds of times per seed.
 
 Each of these two points has a cover task of its own that searches only its
-step (``cover_victim`` and ``cover_held``, sby option ``skip``). The five
-entry points and the two stash points stay in ``dir.sby cover``, which searches every step to depth
-18. One cover job over all seven points found the first victim at step 19
+step (``cover_victim`` and ``cover_held``, sby option ``skip``). The other
+three entry points and the two stash points stay in ``dir.sby cover``,
+which searches every step to depth 18. One cover job over all seven points found the first victim at step 19
 and the first held bounce at step 20 on the release RTL. On the current RTL
 the same job reached the five entry points by step 17 within 4 minutes in
 ``.ci/run``, then searched step 18 for over 25 minutes and was stopped at
@@ -441,6 +520,13 @@ step needs no earlier history:
    * - ``a_write4``
      - A D4 way write is an action of the model and lands on the way of
        the op's own line.
+   * - ``a_sharer_ops``
+     - Every sharer op in the op pipe, and a held admission op, still meets
+       one of the three cases under which it was issued, against the model
+       and the ops now ahead of it.
+   * - ``a_victim_line``
+     - The line of a live victim has no entry in the model, and an op of
+       that line in D4 saw the victim match in D3.
 
 The first induction run (depth 2, earlier lemmas only) failed in 20 s. Its
 step started before ``init_done`` with a scrub op in D4 and a flush op
@@ -480,6 +566,256 @@ on the earlier lemmas proved 6 of 24 properties in 40 minutes.
 We checked once that the job can fail. With the D2 patch from the write two
 cycles back removed in a copy of ``mkh_dir_match.v``, the step fails on
 ``a_clean3`` after 28 s.
+
+Coarse entries
+==============
+
+A coarse entry holds the holder count in the low ``CNT_W`` bits of its
+sharer field and one bit per group of agents above it ("Manukau-HN
+interface", Overflow modes). Both harnesses drive the overflow mode as a
+free input in every cycle, so counted and coarse entries meet in one run
+and each op acts on the kind it reads. In the directory harness the op
+takes the mode in D3, where the sharer encoder reads
+``cfg_overflow_mode``, and the model takes it from there when the op
+reaches D4. The register write that sets the mode and its timing at the
+ports are not part of these proofs.
+
+The sizes fix the groups. At four caching agents and two pointers there
+are two groups, {0, 1} and {2, 3}, and any three agents span both, so
+every coarse entry of the main tasks has both bits set. The tasks at one
+pointer keep the two groups with a 5-bit sharer field, and there an
+overflow of agents 0 and 1 leaves {2, 3} clear, as finding CV-4 of
+"Manukau-HN design review" asks. The encoder also runs at five caching
+agents, where group 3 is never used, so the rule on unused group bits can
+fail there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - NUM_CA
+     - NUM_PTRS
+     - SHR_W
+     - NUM_GROUPS
+     - GROUP_SHIFT
+     - GROUPS_USED
+   * - ``sharer_enc.sby prove``, ``cover``, ``dir.sby induct``,
+       ``cover_coarse``
+     - 4
+     - 2
+     - 6
+     - 2
+     - 1
+     - 2
+   * - ``sharer_enc.sby prove_one``, ``cover_one``, ``dir.sby
+       induct_one``, ``cover_one``
+     - 4
+     - 1
+     - 5
+     - 2
+     - 1
+     - 2
+   * - ``sharer_enc.sby prove_odd``, ``cover_odd``
+     - 5
+     - 2
+     - 8
+     - 4
+     - 1
+     - 3
+
+The one-pointer and five-agent tasks read the same harness with
+``-G NUM_PTRS=1`` or ``-G NUM_CA=5``. All other sizes are those of the
+first table.
+
+Encoder ops
+-----------
+
+The model's groups start at the overflow as the groups of the listed
+agents and the new one, and every add to a coarse entry sets the group of
+its agent. The properties of the encoder section cover coarse entries as
+well: an add raises the count and a remove lowers it (``a_count_ops``),
+the count equals the holders (``a_count_holders``), the entry frees when
+the last holder leaves (``a_free_at_zero``, ``a_frees``) and set owner
+gives the owned state (``a_mode``). Beside them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_groups``
+     - A coarse entry has set exactly the model's groups.
+   * - ``a_groups_cover``
+     - Every holder of a coarse entry lies in a set group.
+   * - ``a_groups_used``
+     - No group bit at or above GROUPS_USED is set.
+   * - ``a_coarse_count``, ``a_coarse_written``
+     - A coarse entry's count is never zero, and no op writes a coarse
+       entry with a zero count or an unused group bit.
+   * - ``a_coarse_member``
+     - A coarse entry names no member, whatever its group bits.
+   * - ``a_coarse_targets``
+     - The snoop targets of a coarse entry are its group vector in the low
+       bits of the list, with ``tgt_coarse`` high and ``tgt_any`` high. The
+       requester is left out exactly when the op names a caching agent, as
+       for a counted entry, and a stash offer leaves nobody out.
+
+The checker ``mkh_sharer_enc_fv_sva`` also states the single ops:
+overflow to the kind that the mode input selects with count NUM_PTRS + 1
+(``a_overflow``), add to coarse (``a_coarse_add``), remove without the
+last holder (``a_coarse_remove``) and remove of the last holder
+(``a_coarse_free``).
+
+The cover points reach overflow to coarse S, an add whose group is
+already set, a remove, a free by the last remove, set owner, a full count
+(NUM_CA), a snoop of a coarse entry and a stash offer of one, by step 7 at
+every size. At one pointer and at five agents they also reach a coarse
+entry with a clear group and an add that sets a new group, by step 4 and
+step 5. Neither is reachable at two pointers and four agents.
+
+Directory entries and jobs
+--------------------------
+
+The model keeps the groups of every coarse entry as the encoder harness
+does, and the exact holders in every state. An invalidation of a coarse
+entry gives owner, offered or invalid, as for counted S, and an Upgrade on
+a coarse entry is modelled as a ReadUnique.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``a_count_exact``, ``a_count_holders``
+     - Every way written in counted or coarse state holds the model's count,
+       which equals the model's holders (section Directory pipeline).
+   * - ``a_groups``
+     - Every way written in coarse state has the model's groups.
+   * - ``a_groups_cover``
+     - Every holder of a way written in coarse state lies in a set group
+       of the written way.
+   * - ``a_coarse_form``
+     - A way written in coarse state has a count above zero and no group
+       bit at or above GROUPS_USED.
+   * - ``a_coarse_job``
+     - A ReadUnique, Upgrade, WritePartial or WriteStash lookup taken on a
+       coarse entry gives a coarse snoop job in D3, with the model's groups
+       in the low bits of the list. The job leaves out the requester of a
+       caching agent's ReadUnique or Upgrade and nobody else. No other op
+       gives a coarse job.
+   * - ``a_coarse_upgrade``
+     - An Upgrade taken on a coarse entry reads memory and answers with
+       CompData.
+   * - ``a_victim``
+     - A victim of a coarse entry carries its count and groups.
+
+The rows of the stored RAM (``a_rows``) now compare count and groups of
+coarse ways too, and ``a_count_range`` holds the model's counts equal to
+its holders. The same-set and allocate-free cases need no new property.
+The model takes coarse entries through the same D4 comparison, and the
+testbench counts coarse writes of one set in consecutive cycles and coarse
+add and remove races on one line.
+
+``dir.sby cover_coarse`` (depth 20) reaches overflow to coarse S at step
+16, a coarse add and an invalidation of a coarse entry at step 17 and a
+coarse remove at step 19. ``dir.sby cover_one`` (one pointer, depth 21)
+reaches a coarse entry with a clear group at step 15, the invalidation of
+such an entry, which snoops only group {0, 1}, at step 16, and a coarse
+and a counted entry freed by their last Evict at step 20. At two pointers
+the first such free needs step 21, because each Evict may be issued only
+after its agent's ReadShared has reached D4, so those covers are left to
+the one-pointer task and the testbench.
+
+Induction with coarse entries
+-----------------------------
+
+``dir.sby induct`` and ``dir.sby induct_one`` prove every property with
+the two lemmas ``a_sharer_ops`` and ``a_victim_line`` added, by
+k-induction of depth 2 with bitwuzla, as before. Two runs failed on
+faults of the harness, which we fixed:
+
+- ``a_coarse_job`` in the step, with the job registers loaded while reset
+  was high. They now load only out of reset.
+- ``a_sharer_ops`` in the step, with an Evict of a victim's line offered
+  and held while the victim freed in the same cycle. The victim tracker
+  now also waits for an Evict or remove that is offered, not only for one
+  in flight.
+
+No other counterexample came up. Removing the ReadShared hold-back also
+took one lemma (``a_load``) out of the step. The job at two pointers took
+1 min 43 s and 2 min 41 s of wall time in two runs, and the job at one
+pointer between 1 min 9 s and 3 min 5 s in three, at load averages of 16
+to 50.
+
+Planted faults
+--------------
+
+Each fault below was applied to a copy of the RTL in the build folder,
+and the copy was run through the encoder proofs at all three sizes, both
+directory inductions and ``tb_formal`` with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Encoder proofs
+     - Directory inductions
+     - ``tb_formal``
+   * - ``enc_add_group``: an add to a coarse entry keeps the old group bits
+       (``mkh_sharer_enc.v``)
+     - pass at two pointers, where every group is set already. ``a_groups``
+       and ``a_groups_cover`` fail at one pointer (step 5) and at five
+       agents (step 6)
+     - the step fails on ``a_groups`` and ``a_groups_cover`` at both sizes
+     - fails in the one-pointer and five-agent benches, passes in the
+       others
+   * - ``enc_remove_count``: a remove from a coarse entry leaves the count
+       (``mkh_sharer_enc.v``)
+     - ``a_count_ops`` and ``a_count_holders`` fail at all three sizes (step
+       5 to 7)
+     - the step fails on ``a_count_exact`` and ``a_count_holders``
+     - fails in every bench
+   * - ``enc_overflow_agent``: the overflow sets only the groups of the
+       listed agents (``mkh_sharer_enc.v``)
+     - ``a_groups`` and ``a_groups_cover`` fail at all three sizes (step 4
+       or 5)
+     - the step fails on ``a_groups`` and ``a_groups_cover``
+     - fails in every bench, ``a_coarse_job`` too
+   * - ``enc_overflow_mode``: an overflow always gives counted S
+       (``mkh_sharer_enc.v``)
+     - ``a_mode`` fails at all three sizes (step 4 or 5)
+     - the step fails on ``a_mode``
+     - fails in every bench
+   * - ``enc_group_member``: a coarse entry names the agent as a member when
+       its group bit is set (``mkh_sharer_enc.v``)
+     - ``a_coarse_member`` fails at all three sizes (step 4 or 5)
+     - both pass, since D3 reads no membership of a coarse entry
+     - fails in the encoder benches
+   * - ``d3_patch_groups``: the D3 line patch clears the group bits of a
+       forwarded coarse entry (``mkh_dir_resolve.v``)
+     - pass (the encoder is unchanged)
+     - the step fails on ``a_groups`` and ``a_groups_cover`` (two pointers)
+       and on ``a_coarse_job`` (one pointer)
+     - fails in every directory bench
+   * - ``job_excl_unique``: a coarse job never leaves out the requester
+       (``mkh_dir_resolve.v``)
+     - pass
+     - the step fails on ``a_coarse_job`` at both sizes
+     - fails in every directory bench
+   * - ``job_excl_write``: a coarse job leaves out the requester of an
+       atomic fill (``mkh_dir_resolve.v``)
+     - pass
+     - both pass, since the harness issues no atomic
+     - passes
+
+A failing induction step shows only that the properties no longer close,
+not a run from reset. Each faulty induction failed within 15 to 44 s of
+wall time. The testbench and the encoder proofs, which are full runs from
+reset, confirm that every fault but ``job_excl_write`` can be reached,
+and that ``enc_add_group`` cannot be reached at two pointers and four
+agents. Its failing step at two pointers starts from a coarse entry with a
+clear group, which is unreachable there, so only the one-pointer and
+five-agent tasks find that fault.
 
 Home buffer line table
 ======================
@@ -662,8 +998,19 @@ What the proofs leave out
   to follow the PLRU bits or to skip busy ways.
 - Lock rules. The busy-way mask is free, so a victim on a line that a tracker
   still holds is not a failure here.
-- Parameter sets other than the one above, tags beyond the low bits, and
-  counts past NUM_CA.
+- Parameter sets other than the one above and the one-pointer and
+  five-agent tasks, tags beyond the low bits, and counts past NUM_CA. An
+  add never meets a full count, because adds come only from new sharers,
+  so the saturation of the count at NUM_CA is not exercised. Groups of 4
+  and 8 agents (GROUP_SHIFT 2 and 3, as at the three sets) are not run,
+  and the directory runs only at sizes where every group is used.
+- The coarse jobs of atomic fills, victims and flushes. The directory
+  harness issues no atomic or flush op and the victim engine is outside it,
+  so that these jobs leave nobody out is not proved here (see the fault
+  ``job_excl_write`` in section Coarse entries). Nor is the snoop engine's
+  walk of a coarse job (agent order, clear groups skipped, the ack count).
+- The overflow mode in port terms. The proofs take the mode that an op
+  sees in D3, not the register write and its timing at the ports.
 - The set queues in cycles. Their proof bounds the wait in accepted
   lookups, and the directory's choices in it are free rather than taken from
   a directory state. It runs at 4 request trackers and 4 sets only, without
@@ -874,10 +1221,12 @@ Running
 
 ``make formal`` runs the six job files and the random testbench, in the
 groups ``formal-enc``, ``formal-dir-prove``, ``formal-dir-covers``,
-``formal-slots``, ``formal-fill``, ``formal-setq``, ``formal-return`` and
-``formal-sva``, which ``make -j`` runs side by side (``.ci/run`` runs them
-8 at a time beside the test step). ``formal-dir`` names the directory's
-induction job and its three cover jobs. Each job writes its work folder below
+``formal-dir-one``, ``formal-slots``, ``formal-fill``, ``formal-setq``,
+``formal-return`` and ``formal-sva``, which ``make -j`` runs side by side
+(``.ci/run`` runs them 8 at a time beside the test step). ``formal-enc``
+names the six encoder jobs at the three sizes, ``formal-dir`` the
+directory's induction job and its four cover jobs, and ``formal-dir-one``
+the induction and cover jobs at one pointer. Each job writes its work folder below
 ``build/formal/`` and fails when it has no result after ``FORMAL_TIMEOUT``
 seconds of processor time (1,800 by default) in any of its processes, or
 after four times as much wall time, and an undecided induction step fails
