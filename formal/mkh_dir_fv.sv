@@ -213,15 +213,12 @@ module mkh_dir_fv #(
   endfunction
 
   // SHARER OPS KEEP THE PROTOCOL
-  // A counted or coarse entry has no list, so the count stays equal to the holders only
-  // when a ReadShared comes from an agent that does not hold the line and an Evict or
-  // remove from one that does, as the agents ensure. The harness gives each such op
-  // its holder status from the model when it is issued. Only sharer ops of other agents
-  // may then be ahead of it on the line, since they leave its own agent alone. Any
-  // other op is also allowed while the entry cannot be counted or coarse when it gets
-  // there, that is, while it is not now and no ReadShared of the line is ahead.
-  // An Evict or remove whose line was replaced meanwhile finds no entry, because the
-  // victim tracker stays live until it has passed.
+  // A counted or coarse entry keeps no list, so its count equals the holders only if a
+  // ReadShared comes from a new sharer and an Evict or remove from a holder. The holder
+  // status is taken from the model at issue, and only sharer ops of other agents may be
+  // ahead on the line. Other sharer ops pass only while the entry cannot be counted or
+  // coarse when they reach it. An Evict or remove of a replaced line finds no entry,
+  // because the victim stays live until it has passed.
   function sharer_ok;
     input [OP_W-1:0] op;
     input [4:1] ahead;  // stages ahead of the op
