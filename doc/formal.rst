@@ -83,7 +83,7 @@ Results
      - directory pipeline, 2 ways
      - abc bmc3
      - bounded proof to depth 20, passes, not part of ``make formal``
-     - 4 min 26 s
+     - 3 min 5 s
    * - ``dir.sby pdr``
      - directory pipeline, 2 ways
      - abc pdr
@@ -189,21 +189,21 @@ compiler jobs), so the one-minute load average at the end of the jobs,
 which each step prints, was 8 to 53, all of it from ``.ci/run`` itself. An
 earlier ``.ci/run`` of commit ``4753361``, with the same proofs, took 1.2 to
 2.5 times as long for each job under the same kind of load. Every job
-finished well inside its limit of 1,800 s of processor time. The jobs
-outside ``make formal`` (the directory's bounded and pdr rows and the fill
-order's prove row) were not rerun and keep the figures of earlier runs on a
-loaded machine: the directory's bounded row from ``make formal-dir`` before
-the induction replaced it, at a load average of about 60, its pdr row from
-a single run at about 80, and the fill order's prove row from its ``sby``
-command at 60 to 80.
+finished well inside its limit of 1,800 s of processor time. Two jobs
+outside ``make formal`` (the directory's pdr row and the fill order's prove
+row) were not rerun and keep the figures of earlier runs on a loaded
+machine: the directory's pdr row from a single run at a load average of
+about 80, and the fill order's prove row from its ``sby`` command at 60 to
+80.
 
 The encoder rows and the directory's induction and cover rows come from
 ``make formal-enc formal-dir formal-dir-one`` on the harnesses with coarse
 entries, which ran one job at a time at a load average of 24 to 50 from
 other work on the machine. The ``cover_race`` and ``cover_one`` rows come
 from a second run of ``make formal-dir-covers`` and ``make
-formal-dir-one``. The directory's bounded and pdr rows were not rerun with
-coarse entries.
+formal-dir-one``. The directory's bounded row is from its ``sby`` command
+on the harness with coarse entries, at a load average of about 45, and its
+pdr row was not rerun.
 
 Before the directory's cover job was split into its three tasks, the single
 job reached the five entry points by step 17 within 4 minutes in a
@@ -809,7 +809,10 @@ directory inductions and ``tb_formal`` with seed 1.
      - passes
 
 A failing induction step shows only that the properties no longer close,
-not a run from reset. Each faulty induction failed within 15 to 44 s of
+not a run from reset. ``dir.sby bmc`` on the copies with
+``d3_patch_groups`` and ``job_excl_unique`` fails ``a_coarse_job`` at step
+17 from reset in both, which abc reports without a trace (section
+Running). Each faulty induction failed within 15 to 44 s of
 wall time. The testbench and the encoder proofs, which are full runs from
 reset, confirm that every fault but ``job_excl_write`` can be reached,
 and that ``enc_add_group`` cannot be reached at two pointers and four
