@@ -40,10 +40,11 @@ same harnesses in the simulator, with the properties written again as
 concurrent assertions in bound checkers, so every property is also checked
 over many thousands of cycles and after resets in mid-traffic. It runs the
 encoder at the three sizes of section Coarse entries and the directory with
-2 ways, with 4 ways and at one pointer with 2 ways. Each bench changes its
-overflow mode at random, on about one cycle in twenty. Four in five Evicts
-name an agent that holds the line in the model, since the harness holds back
-most of the others on a counted or coarse entry. The testbench fails unless
+2 ways, with 4 ways and at one pointer with 2 ways. The overflow mode is
+drawn again at random on about one cycle in ten for the encoders and one in
+twenty for the directory benches. Four in five Evicts and encoder removes
+name an agent that holds the line in the model, since the harnesses hold
+back most of the others on a counted or coarse entry. The testbench fails unless
 every scenario it counts was reached in every bench, and unless a coarse
 entry with a clear group was seen at one pointer and at five agents and
 never at two pointers and four agents.
