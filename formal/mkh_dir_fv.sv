@@ -162,6 +162,7 @@ module mkh_dir_fv #(
         3'd4: opcode_of = REQ_READ_ONCE;
         3'd5: opcode_of = REQ_WRITE_PARTIAL;
         3'd6: opcode_of = REQ_WRITE_STASH;
+        3'd7: opcode_of = REQ_ATOMIC_ALU;
         default: opcode_of = REQ_READ_SHARED;
       endcase
     end
@@ -597,7 +598,8 @@ module mkh_dir_fv #(
   wire read_shared4 = opcode4 == REQ_READ_SHARED;
   wire unique4 = opcode4 == REQ_READ_UNIQUE || opcode4 == REQ_UPGRADE;
   wire stash4 = opcode4 == REQ_WRITE_STASH;
-  wire needs_way = lookup4 && !hit && (read_shared4 || unique4 || stash4);
+  wire atomic4 = opcode4 == REQ_ATOMIC_ALU;
+  wire needs_way = lookup4 && !hit && (read_shared4 || unique4 || stash4 || atomic4);
   wire bounced = lookup4 && res_bounce;
   wire alloc = needs_way && !bounced;
   wire replace = alloc && !any_free;
@@ -704,7 +706,14 @@ module mkh_dir_fv #(
     new_groups = cur_groups;
     if (lookup4 && !bounced && (hit || alloc)) begin
       apply = 1'b1;
-      if (read_shared4) begin
+      // A home-owned line is recalled by a ReadShared, ReadUnique or Upgrade, which
+      // then own it, and every other lookup leaves it alone.
+      if (cur_state == DIR_HOME) begin
+        if (read_shared4 || unique4) begin
+          new_state = DIR_OWN;
+          new_holders = agent4_bit;
+        end
+      end else if (read_shared4) begin
         if (cur_state == DIR_INV) begin
           new_state = DIR_OWN;
           new_holders = agent4_bit;
@@ -735,6 +744,9 @@ module mkh_dir_fv #(
       end else if (stash4) begin
         new_state = DIR_STASH;
         new_holders = agent4_bit;
+      end else if (atomic4) begin
+        new_state = DIR_HOME;
+        new_holders = {NUM_CA{1'b0}};
       end
     end else if (evict4 && hit && cur_state == DIR_STASH) begin
       apply = 1'b0;  // an Evict leaves an offer alone
@@ -885,7 +897,8 @@ module mkh_dir_fv #(
       assign way_pointer_exact[way_index] = !way_written[way_index] || !list_mode ||
           slots[NUM_CA-1:0] == exp_holders;
       assign way_owner_form[way_index] = !way_written[way_index] ||
-          (state != DIR_OWN && state != DIR_STASH) || owner_form;
+          (((state != DIR_OWN && state != DIR_STASH) || owner_form) &&
+           (state != DIR_HOME || shr == {SHR_W{1'b0}}));
       assign way_count_exact[way_index] = !way_written[way_index] || !many || shr[CNT_W-1:0] == exp_count;
       assign way_count_holders[way_index] = !way_written[way_index] || !many ||
           {{(TALLY_W - CNT_W) {1'b0}}, shr[CNT_W-1:0]} == popcount(exp_holders);
@@ -982,7 +995,8 @@ module mkh_dir_fv #(
              (!list_mode || (!slots[NUM_CA] && slots[NUM_CA-1:0] == exp_holders)) &&
              ((state != DIR_OWN && state != DIR_STASH) || owner_form) &&
              ((state != DIR_CNT && state != DIR_COARSE) || shr[CNT_W-1:0] == exp_count) &&
-             (state != DIR_COARSE || shr[SHR_GROUP_LSB+:NUM_GROUPS] == exp_groups)));
+             (state != DIR_COARSE || shr[SHR_GROUP_LSB+:NUM_GROUPS] == exp_groups) &&
+             (state != DIR_HOME || shr == {SHR_W{1'b0}})));
         assign entry_count_range[ENTRY] = (!exp_many ||
             (exp_count != {CNT_W{1'b0}} && {{(TALLY_W - CNT_W) {1'b0}}, exp_count} == popcount(exp_holders))) &&
             (exp_state != DIR_COARSE || ((exp_holders & ~agents_of(exp_groups)) == {NUM_CA{1'b0}} &&
@@ -992,7 +1006,8 @@ module mkh_dir_fv #(
         assign entry_tag_unique[ENTRY] = tag_alone;
         assign entry_state_legal[ENTRY] = (exp_state == DIR_INV || exp_state == DIR_PTR ||
             exp_state == DIR_CNT || exp_state == DIR_OWN || exp_state == DIR_STASH ||
-            exp_state == DIR_COARSE) &&
+            exp_state == DIR_COARSE || exp_state == DIR_HOME) &&
+            ((exp_state != DIR_INV && exp_state != DIR_HOME) || exp_holders == {NUM_CA{1'b0}}) &&
             (exp_state != DIR_PTR || exp_holders != {NUM_CA{1'b0}}) &&
             (exp_state != DIR_INV || exp_holders == {NUM_CA{1'b0}});
       end
@@ -1133,7 +1148,7 @@ module mkh_dir_fv #(
 
   // An invalidation of a coarse entry snoops its groups and leaves out only the
   // requester of a ReadUnique or Upgrade, and a coarse job comes from nothing else.
-  wire invalidates4 = unique4 || opcode4 == REQ_WRITE_PARTIAL || stash4;
+  wire invalidates4 = unique4 || opcode4 == REQ_WRITE_PARTIAL || stash4 || atomic4;
   wire coarse_hit4 = lookup4 && !bounced && hit && cur_state == DIR_COARSE;
   wire ok_coarse_job = (!(coarse_hit4 && invalidates4) ||
       (job_valid_reg && job_mode_reg == SJOB_COARSE &&
@@ -1239,7 +1254,7 @@ module mkh_dir_fv #(
       agent = op[TXN_W+:AGENT_W];
       picked = opcode == REQ_READ_SHARED || opcode == REQ_READ_UNIQUE || opcode == REQ_UPGRADE ||
           opcode == REQ_WRITE_BACK || opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL ||
-          opcode == REQ_WRITE_STASH;
+          opcode == REQ_WRITE_STASH || opcode == REQ_ATOMIC_ALU;
       io = kind == DOP_LOOKUP && (opcode == REQ_READ_ONCE || opcode == REQ_WRITE_PARTIAL);
       op_legal = (kind == DOP_EVICT ? opcode == REQ_EVICT :
           (kind == DOP_STASH_CONFIRM || kind == DOP_STASH_FREE) ? opcode == REQ_WRITE_STASH :
@@ -1417,6 +1432,7 @@ module mkh_dir_fv #(
   wire seen_coarse_remove = changes && cur_state == DIR_COARSE && new_state == DIR_COARSE && take_away;
   wire seen_coarse_free = changes && cur_state == DIR_COARSE && new_state == DIR_INV && take_away;
   wire seen_coarse_owner = changes && cur_state == DIR_COARSE && new_state == DIR_OWN;
+  wire seen_coarse_atomic = coarse_hit4 && atomic4;
   wire seen_coarse_clear = changes && new_state == DIR_COARSE && (new_groups & GROUPS_LIVE) != GROUPS_LIVE;
   wire seen_coarse_clear_snoop = coarse_hit4 && invalidates4 && (cur_groups & GROUPS_LIVE) != GROUPS_LIVE;
   wire seen_count_free = changes && cur_state == DIR_CNT && new_state == DIR_INV && take_away;
@@ -1519,6 +1535,7 @@ module mkh_dir_fv #(
   c_coarse_add: cover property (@(posedge clk) checking && seen_coarse_add);
   c_coarse_remove: cover property (@(posedge clk) checking && seen_coarse_remove);
   c_coarse_owner: cover property (@(posedge clk) checking && seen_coarse_owner);
+  c_coarse_atomic: cover property (@(posedge clk) checking && seen_coarse_atomic);
 `endif
 `ifdef COVER_ONE
   // one pointer, where an overflow can leave a group clear and the count starts at 2

@@ -200,7 +200,7 @@ module tb_formal;
     for (bench = 0; bench < BENCHES; bench++) begin
       top_want[bench] = chance(45);
       top_kind_pick[bench] = chance(80) ? 2'd0 : $urandom;
-      top_opcode_pick[bench] = chance(40) ? 3'd0 : $urandom;
+      top_opcode_pick[bench] = chance(50) ? 3'd0 : $urandom;
       top_tag[bench] = $urandom;
       top_set[bench] = chance(60) ? {SET_W{1'b0}} : $urandom;
       top_agent_pick[bench] = $urandom;
@@ -208,7 +208,7 @@ module tb_formal;
       top_txn[bench] = $urandom;
       aop_want[bench] = chance(60);
       aop_evict[bench] = chance(45);
-      aop_opcode_pick[bench] = chance(40) ? 3'd0 : $urandom;
+      aop_opcode_pick[bench] = chance(50) ? 3'd0 : $urandom;
       aop_tag[bench] = $urandom;
       aop_set[bench] = chance(60) ? {SET_W{1'b0}} : $urandom;
       aop_agent_pick[bench] = $urandom;
@@ -275,6 +275,7 @@ module tb_formal;
   int coarse_same_sets[0:BENCHES-1];
   int coarse_victims[0:BENCHES-1];
   int coarse_clears[0:BENCHES-1];
+  int coarse_atomics[0:BENCHES-1];
   int enc_overflows;
   int enc_count_frees;
   int enc_coarse_overflows[0:2];
@@ -298,7 +299,8 @@ module tb_formal;
     coarse_races[index] += bench.checking && bench.seen_coarse_race; \
     coarse_same_sets[index] += bench.checking && bench.seen_coarse_same_set; \
     coarse_victims[index] += bench.checking && bench.seen_coarse_victim; \
-    coarse_clears[index] += bench.checking && bench.seen_coarse_clear;
+    coarse_clears[index] += bench.checking && bench.seen_coarse_clear; \
+    coarse_atomics[index] += bench.checking && bench.seen_coarse_atomic;
 
   `define COUNT_ENC(index, bench) \
     enc_coarse_overflows[index] += bench.checking && bench.seen_overflow_coarse; \
@@ -343,15 +345,16 @@ module tb_formal;
       $display("bench %0d: evicts %0d overflows %0d count frees %0d count to owner %0d same set %0d races %0d victims %0d evicts on victims %0d held bounces %0d",
                bench, evicts[bench], overflows[bench], count_frees[bench], count_owners[bench],
                same_sets[bench], races[bench], victims[bench], evict_victims[bench], held_bounces[bench]);
-      $display("bench %0d coarse: overflows %0d adds %0d frees %0d to owner %0d races %0d same set %0d victims %0d clear groups %0d",
+      $display("bench %0d coarse: overflows %0d adds %0d frees %0d to owner %0d races %0d same set %0d victims %0d clear groups %0d atomics %0d",
                bench, coarse_overflows[bench], coarse_adds[bench], coarse_frees[bench], coarse_owners[bench],
-               coarse_races[bench], coarse_same_sets[bench], coarse_victims[bench], coarse_clears[bench]);
+               coarse_races[bench], coarse_same_sets[bench], coarse_victims[bench], coarse_clears[bench],
+               coarse_atomics[bench]);
       if (overflows[bench] == 0 || count_frees[bench] == 0 || count_owners[bench] == 0 ||
           same_sets[bench] == 0 || races[bench] == 0 || victims[bench] == 0 ||
           evict_victims[bench] == 0 || held_bounces[bench] == 0 ||
           coarse_overflows[bench] == 0 || coarse_adds[bench] == 0 || coarse_frees[bench] == 0 ||
           coarse_owners[bench] == 0 || coarse_races[bench] == 0 || coarse_same_sets[bench] == 0 ||
-          coarse_victims[bench] == 0)
+          coarse_victims[bench] == 0 || coarse_atomics[bench] == 0)
         missing++;
     end
     // only one pointer leaves room for a clear group at four agents
