@@ -275,8 +275,9 @@ The harness drives ``mkh_dir`` on both op sources. Tracker ops (``s_top``)
 are lookups, removes and clears, and admission ops (``s_aop``) are lookups
 and Evicts. Any op can be issued on any cycle after ``init_done``. An
 admission op held by a tracker op keeps its payload until it is taken.
-ReadShared, ReadUnique, Upgrade, WriteBack, Evict and remove come from caching
-agents, and ReadOnce and WritePartial from the I/O agent. Lines differ in the
+ReadShared, ReadUnique, Upgrade, WriteBack, atomic fill lookups (AtomicALU),
+Evict and remove come from caching agents, and ReadOnce and WritePartial from
+the I/O agent. Lines differ in the
 set and in the low 2 tag bits (3 with 4 ways), so sets fill and replace
 quickly.
 
@@ -360,8 +361,8 @@ changes nothing.
      - A written way is invalid exactly when the model's list or count has
        reached zero (or the action frees it).
    * - ``a_mode``, ``a_tag``, ``a_owner_form``
-     - A written valid way has the model's state and tag, and an owned way
-       holds only its owner.
+     - A written valid way has the model's state and tag, an owned way
+       holds only its owner, and a home-owned way has an empty sharer field.
    * - ``a_no_lost_update``
      - Every op that changes the model's entry writes that way of that set in
        D4.
@@ -679,8 +680,11 @@ Directory entries and jobs
 
 The model keeps the groups of every coarse entry as the encoder harness
 does, and the exact holders in every state. An invalidation of a coarse
-entry gives owner, offered or invalid, as for counted S, and an Upgrade on
-a coarse entry is modelled as a ReadUnique.
+entry gives owner, offered, home-owned or invalid, as for counted S, and an
+Upgrade on a coarse entry is modelled as a ReadUnique. The harness also
+issues atomic fill lookups, so that the exclusion rule of their jobs is
+checked. An atomic fill makes the entry home-owned, a ReadShared,
+ReadUnique or Upgrade recalls it to an owner, and other ops leave it alone.
 
 .. list-table::
    :header-rows: 1
@@ -699,11 +703,11 @@ a coarse entry is modelled as a ReadUnique.
      - A way written in coarse state has a count above zero and no group
        bit at or above GROUPS_USED.
    * - ``a_coarse_job``
-     - A ReadUnique, Upgrade, WritePartial or WriteStash lookup taken on a
-       coarse entry gives a coarse snoop job in D3, with the model's groups
-       in the low bits of the list. The job leaves out the requester of a
-       caching agent's ReadUnique or Upgrade and nobody else. No other op
-       gives a coarse job.
+     - A ReadUnique, Upgrade, WritePartial, WriteStash or atomic fill lookup
+       taken on a coarse entry gives a coarse snoop job in D3, with the
+       model's groups in the low bits of the list. The job leaves out the
+       requester of a caching agent's ReadUnique or Upgrade and nobody else.
+       No other op gives a coarse job.
    * - ``a_coarse_upgrade``
      - An Upgrade taken on a coarse entry reads memory and answers with
        CompData.
@@ -718,8 +722,8 @@ testbench counts coarse writes of one set in consecutive cycles and coarse
 add and remove races on one line.
 
 ``dir.sby cover_coarse`` (depth 20) reaches overflow to coarse S at step
-16, a coarse add and an invalidation of a coarse entry at step 17 and a
-coarse remove at step 19. ``dir.sby cover_one`` (one pointer, depth 21)
+16, a coarse add, an invalidation of a coarse entry and an atomic fill on a
+coarse entry at step 17 and a coarse remove at step 19. ``dir.sby cover_one`` (one pointer, depth 21)
 reaches a coarse entry with a clear group at step 15, the invalidation of
 such an entry, which snoops only group {0, 1}, at step 16, and a coarse
 and a counted entry freed by their last Evict at step 20. At two pointers
@@ -806,8 +810,10 @@ directory inductions and ``tb_formal`` with seed 1.
    * - ``job_excl_write``: a coarse job leaves out the requester of an
        atomic fill (``mkh_dir_resolve.v``)
      - pass
-     - both pass, since the harness issues no atomic
-     - passes
+     - both passed while the harness issued no atomic. With atomic fills
+       the step fails on ``a_coarse_job`` at both sizes
+     - passed without atomic fills, fails with them in every directory
+       bench
 
 A failing induction step shows only that the properties no longer close,
 not a run from reset. ``dir.sby bmc`` on the copies with
@@ -815,9 +821,8 @@ not a run from reset. ``dir.sby bmc`` on the copies with
 17 from reset in both, which abc reports without a trace (section
 Running). Each faulty induction failed within 15 to 44 s of
 wall time. The testbench and the encoder proofs, which are full runs from
-reset, confirm that every fault but ``job_excl_write`` can be reached,
-and that ``enc_add_group`` cannot be reached at two pointers and four
-agents. Its failing step at two pointers starts from a coarse entry with a
+reset, confirm that every fault can be reached, and that
+``enc_add_group`` cannot be reached at two pointers and four agents. Its failing step at two pointers starts from a coarse entry with a
 clear group, which is unreachable there, so only the one-pointer and
 five-agent tasks find that fault.
 
@@ -993,9 +998,9 @@ What the proofs leave out
 
 - ECC errors. The RAM is written only by the design, so correction, fatal
   entries and the ECC reports are not exercised.
-- Init, scrub and the home-owned state. The sources never issue
-  ``DOP_INIT`` or ``DOP_SCRUB``, and D3 ties ``op_home`` low. The encoder
-  proof covers set home.
+- Init, scrub and home buffer replacements. The sources never issue
+  ``DOP_INIT``, ``DOP_SCRUB`` or ``DOP_REPLACE``, so a home-owned entry,
+  which an atomic fill makes, leaves only by a recall, a clear or a victim.
 - Replies, grants, snoop jobs and memory reads. Their values are not checked
   here, only that a bounced op has none of them.
 - Replacement order. Victim choice is checked to take a free way first, not
@@ -1008,11 +1013,10 @@ What the proofs leave out
   so the saturation of the count at NUM_CA is not exercised. Groups of 4
   and 8 agents (GROUP_SHIFT 2 and 3, as at the three sets) are not run,
   and the directory runs only at sizes where every group is used.
-- The coarse jobs of atomic fills, victims and flushes. The directory
-  harness issues no atomic or flush op and the victim engine is outside it,
-  so that these jobs leave nobody out is not proved here (see the fault
-  ``job_excl_write`` in section Coarse entries). Nor is the snoop engine's
-  walk of a coarse job (agent order, clear groups skipped, the ack count).
+- The coarse jobs of victims and flushes. The directory harness issues no
+  flush op and the victim engine is outside it, so that these jobs leave
+  nobody out is not proved here. Nor is the snoop engine's walk of a coarse
+  job (agent order, clear groups skipped, the ack count).
 - The overflow mode in port terms. The proofs take the mode that an op
   sees in D3, not the register write and its timing at the ports.
 - The set queues in cycles. Their proof bounds the wait in accepted
