@@ -74,12 +74,12 @@ Results
      - directory pipeline, 2 ways
      - smtbmc bitwuzla, k-induction depth 2
      - full proof, passes
-     - 2 min 41 s
+     - 2 min 22 s
    * - ``dir.sby induct_one``
      - directory pipeline, 2 ways, 1 pointer
      - smtbmc bitwuzla, k-induction depth 2
      - full proof, passes
-     - 1 min 13 s
+     - 1 min 20 s
    * - ``dir.sby bmc``
      - directory pipeline, 2 ways
      - abc bmc3
@@ -94,32 +94,32 @@ Results
      - directory pipeline, 2 ways
      - smtbmc yices, depth 18
      - all 3 entry and 2 stash cover points reached by step 17
-     - 15 s
+     - 16 s
    * - ``dir.sby cover_victim``
      - directory pipeline, 2 ways
      - smtbmc yices, step 19 only
      - ``c_victim`` reached at step 19
-     - 11 s
+     - 13 s
    * - ``dir.sby cover_held``
      - directory pipeline, 2 ways
      - smtbmc yices, step 20 only
      - ``c_held_bounce`` reached at step 20
-     - 11 s
+     - 12 s
    * - ``dir.sby cover_race``
      - directory pipeline, 2 ways
      - smtbmc yices, step 19 only
      - ``c_race`` reached at step 19
-     - 10 s
+     - 9 s
    * - ``dir.sby cover_coarse``
      - directory pipeline, 2 ways
      - smtbmc yices, depth 20
-     - all 4 coarse cover points reached by step 19
-     - 22 s
+     - all 5 coarse cover points reached by step 19
+     - 25 s
    * - ``dir.sby cover_one``
      - directory pipeline, 2 ways, 1 pointer
      - smtbmc yices, depth 21
      - all 3 coarse and the counted free cover points reached by step 20
-     - 33 s
+     - 31 s
    * - ``amo_slots.sby pair``
      - home buffer line table, 32 slots
      - smtbmc yices, k-induction depth 1
@@ -174,7 +174,7 @@ Results
      - encoder at 3 sizes, directory with 2 and 4 ways and at 1 pointer
      - simulator, 8 segments of 20,000 cycles
      - passes, every scenario count above zero
-     - 1 s per seed
+     - 1 to 3 s per seed
 
 Depth counts clock cycles from reset. The directory's init sweep takes the
 first 10 of them, since no op is accepted until ``init_done``, and an op
@@ -197,12 +197,11 @@ machine: the directory's pdr row from a single run at a load average of
 about 80, and the fill order's prove row from its ``sby`` command at 60 to
 80.
 
-The encoder rows and the directory's induction and cover rows come from
-``make formal-enc formal-dir formal-dir-one`` on the harnesses with coarse
-entries, which ran one job at a time at a load average of 24 to 50 from
-other work on the machine. The ``cover_race`` and ``cover_one`` rows come
-from a second run of ``make formal-dir-covers`` and ``make
-formal-dir-one``. The directory's bounded row is from its ``sby`` command
+The encoder rows come from ``make formal-enc`` on the harness with coarse
+entries, and the directory's induction and cover rows and the
+``tb_formal`` row from ``make formal-dir formal-dir-one formal-sva`` on the
+harness with coarse entries and atomic fills. Both ran one job at a time,
+at load averages of 18 to 28 from other work on the machine. The directory's bounded row is from its ``sby`` command
 on the harness with coarse entries, at a load average of about 45, and its
 pdr row was not rerun.
 
@@ -748,9 +747,15 @@ faults of the harness, which we fixed:
 
 No other counterexample came up. Removing the ReadShared hold-back also
 took one lemma (``a_load``) out of the step. The job at two pointers took
-1 min 43 s and 2 min 41 s of wall time in two runs, and the job at one
-pointer between 1 min 9 s and 3 min 5 s in three, at load averages of 16
-to 50.
+between 1 min 43 s and 2 min 41 s of wall time in four runs, and the job at
+one pointer between 1 min 8 s and 3 min 5 s in four, at load averages of
+16 to 50.
+
+Atomic fill lookups were added to the harness after these runs. Their
+first induction failed in the step twice, on ``a_victim_entry`` and then on
+``a_rows``, because nothing held the sharer field of a stored or written
+home-owned entry at zero. ``a_rows`` and ``a_owner_form`` now do, and both
+inductions pass.
 
 Planted faults
 --------------
