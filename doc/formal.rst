@@ -84,7 +84,7 @@ Results
      - directory pipeline, 2 ways
      - abc bmc3
      - bounded proof to depth 20, passes, not part of ``make formal``
-     - 3 min 5 s
+     - 4 min 10 s
    * - ``dir.sby pdr``
      - directory pipeline, 2 ways
      - abc pdr
@@ -201,9 +201,9 @@ The encoder rows come from ``make formal-enc`` on the harness with coarse
 entries, and the directory's induction and cover rows and the
 ``tb_formal`` row from ``make formal-dir formal-dir-one formal-sva`` on the
 harness with coarse entries and atomic fills. Both ran one job at a time,
-at load averages of 18 to 28 from other work on the machine. The directory's bounded row is from its ``sby`` command
-on the harness with coarse entries, at a load average of about 45, and its
-pdr row was not rerun.
+at load averages of 18 to 28 from other work on the machine. The
+directory's bounded row is from its ``sby`` command on the same harness,
+beside one other solver job, at a load average of about 40.
 
 Before the directory's cover job was split into its three tasks, the single
 job reached the five entry points by step 17 within 4 minutes in a
@@ -822,9 +822,9 @@ directory inductions and ``tb_formal`` with seed 1.
 
 A failing induction step shows only that the properties no longer close,
 not a run from reset. ``dir.sby bmc`` on the copies with
-``d3_patch_groups`` and ``job_excl_unique`` fails ``a_coarse_job`` at step
-17 from reset in both, which abc reports without a trace (section
-Running). Each faulty induction failed within 15 to 44 s of
+``d3_patch_groups``, ``job_excl_unique`` and ``job_excl_write`` fails
+``a_coarse_job`` at step 17 from reset in each, which abc reports without
+a trace (section Running). Each faulty induction failed within 15 to 44 s of
 wall time. The testbench and the encoder proofs, which are full runs from
 reset, confirm that every fault can be reached, and that
 ``enc_add_group`` cannot be reached at two pointers and four agents. Its failing step at two pointers starts from a coarse entry with a
