@@ -762,7 +762,9 @@ Planted faults
 
 Each fault below was applied to a copy of the RTL in the build folder,
 and the copy was run through the encoder proofs at all three sizes, both
-directory inductions and ``tb_formal`` with seed 1.
+directory inductions and ``tb_formal`` with seed 1. These runs used the
+harnesses before atomic fills were added, except the second runs of
+``job_excl_write`` and the bounded runs below.
 
 .. list-table::
    :header-rows: 1
