@@ -148,7 +148,7 @@ mutants:
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
 
 # MODELS (outside CI)
-MODELS := protocol protocol-stash pipeline pipeline-live pipeline-stash setq
+MODELS := protocol protocol-stash pipeline pipeline-live pipeline-stash pipeline-coarse pipeline-coarse-live setq
 
 model: $(addprefix model-,$(MODELS))
 
@@ -158,18 +158,25 @@ MODEL_THREADS ?= 4
 MODEL_TIMEOUT ?= 300
 RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules off
 
-# The liveness pass runs in one thread, so the pipeline model runs at full size
-# with its drain property off and again at a smaller size with it on. Cache
-# stashing gets runs of its own, cut elsewhere to fit the time limit.
+# The liveness pass runs in one thread, so the pipeline model runs at three
+# lines with its drain property off and again at a smaller size with it on.
+# Cache stashing and the coarse entries get runs of their own, cut elsewhere
+# to fit the time limit. The release 1.1 runs have two agents, no ReadUnique
+# and counted overflow only. The coarse runs have three agents in two groups.
 # A size edit is a sed script, and a run fails if it changes no line.
 MODEL_SOURCE_protocol-stash := protocol
 MODEL_SOURCE_pipeline-live := pipeline
 MODEL_SOURCE_pipeline-stash := pipeline
+MODEL_SOURCE_pipeline-coarse := pipeline
+MODEL_SOURCE_pipeline-coarse-live := pipeline
+PIPELINE_COUNTED := s/^\(  COARSE:\).*/\1 false;/;s/^\(  UNIQUE:\).*/\1 false;/
 MODEL_EDIT_protocol := s/^\(  WRITE_STASH:\).*/\1 false;/
 MODEL_EDIT_protocol-stash := s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/;s/^\(  STASH_FULL:\).*/\1 false;/
-MODEL_EDIT_pipeline := s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/
-MODEL_EDIT_pipeline-live := s/^\(  LINE_COUNT:\).*/\1 2;/
-MODEL_EDIT_pipeline-stash := s/^\(  AGENT_COUNT:\).*/\1 1;/;s/^\(  ATOMICS:\).*/\1 false;/
+MODEL_EDIT_pipeline := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 2;/;s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/
+MODEL_EDIT_pipeline-live := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 2;/;s/^\(  LINE_COUNT:\).*/\1 2;/
+MODEL_EDIT_pipeline-stash := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 1;/;s/^\(  ATOMICS:\).*/\1 false;/
+MODEL_EDIT_pipeline-coarse := s/^\(  LINE_COUNT:\).*/\1 2;/;s/^\(  COARSE_ONLY:\).*/\1 true;/;s/^\(  UNIQUE:\).*/\1 false;/;s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/;s/^\(  ATOMICS:\).*/\1 false;/
+MODEL_EDIT_pipeline-coarse-live := s/^\(  LINE_COUNT:\).*/\1 1;/
 
 model-%:
 	@command -v rumur >/dev/null || { echo "FAIL model-$*: rumur is not installed (Debian package rumur)"; exit 1; }

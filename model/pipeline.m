@@ -1,7 +1,7 @@
 -- SIZES
 
 const
-  AGENT_COUNT: 2;
+  AGENT_COUNT: 3;
   LINE_COUNT: 3;       -- all in one set
   WAY_COUNT: 2;
   REQ_TRK_COUNT: 2;
@@ -11,6 +11,11 @@ const
   ATOMICS: true;       -- agents send atomics
   STASH: true;         -- the I/O agent sends WriteStash, one at a time
   DRAIN_CHECK: true;   -- false leaves the liveness pass nothing to prove
+  COARSE: true;        -- the overflow mode bit changes at any step
+  COARSE_ONLY: false;  -- the mode bit stays at coarse
+  UNIQUE: true;        -- agents send ReadUnique
+  GROUP_COUNT: 2;
+  GROUP_SIZE: 2;       -- agents fill the groups in order, the last one partly
 
 type
   Agent: scalarset(AGENT_COUNT);
@@ -20,6 +25,7 @@ type
   ReqTrk: scalarset(REQ_TRK_COUNT);
   VicTrk: scalarset(VIC_TRK_COUNT);
   Count: 1 .. AGENT_COUNT;
+  Group: 0 .. GROUP_COUNT - 1;
 
   -- a request tracker or a victim tracker
   TrkId: record
@@ -33,14 +39,16 @@ type
     vic: VicTrk;
   end;
 
-  -- One pointer slot, so the second sharer turns the entry to counted mode.
-  -- A stash-offered entry names its target in ptr.
-  EntryState: enum { E_INV, E_PTR, E_CNT, E_HOME, E_STASH };
+  -- One pointer slot, so the second sharer turns the entry to counted or
+  -- coarse mode. A stash-offered entry names its target in ptr.
+  EntryState: enum { E_INV, E_PTR, E_CNT, E_COARSE, E_HOME, E_STASH };
+  Groups: array [Group] of boolean;
   Entry: record
     state: EntryState;
     tag: Line;
     ptr: Agent;
     count: Count;
+    groups: Groups;      -- coarse only
   end;
   Row: array [Way] of Entry;
   Mask: array [Way] of boolean;
@@ -69,6 +77,7 @@ type
     kind: OpKind;
     trk: ReqTrk;         -- lookup and pass
     atomic: boolean;
+    unique: boolean;     -- ReadUnique lookup
     stash: boolean;      -- WriteStash lookup
     confirm: boolean;    -- pass, else the free pass
     line: Line;
@@ -78,7 +87,7 @@ type
     write: WayWrite;     -- D4
     bounce: Bounce;      -- D4
     victim: NewVictim;   -- D4
-    dropped: Sharers;    -- D4, sharers an atomic invalidates
+    dropped: Sharers;    -- D4, sharers an atomic, ReadUnique or WriteStash invalidates
     fill: boolean;       -- D4, the atomic must fill the home buffer
   end;
 
@@ -90,13 +99,14 @@ type
   Tracker: record
     state: TrkState;
     atomic: boolean;
+    unique: boolean;
     stash: boolean;      -- WriteStash from the I/O agent, agent is its target
     phase: StashPhase;
     line: Line;
     agent: Agent;
     way: Way;
     pred: TrkId;         -- waits for this tracker or victim to release the line
-    sharers: Sharers;    -- invalidated by an atomic
+    sharers: Sharers;    -- invalidated by an atomic or ReadUnique
     fill: boolean;       -- an atomic that still has to fill its line
   end;
 
@@ -110,13 +120,19 @@ type
   -- A_STASH: accepted a stash, holds nothing until the confirm pass is done
   AgentState: enum { A_NONE, A_REQ, A_HELD, A_EVICT, A_STASH };
 
+  -- kind and groups only for an entry that is neither home owned nor
+  -- stash offered
   Truth: record
     present: boolean;
     home: boolean;
     stash: boolean;
     target: Agent;
     sharers: Sharers;
+    kind: EntryState;
+    groups: Groups;
   end;
+
+  ReqKind: enum { RQ_READ, RQ_UNIQUE, RQ_ATOMIC };
 
 var
   ram: Row;
@@ -130,6 +146,7 @@ var
   agent: array [Line] of array [Agent] of AgentState;
   truth: array [Line] of Truth;
   resident: array [Line] of boolean;    -- line in the home buffer, which holds one
+  group: array [Agent] of Group;        -- fixed at start
 
 -- ENTRY HELPERS
 
@@ -186,6 +203,11 @@ begin
   return n;
 end;
 
+function is_sharer_entry(s: EntryState): boolean;
+begin
+  return s = E_PTR | s = E_CNT | s = E_COARSE;
+end;
+
 -- The row seen in D3 must hold every line of the set exactly as the
 -- sequential truth does, with no line in two ways.
 function row_is_true(row: Row): boolean;
@@ -220,13 +242,25 @@ begin
           return false;
         end;
       end;
+      if is_sharer_entry(row[w].state) then
+        if row[w].state != truth[l].kind then
+          return false;
+        end;
+      end;
       if row[w].state = E_PTR then
         if sharer_count(truth[l].sharers) != 1 | !truth[l].sharers[row[w].ptr] then
           return false;
         end;
-      elsif row[w].state = E_CNT then
+      elsif row[w].state = E_CNT | row[w].state = E_COARSE then
         if row[w].count != sharer_count(truth[l].sharers) then
           return false;
+        end;
+      end;
+      if row[w].state = E_COARSE then
+        for g: Group do
+          if row[w].groups[g] != truth[l].groups[g] then
+            return false;
+          end;
         end;
       end;
     end;
@@ -234,12 +268,24 @@ begin
   return true;
 end;
 
-procedure add_sharer(var e: Entry; a: Agent);
+-- SHARER ENCODER
+
+-- A full pointer entry overflows to the kind that the mode bit selects in
+-- this D3. Counted and coarse entries have no membership, so an add always
+-- counts.
+procedure add_sharer(var e: Entry; a: Agent; coarse: boolean);
 begin
   if e.state = E_PTR then
     if e.ptr != a then
+      if coarse then
+        for g: Group do
+          e.groups[g] := g = group[e.ptr] | g = group[a];
+        end;
+        e.state := E_COARSE;
+      else
+        e.state := E_CNT;
+      end;
       undefine e.ptr;
-      e.state := E_CNT;
       e.count := 2;
     end;
   else
@@ -247,6 +293,9 @@ begin
       error "sharer count overflow";
     end;
     e.count := e.count + 1;
+    if e.state = E_COARSE then
+      e.groups[group[a]] := true;
+    end;
   end;
 end;
 
@@ -274,6 +323,50 @@ begin
   truth[l].present := false;
   truth[l].home := false;
   truth[l].stash := false;
+end;
+
+-- The sequential directory takes its sharer rules from the holder set, not
+-- from the entry that the pipeline builds.
+procedure truth_add(l: Line; a: Agent; coarse: boolean);
+begin
+  if truth[l].kind = E_PTR & !truth[l].sharers[a] then
+    if coarse then
+      truth[l].kind := E_COARSE;
+      for g: Group do
+        truth[l].groups[g] := false;
+      end;
+      for b: Agent do
+        if truth[l].sharers[b] then
+          truth[l].groups[group[b]] := true;
+        end;
+      end;
+    else
+      truth[l].kind := E_CNT;
+    end;
+  end;
+  if truth[l].kind = E_COARSE then
+    truth[l].groups[group[a]] := true;
+  end;
+  truth[l].sharers[a] := true;
+end;
+
+-- every invalidation ends in pointer mode with one owner
+procedure truth_owner(l: Line; a: Agent);
+begin
+  truth[l].kind := E_PTR;
+  undefine truth[l].groups;
+  for b: Agent do
+    truth[l].sharers[b] := b = a;
+  end;
+end;
+
+procedure truth_no_sharers(l: Line);
+begin
+  undefine truth[l].kind;
+  undefine truth[l].groups;
+  for b: Agent do
+    truth[l].sharers[b] := false;
+  end;
 end;
 
 -- D3 RESOLVE
@@ -337,7 +430,7 @@ end;
 
 -- Takes the D3 register, patched with the op one stage ahead, and builds the
 -- next D4 register. The truth advances here, in issue order.
-procedure resolve(var out: Stage);
+procedure resolve(var out: Stage; coarse: boolean);
 var
   row: Row;
   mask: Mask;
@@ -419,9 +512,7 @@ begin
       row[w].state := E_PTR;
       truth[l].stash := false;
       undefine truth[l].target;
-      for b: Agent do
-        truth[l].sharers[b] := b = a;
-      end;
+      truth_owner(l, a);
     else
       clear_entry(row[w]);
       truth_absent(l);
@@ -436,6 +527,7 @@ begin
   if d3.kind = K_LOOKUP then
     out.trk := d3.trk;
     out.atomic := d3.atomic;
+    out.unique := d3.unique;
     out.stash := d3.stash;
     out.fill := false;
     for b: Agent do
@@ -453,9 +545,8 @@ begin
       out.write.entry := row[w];
       out.write.claim := false;
       truth[l].sharers[a] := false;
-      truth[l].present := sharer_count(truth[l].sharers) > 0;
-      if !truth[l].present then
-        undefine truth[l].sharers;
+      if sharer_count(truth[l].sharers) = 0 then
+        truth_absent(l);
       end;
     end;
     return;
@@ -486,9 +577,7 @@ begin
         row[w].ptr := a;
         truth[l].stash := true;
         truth[l].target := a;
-        for b: Agent do
-          truth[l].sharers[b] := false;
-        end;
+        truth_no_sharers(l);
       end;
     elsif d3.atomic then
       if row[w].state = E_HOME then
@@ -502,9 +591,7 @@ begin
         row[w].state := E_HOME;
         row[w].tag := l;
         truth[l].home := true;
-        for b: Agent do
-          truth[l].sharers[b] := false;
-        end;
+        truth_no_sharers(l);
       end;
     elsif row[w].state = E_HOME then
       -- recall
@@ -517,8 +604,18 @@ begin
       row[w].tag := l;
       row[w].ptr := a;
       truth[l].home := false;
+      truth_owner(l, a);
+    elsif d3.unique then
+      -- set owner, from any sharer entry
+      out.dropped := truth[l].sharers;
+      undefine row[w];
+      row[w].state := E_PTR;
+      row[w].tag := l;
+      row[w].ptr := a;
+      truth_owner(l, a);
     else
-      add_sharer(row[w], a);
+      add_sharer(row[w], a, coarse);
+      truth_add(l, a, coarse);
     end;
   else
     for x: Way do
@@ -556,8 +653,10 @@ begin
     truth[l].present := true;
     truth[l].home := d3.atomic;
     truth[l].stash := d3.stash;
-    for b: Agent do
-      truth[l].sharers[b] := false;
+    if d3.atomic | d3.stash then
+      truth_no_sharers(l);
+    else
+      truth_owner(l, a);
     end;
     if d3.atomic then
       out.fill := true;
@@ -570,9 +669,6 @@ begin
       row[w].state := E_PTR;
       row[w].ptr := a;
     end;
-  end;
-  if !d3.atomic & !d3.stash then
-    truth[l].sharers[a] := true;
   end;
   out.write.valid := true;
   out.write.way := w;
@@ -728,7 +824,7 @@ end;
 
 -- Issue is a D0 choice: a bubble, a tracker lookup or an Evict from
 -- admission. Stages are evaluated from the registers of the cycle.
-procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; l: Line; a: Agent);
+procedure clock(kind: OpKind; issue: boolean; t: ReqTrk; l: Line; a: Agent; coarse: boolean);
 var
   n1: Stage;
   n2: Stage;
@@ -736,7 +832,7 @@ var
   n4: Stage;
 begin
   -- D3 resolve
-  resolve(n4);
+  resolve(n4, coarse);
 
   -- D2 patch, oldest first so that the youngest write wins
   clear_stage(n3);
@@ -776,6 +872,7 @@ begin
     if kind = K_LOOKUP then
       n1.trk := t;
       n1.atomic := trk[t].atomic;
+      n1.unique := trk[t].unique;
       n1.stash := trk[t].stash;
       n1.line := trk[t].line;
       n1.agent := trk[t].agent;
@@ -819,26 +916,49 @@ begin
   end;
 end;
 
-rule "clock, bubble"
-  true
-==>
-var
-  t: ReqTrk;
-  l: Line;
-  a: Agent;
+-- The overflow mode bit can change between any two cycles, so the encoder
+-- in D3 may read either value, and each clock step chooses it. It matters
+-- only to an add.
+function plain_lookup(s: Stage): boolean;
 begin
-  clock(K_LOOKUP, false, t, l, a);
+  if s.valid then
+    if s.kind = K_LOOKUP then
+      return !s.atomic & !s.stash & !s.unique;
+    end;
+  end;
+  return false;
 end;
 
-ruleset t: ReqTrk do
+function mode_choice(mode: boolean): boolean;
+begin
+  if COARSE_ONLY then
+    return mode;
+  end;
+  return !mode | (COARSE & plain_lookup(d3));
+end;
+
+ruleset mode: boolean do
+  rule "clock, bubble"
+    mode_choice(mode)
+  ==>
+  var
+    t: ReqTrk;
+    l: Line;
+    a: Agent;
+  begin
+    clock(K_LOOKUP, false, t, l, a, mode);
+  end;
+end;
+
+ruleset t: ReqTrk; mode: boolean do
   rule "clock, tracker lookup"
-    trk[t].state = T_PEND
+    trk[t].state = T_PEND & mode_choice(mode)
   ==>
   var
     l: Line;
     a: Agent;
   begin
-    clock(K_LOOKUP, true, t, l, a);
+    clock(K_LOOKUP, true, t, l, a, mode);
   end;
 end;
 
@@ -883,26 +1003,27 @@ end;
 -- A fill that finds the home buffer full makes the engine send its line to
 -- the directory, one replacement at a time and none while a line is still
 -- leaving.
-ruleset l: Line do
+ruleset l: Line; mode: boolean do
   rule "clock, replacement"
     resident[l] & fill_waiting() & !replace_in_flight() & !line_leaving()
+    & mode_choice(mode)
   ==>
   var
     t: ReqTrk;
     a: Agent;
   begin
-    clock(K_REPLACE, true, t, l, a);
+    clock(K_REPLACE, true, t, l, a, mode);
   end;
 end;
 
-ruleset l: Line; a: Agent do
+ruleset l: Line; a: Agent; mode: boolean do
   rule "clock, Evict"
-    agent[l][a] = A_HELD
+    agent[l][a] = A_HELD & mode_choice(mode)
   ==>
   var
     t: ReqTrk;
   begin
-    clock(K_EVICT, true, t, l, a);
+    clock(K_EVICT, true, t, l, a, mode);
   end;
 end;
 
@@ -936,12 +1057,13 @@ end;
 
 -- A new tracker waits behind a live victim of its line and every older
 -- tracker of the line.
-procedure admit_tracker(t: ReqTrk; l: Line; a: Agent; atomic: boolean; stash: boolean);
+procedure admit_tracker(t: ReqTrk; l: Line; a: Agent; op: ReqKind; stash: boolean);
 var
   v: VicSel;
 begin
   undefine trk[t];
-  trk[t].atomic := atomic;
+  trk[t].atomic := op = RQ_ATOMIC;
+  trk[t].unique := op = RQ_UNIQUE;
   trk[t].stash := stash;
   trk[t].line := l;
   trk[t].agent := a;
@@ -959,13 +1081,14 @@ begin
   end;
 end;
 
-ruleset t: ReqTrk; l: Line; a: Agent; atomic: boolean do
+ruleset t: ReqTrk; l: Line; a: Agent; op: ReqKind do
   rule "request admitted"
     trk[t].state = T_FREE & agent[l][a] = A_NONE & request_allowed(a)
-    & (!atomic | (ATOMICS & atomic_allowed()))
+    & (op != RQ_ATOMIC | (ATOMICS & atomic_allowed()))
+    & (op != RQ_UNIQUE | UNIQUE)
   ==>
   begin
-    admit_tracker(t, l, a, atomic, false);
+    admit_tracker(t, l, a, op, false);
     agent[l][a] := A_REQ;
   end;
 end;
@@ -987,7 +1110,7 @@ ruleset t: ReqTrk; l: Line; a: Agent do
     STASH & trk[t].state = T_FREE & stash_allowed()
   ==>
   begin
-    admit_tracker(t, l, a, false, true);
+    admit_tracker(t, l, a, RQ_READ, true);
   end;
 end;
 
@@ -1006,9 +1129,10 @@ begin
   return true;
 end;
 
-ruleset t: ReqTrk; accept: boolean do
+ruleset t: ReqTrk; accept: boolean; mode: boolean do
   rule "clock, stash answer and its pass"
     trk[t].state = T_LOCK & trk[t].stash & trk[t].phase = S_INVAL & sharers_answered(t)
+    & mode_choice(mode)
     & (!accept
        | agent[trk[t].line][trk[t].agent] = A_NONE
        | (agent[trk[t].line][trk[t].agent] = A_HELD & trk[t].sharers[trk[t].agent]))
@@ -1033,13 +1157,14 @@ ruleset t: ReqTrk; accept: boolean do
       trk[t].phase := S_FREE;
     end;
     undefine trk[t].sharers;
-    clock(K_PASS, true, t, l, a);
+    clock(K_PASS, true, t, l, a, mode);
   end;
 end;
 
--- An atomic that invalidated sharers waits for their answers, which an
--- evicting sharer holds until its Evict's Comp. Its fill then needs the one
--- home buffer line to be free, and its own atomic issues with the fill.
+-- An atomic or a ReadUnique that invalidated sharers waits for their
+-- answers, which an evicting sharer holds until its Evict's Comp. An atomic's
+-- fill then needs the one home buffer line to be free, and its own atomic
+-- issues with the fill.
 ruleset t: ReqTrk do
   rule "tracker completes"
     trk[t].state = T_LOCK
@@ -1049,6 +1174,10 @@ ruleset t: ReqTrk do
           & forall a: Agent do
               !(trk[t].sharers[a] & agent[trk[t].line][a] = A_EVICT)
             end))
+    & (!trk[t].unique
+       | forall a: Agent do
+           !(trk[t].sharers[a] & agent[trk[t].line][a] = A_EVICT)
+         end)
   ==>
   var
     me: TrkId;
@@ -1059,12 +1188,14 @@ ruleset t: ReqTrk do
       end;
       resident[trk[t].line] := true;
     end;
-    if trk[t].atomic then
+    if trk[t].atomic | trk[t].unique then
       for a: Agent do
         if trk[t].sharers[a] & agent[trk[t].line][a] = A_HELD then
           agent[trk[t].line][a] := A_NONE;
         end;
       end;
+    end;
+    if trk[t].atomic then
       agent[trk[t].line][trk[t].agent] := A_NONE;
     elsif !trk[t].stash then
       agent[trk[t].line][trk[t].agent] := A_HELD;
@@ -1113,6 +1244,9 @@ end;
 -- START
 
 startstate
+var
+  n: 0 .. AGENT_COUNT;
+begin
   for w: Way do
     clear_entry(ram[w]);
   end;
@@ -1136,6 +1270,14 @@ startstate
     end;
     truth_absent(l);
     resident[l] := false;
+  end;
+  undefine group;
+  if COARSE then
+    n := 0;
+    for a: Agent do
+      group[a] := n / GROUP_SIZE;
+      n := n + 1;
+    end;
   end;
 end;
 
@@ -1188,6 +1330,87 @@ invariant "one live victim per line"
     end
   end;
 
+function evict_of(s: Stage; l: Line; a: Agent): boolean;
+begin
+  if s.valid then
+    if s.kind = K_EVICT then
+      return s.line = l & s.agent = a;
+    end;
+  end;
+  return false;
+end;
+
+function sharer_kind(l: Line): EntryState;
+begin
+  if truth[l].present & !truth[l].home & !truth[l].stash then
+    return truth[l].kind;
+  end;
+  return E_INV;
+end;
+
+invariant "every holder of a coarse entry lies in a set group"
+  forall l: Line do
+    sharer_kind(l) = E_COARSE ->
+      forall a: Agent do
+        truth[l].sharers[a] -> truth[l].groups[group[a]]
+      end
+  end;
+
+-- A copy that the directory no longer lists is on its way out, through an
+-- invalidation, a victim or an Evict that has passed D3.
+function copy_covered(l: Line; a: Agent): boolean;
+begin
+  if truth[l].present then
+    if truth[l].sharers[a] then
+      return true;
+    end;
+  end;
+  for t: ReqTrk do
+    if trk[t].state = T_LOCK & trk[t].line = l then
+      if !trk[t].stash | trk[t].phase = S_INVAL | trk[t].phase = S_HOME then
+        if trk[t].sharers[a] then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  for v: VicTrk do
+    if vic[v].live & vic[v].line = l then
+      if vic[v].sharers[a] then
+        return true;
+      end;
+    end;
+  end;
+  if d4.valid & d4.line = l then
+    if d4.kind = K_LOOKUP then
+      if d4.dropped[a] then
+        return true;
+      end;
+    end;
+  end;
+  if d4.valid & d4.victim.valid then
+    if d4.victim.line = l & d4.victim.sharers[a] then
+      return true;
+    end;
+  end;
+  return evict_of(d4, l, a);
+end;
+
+invariant "the directory covers every copy"
+  forall l: Line do
+    forall a: Agent do
+      (agent[l][a] = A_HELD | agent[l][a] = A_EVICT) -> copy_covered(l, a)
+    end
+  end;
+
+invariant "the directory lists only agents with a copy or a request"
+  forall l: Line do
+    forall a: Agent do
+      (truth[l].present & !truth[l].home & !truth[l].stash & truth[l].sharers[a])
+      -> agent[l][a] != A_NONE
+    end
+  end;
+
 -- An Evict leaves the pipeline only through its Comp in D4.
 function evict_in_flight(s: Stage; l: Line; a: Agent): boolean;
 begin
@@ -1221,16 +1444,18 @@ liveness "requests and Evicts drain"
 
 -- COVERS
 
+-- One line leaves no other line to fill, so the replacement covers and the
+-- covers of a pass beside another line are left to larger runs.
 cover "replacement takes its line out"
-  !ATOMICS
+  LINE_COUNT < 2 | !ATOMICS
   | d4.valid & d4.kind = K_REPLACE & d4.victim.valid;
 
 cover "replacement refused on a busy way"
-  !ATOMICS
+  LINE_COUNT < 2 | !ATOMICS
   | d4.valid & d4.kind = K_REPLACE & d4.bounce = B_SET_BUSY;
 
 cover "lookup in D3 behind the replacement of its line in D4"
-  !ATOMICS
+  LINE_COUNT < 2 | !ATOMICS
   | d4.valid & d4.kind = K_REPLACE & d4.victim.valid
   & d3.valid & d3.kind = K_LOOKUP & d3.line = d4.line;
 
@@ -1258,16 +1483,6 @@ begin
   if s.valid then
     if s.kind = K_LOOKUP then
       return s.stash;
-    end;
-  end;
-  return false;
-end;
-
-function evict_of(s: Stage; l: Line; a: Agent): boolean;
-begin
-  if s.valid then
-    if s.kind = K_EVICT then
-      return s.line = l & s.agent = a;
     end;
   end;
   return false;
@@ -1302,11 +1517,112 @@ cover "target declines with its own request outstanding"
   end;
 
 cover "confirm pass in D4 with a miss of another line in D3"
-  !STASH
+  LINE_COUNT < 2 | !STASH
   | d4.valid & d4.kind = K_PASS & d4.confirm
   & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line;
 
 cover "free pass in D4 with a miss of another line in D3"
-  !STASH
+  LINE_COUNT < 2 | !STASH
   | d4.valid & d4.kind = K_PASS & !d4.confirm
   & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line;
+
+-- COARSE COVERS
+
+cover "coarse entry with a clear group"
+  !COARSE
+  | exists l: Line do
+    sharer_kind(l) = E_COARSE & exists g: Group do !truth[l].groups[g] end
+  end;
+
+cover "counted and coarse entries side by side"
+  LINE_COUNT < 2 | !COARSE | COARSE_ONLY
+  | exists l: Line do
+    exists x: Line do
+      sharer_kind(l) = E_CNT & sharer_kind(x) = E_COARSE
+    end
+  end;
+
+cover "add to a coarse entry from a non-holder in a set group"
+  !COARSE
+  | plain_lookup(d3) & sharer_kind(d3.line) = E_COARSE
+  & truth[d3.line].groups[group[d3.agent]];
+
+cover "add to a coarse entry in D3"
+  !COARSE
+  | plain_lookup(d3) & sharer_kind(d3.line) = E_COARSE;
+
+cover "add to a counted entry in D3"
+  !COARSE | COARSE_ONLY
+  | plain_lookup(d3) & sharer_kind(d3.line) = E_CNT;
+
+cover "add to a coarse entry that sets a clear group"
+  !COARSE
+  | plain_lookup(d3) & sharer_kind(d3.line) = E_COARSE
+  & !truth[d3.line].groups[group[d3.agent]];
+
+cover "ReadUnique on a coarse entry"
+  !COARSE | !UNIQUE
+  | d3.valid & d3.kind = K_LOOKUP & d3.unique & sharer_kind(d3.line) = E_COARSE;
+
+cover "atomic on a coarse entry"
+  !COARSE | !ATOMICS
+  | d3.valid & d3.kind = K_LOOKUP & d3.atomic & sharer_kind(d3.line) = E_COARSE;
+
+cover "WriteStash on a coarse entry"
+  !COARSE | !STASH
+  | d3.valid & d3.kind = K_LOOKUP & d3.stash & sharer_kind(d3.line) = E_COARSE;
+
+-- The RAM still holds the coarse entry that the ReadUnique in D4 replaces.
+cover "Evict in D3 behind a ReadUnique on a coarse entry in D4"
+  !COARSE | !UNIQUE
+  | d4.valid & d4.kind = K_LOOKUP & d4.unique & d4.bounce = B_NONE
+  & ram[d4.write.way].state = E_COARSE
+  & d3.valid & d3.kind = K_EVICT & d3.line = d4.line;
+
+-- Two trackers finishing on coarse lines of the set in consecutive cycles,
+-- seen by an op that patches both in D2, and by one that patches the older
+-- in D2 and the younger in D3.
+function coarse_writes_in_a_row(): boolean;
+begin
+  if d4.valid & hist[1].valid then
+    if d4.kind = K_LOOKUP & d4.write.valid & hist[1].claim then
+      return d4.write.entry.state = E_COARSE & hist[1].entry.state = E_COARSE
+             & d4.write.way != hist[1].way;
+    end;
+  end;
+  return false;
+end;
+
+cover "op in D1 behind coarse writes in D4 and the cycle before"
+  LINE_COUNT < 2 | !COARSE
+  | coarse_writes_in_a_row() & d1.valid;
+
+-- With two request trackers the op in D3 is an Evict.
+cover "op in D3 behind coarse writes in D4 and the cycle before"
+  LINE_COUNT < 2 | !COARSE
+  | coarse_writes_in_a_row() & d3.valid;
+
+-- An Evict in D4 that frees a coarse entry. The RAM still holds the entry.
+function coarse_free_in_d4(): boolean;
+begin
+  if d4.valid then
+    if d4.kind = K_EVICT & d4.write.valid then
+      return d4.write.entry.state = E_INV & ram[d4.write.way].state = E_COARSE;
+    end;
+  end;
+  return false;
+end;
+
+cover "lookup in D3 of a coarse line freed in D4"
+  !COARSE
+  | coarse_free_in_d4() & d3.valid & d3.kind = K_LOOKUP & d3.line = d4.line;
+
+cover "lookup in D2 of a coarse line freed in D4"
+  !COARSE
+  | coarse_free_in_d4() & d2.valid & d2.kind = K_LOOKUP & d2.line = d4.line;
+
+cover "miss in D3 that takes the way of a coarse entry freed in D4"
+  LINE_COUNT < 3 | !COARSE
+  | coarse_free_in_d4() & d3.valid & d3.kind = K_LOOKUP & d3.line != d4.line
+  & find_way(d3.row, d3.line) < 0
+  & forall w: Way do d3.row[w].state != E_INV end;
