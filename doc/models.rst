@@ -27,11 +27,17 @@ pipeline models before its RTL. Neither model found a counterexample against
 the stashing rules of the architecture. What we had to decide, and what the
 fault copies show, is listed under the two models and under Findings.
 
+The pipeline model also holds coarse entries (release 1.2), with the mode
+bit read in D3 and ReadUnique to set the owner. No run found a
+counterexample against the coarse rules of the architecture, and every
+coarse fault copy failed.
+
 Running the models
 ------------------
 
-``make model`` runs six checks, ``model-protocol``, ``model-protocol-stash``,
-``model-pipeline``, ``model-pipeline-live``, ``model-pipeline-stash`` and
+``make model`` runs eight checks, ``model-protocol``, ``model-protocol-stash``,
+``model-pipeline``, ``model-pipeline-live``, ``model-pipeline-stash``,
+``model-pipeline-coarse``, ``model-pipeline-coarse-live`` and
 ``model-setq``. It is not part of CI. Each model is copied to
 ``build/model``, translated to C, compiled and run, and a run
 that reports an error, a failed liveness property, an unreached cover, a
@@ -56,10 +62,13 @@ copies of the same two files:
   full-line WriteStash are off (``CA_ATOMICS``, ``READ_ONCE``,
   ``WRITE_PARTIAL`` and ``STASH_FULL`` false). The I/O agent still sends
   atomics, so a line can be home owned when a WriteStash reaches it.
-- ``model-pipeline`` runs the pipeline model at full size with stashing off
-  (``STASH`` false) and ``DRAIN_CHECK`` false. The drain property is then
-  true in every state, so the liveness pass has nothing to prove. Every
-  invariant, the deadlock check and every cover are checked at full size.
+- ``model-pipeline`` runs the pipeline model at three lines and two agents
+  (``AGENT_COUNT`` 2) with stashing off (``STASH`` false) and
+  ``DRAIN_CHECK`` false. The drain property is then true in every state, so
+  the liveness pass has nothing to prove. Every invariant, the deadlock
+  check and every cover are checked at three lines. Coarse entries and
+  ReadUnique are off (``COARSE`` and ``UNIQUE`` false) in this run and the
+  next two, which are the release 1.1 runs.
 - ``model-pipeline-stash`` runs it at three lines with stashing and the
   drain property on, one agent (``AGENT_COUNT`` 1) and the atomics off
   (``ATOMICS`` false).
@@ -70,7 +79,16 @@ copies of the same two files:
   covers of a
   miss in D3 behind a replacement and of a stash lookup that creates a
   victim need a third line and are true at once at two lines, so they count
-  only in the full-size runs.
+  only in the three-line runs.
+- ``model-pipeline-coarse`` runs it with three agents in two groups, at two
+  lines, with the mode bit held at coarse (``COARSE_ONLY`` true), and with
+  ReadUnique, atomics, stashing and the drain property off. It holds the
+  two pipeline cases of coarse entries, two trackers finishing on coarse
+  lines in consecutive cycles and an allocate racing a free.
+- ``model-pipeline-coarse-live`` runs it with three agents at one line,
+  with every feature and the drain property on, and the mode bit free to
+  change at every step. The covers that need a second line are true at
+  once at one line.
 
 A cover that a cut makes unreachable is written to be true at once in that
 run, and names the constant that does it. The copy step applies the edits
@@ -130,26 +148,43 @@ model now proves liveness at a smaller size.
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
-       time, a home buffer of one line, no stashing, drain property off
+       time, a home buffer of one line, no stashing, counted overflow
+       only, drain property off
      - 3,487,179
      - 12,882,927
      - 120 s
-     - no error, every cover reached (the stashing ones true at once)
+     - no error, every cover reached (the stashing and coarse ones true at
+       once)
    * - ``model-pipeline-live``
      - as ``model-pipeline`` with 2 lines, one atomic or WriteStash at a
        time, drain property on
      - 308,712
      - 889,937
      - 20 s
-     - no error, every cover reached (two true at two lines), liveness
-       proved
+     - no error, every cover reached (two true at two lines and the coarse
+       ones true at once), liveness proved
    * - ``model-pipeline-stash``
      - as ``model-pipeline-live`` with 3 lines, 1 agent and no atomics
      - 23,539
      - 68,220
      - 1 s
-     - no error, every cover reached (the seven that need atomics true at
-       once), liveness proved
+     - no error, every cover reached (the seven that need atomics and the
+       coarse ones true at once), liveness proved
+   * - ``model-pipeline-coarse``
+     - as ``model-pipeline`` with 3 agents in groups of 2 and 1, 2 lines,
+       coarse overflow only, no atomics
+     - 1,432,209
+     - 4,927,699
+     - 64 s
+     - no error, every cover reached (21 true at once by the cut)
+   * - ``model-pipeline-coarse-live``
+     - 3 agents in groups of 2 and 1, 1 line, ReadUnique, atomics and
+       WriteStash, the mode bit free at every step, drain property on
+     - 30,129
+     - 76,681
+     - 2 s
+     - no error, every cover reached (11 true at one line), liveness
+       proved
    * - ``model-setq``
      - 1 set of 2 ways, 5 lines, 3 request and 2 victim trackers
      - 527,801
@@ -168,6 +203,12 @@ agree with them. Translation and compilation are outside the time limit and
 took, from the times of the files they wrote, 83 s for ``model-protocol``
 (at the peak of the load), 22 to 27 s for each other model and 10 s for
 ``model-setq``.
+
+The two coarse rows come from a later run of the five pipeline targets one
+after another, with two threads at a load average of 27 to 47. There the
+three release 1.1 pipeline runs stored the same states and fired the same
+rules as in the table, with the coarse fields and the two new directory
+invariants added, in 153 s, 19 s and 1 s.
 
 The longest run, ``model-pipeline``, used two fifths of its 300 s at that
 load. The two admission rules of the pipeline model were then folded into
@@ -482,9 +523,10 @@ Contents
 
 One set with two ways and three lines, so any two lines fill the set and the
 third replaces one of them. An entry has one pointer slot, so the second
-sharer turns it to counted mode with a count of 2. Two agents issue
-ReadShared-type lookups and atomics through two request trackers and Evicts
-through admission. Two victim trackers take the replaced entries.
+sharer turns it to counted or coarse mode with a count of 2. Two agents
+(three in the coarse runs) issue ReadShared-type lookups and atomics through
+two request trackers and Evicts through admission. Two victim trackers take
+the replaced entries.
 
 Every clock step moves every stage at once, from the registers of that cycle:
 
@@ -619,6 +661,84 @@ Added checks and covers:
   declines with its own request outstanding, and a confirm pass and a free
   pass each in D4 with a lookup of another line in D3.
 
+Coarse entries
+~~~~~~~~~~~~~~
+
+A coarse entry holds a count and a vector of two group bits. The coarse runs
+have three agents, two in group 0 and one in group 1, which is the group
+mapping of the minimum set (two agents to a group) cut to three agents. With
+one pointer, an overflow of the two agents of group 0 leaves group 1 clear,
+and an add from the third agent sets it, so a coarse entry with a clear group
+is reachable. Agents stay a scalarset, and the map from agent to group is
+set at the start and never changes, so only the two agents of group 0 are
+interchangeable.
+
+The sharer encoder in D3 follows the coarse rules of the architecture:
+
+- An add to a full pointer entry overflows to the kind that the mode bit
+  gives in that D3. A coarse overflow has count 2 and the group bits of the
+  listed pointer and the new agent.
+- An add to a coarse entry increments the count and sets the agent's group
+  bit, whatever the bits already say. A counted entry only counts.
+- A remove (an Evict that hits) decrements the count, leaves the groups
+  alone and frees the entry at zero. An entry keeps its kind down to a count
+  of 1.
+- ReadUnique sets the owner. Its lookup drops every sharer of a pointer,
+  counted or coarse entry and writes a pointer entry that names the
+  requester, as every owned entry is in this model. A hit on a home-owned
+  entry is a recall, and a miss allocates as a read does. Its tracker
+  completes once every dropped sharer's Evict has passed D4, as an atomic's
+  does, and the requester then holds the line.
+- An atomic makes a coarse entry home owned and a WriteStash makes it stash
+  offered, with the sharers dropped as for a counted entry.
+
+The mode bit is not a state variable. It can change between any two cycles,
+so the D3 of an add may read either value, and each clock step whose D3
+holds a ReadShared-type lookup is taken once with each value. This gives the
+runs of a bit written at any step and keeps the bit out of the state.
+``COARSE_ONLY`` holds it at coarse.
+
+The coarse fields are part of the entry, so the write of a coarse way is
+forwarded by the same D2 and D3 patches as every other way write, and
+nothing in the window changes. The ghost directory keeps the kind (pointer,
+counted or coarse) and the group vector of each line as well, and advances
+them at D3 in issue order from its own set of holders, with the mode value of
+the same step.
+
+Added checks and covers:
+
+- the row seen in D3 has the ghost's kind, a counted or coarse entry counts
+  the holders, a coarse entry has the ghost's group vector, and a pointer
+  entry names the one holder,
+- every holder of a coarse entry lies in a set group,
+- every copy is covered: an agent that holds the line or has its Evict in
+  flight is listed, or was dropped by a locked tracker or by the lookup in
+  D4, or is a sharer of a live victim or the one being created, or has its
+  Evict in D4,
+- the directory lists only agents that hold the line or have a request of
+  it,
+- covers, each of which must be reached: a coarse entry with a clear group,
+  counted and coarse entries side by side, an add to a counted and to a
+  coarse entry, an add to a coarse entry from a non-holder whose group is
+  set and from one whose group is clear, a ReadUnique, an atomic and a
+  WriteStash on a coarse entry, an Evict in D3 behind a ReadUnique on a
+  coarse entry in D4, an op in D1 and one in D3 behind coarse writes of two
+  trackers in D4 and the cycle before, a lookup in D2 and in D3 of a coarse
+  line whose last Evict frees it in D4, and a miss in D3 that takes the way
+  of a coarse entry freed in D4.
+
+The count of an entry is a range of 1 to the agent count, so a zero count
+cannot be stored, and the model stops with an error if an add would pass the
+agent count. Both group bits are used at three agents, so no group bit
+above the used groups exists to check.
+
+The two cases of the architecture are in ``model-pipeline-coarse``. Two
+trackers finish on coarse lines of the set in consecutive cycles, and the op
+behind them takes one write from each D2 patch, or one from D2 and one from
+D3. An allocate races a free when a lookup of a coarse line is one or two
+stages behind the Evict that frees its entry, and must miss and write a new
+pointer entry.
+
 Left out
 ~~~~~~~~
 
@@ -682,6 +802,30 @@ Left out
   them (7.28 million in 485 s, unfinished), so they are not what makes that
   size too large.
 
+- The mode bit changing at two lines. ``model-pipeline-coarse`` holds the
+  bit at coarse (``COARSE_ONLY``), so counted and coarse entries never share
+  the set there, and a mode change is checked at one line only, in
+  ``model-pipeline-coarse-live``. With the bit free, ReadShared-type
+  lookups and Evicts only, the search at two lines stored 3,974,655 states
+  in 266 s with two threads at a load average of about 40.
+- ReadUnique, atomics and WriteStash beside coarse entries of another line.
+  They are on coarse entries at one line only, where their writes are
+  forwarded to ops of the same line, which is where a dropped sharer's Evict
+  meets the new owner. With ReadUnique on, the mode held at coarse and two
+  lines, the search stored 4,965,367 states in 266 s at the same load.
+- A third line with coarse entries. At two lines both lines fit the set, so
+  no coarse entry is victimized and no miss takes the way of a freed coarse
+  entry in these runs (the last cover is true at once below three lines). At
+  three lines with the atomics and stashing off, the search passed 8 million
+  states in 300 s without finishing.
+- Four agents in two groups of two. We did not run it, because three agents
+  already fill most of the time limit.
+- Snoops, and with them the snoop sets of coarse entries and the Upgrade
+  that a coarse entry serves as ReadUnique. This model has neither Upgrade
+  nor snoops.
+- The saturation of the count. The count equals the number of holders, so
+  it never reaches the agent count with a new sharer to add.
+
 Decisions
 ~~~~~~~~~
 
@@ -699,6 +843,15 @@ Decisions
   recall has taken it, is refused like a held one.
 - A pass claims its way in D4 as a lookup does. Its tracker holds the way
   already, so the claim only repeats what the tracker registers show.
+- The model gains ReadUnique only to set the owner of a coarse entry. The
+  release 1.1 runs have it off, and they store the same states as before
+  with the kind, the group vector and the two new invariants added.
+- A ReadUnique's tracker holds its line until every dropped sharer's Evict
+  has passed D4. An Evict of a dropped sharer then finds the pointer entry
+  of the new owner, which does not list it, and changes nothing.
+- Each clock step chooses the mode that D3 reads, also for an add to a
+  counted or coarse entry, so a rule that converts an entry on a mode
+  change would be found (see Fault copies).
 
 Set queue model
 ---------------
@@ -1010,6 +1163,74 @@ rules or in a cut of the models:
   victim check at admission are therefore not shown to be needed by the
   model, although the RTL keeps both.
 
+The coarse entries of the pipeline model have copies of their own. Each
+copy changes one rule of the sharer encoder or of the window, and was made
+from the model as committed, with the edits of ``model-pipeline-coarse`` and
+``model-pipeline-coarse-live`` (the latter without its drain property), and
+run with one thread and scalarset schedules on, so that the traces name
+agents and lines the same way throughout. Every copy failed, and no run of
+the committed model did. The traces are the coarse cases under Directed
+tests. A dash marks a rule that the cut of that run does not reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Rule removed or changed
+     - Check that failed
+     - States to the error, ``model-pipeline-coarse``
+     - States to the error, ``model-pipeline-coarse-live``
+   * - D3 patches the group vector of a coarse way written by the op in D4
+       (the copy clears it)
+     - D3 sees a stale or corrupt row
+     - 1,277
+     - 1,853
+   * - D2 patches the group vector of the way written two cycles before
+       (the copy clears it)
+     - D3 sees a stale or corrupt row
+     - 6,195
+     - 4,133
+   * - a coarse remove decrements the count
+     - D3 sees a stale or corrupt row
+     - 3,768
+     - 7,240
+   * - a coarse remove leaves the groups alone (the copy clears the group of
+       the evicting agent)
+     - D3 sees a stale or corrupt row
+     - 3,768
+     - 7,240
+   * - a coarse entry frees at zero (the copy keeps it at a count of 1)
+     - D3 sees a stale or corrupt row
+     - 48,941
+     - 14,659
+   * - an add to a coarse entry counts whatever the group bits say (the copy
+       reads a set group bit as membership, review finding CV-1)
+     - D3 sees a stale or corrupt row
+     - 50,814
+     - 15,842
+   * - a coarse overflow sets the group of the listed pointer
+     - D3 sees a stale or corrupt row
+     - 1,358
+     - 2,019
+   * - the same rule, removed from the encoder and from the ghost directory
+     - every holder of a coarse entry lies in a set group
+     - 775
+     - 1,368
+   * - a mode change converts nothing (the copy turns a counted entry coarse
+       on an add with the mode at coarse)
+     - D3 sees a stale or corrupt row
+     - \-
+     - 14,170
+   * - ReadUnique on a coarse entry sets the owner (the copy adds the
+       requester and keeps the entry coarse)
+     - D3 sees a stale or corrupt row
+     - \-
+     - 14,531
+   * - ReadUnique drops the sharers of the entry
+     - the directory covers every copy
+     - \-
+     - 1,302
+
 What the models do not show
 ---------------------------
 
@@ -1242,3 +1463,60 @@ two replay the traces of the stashing fault copies.
        line. ``top_stash_target_request`` sends the target's ReadShared,
        ReadUnique or Upgrade 1 to 4 cycles behind the WriteStash and
        requires a decline.
+
+The coarse cases below replay the traces of the pipeline model's coarse
+fault copies. Agents A and B share a group and agent C is in another, as
+agents 0, 1 and 4 are at the minimum set, where an entry has one pointer.
+Cycle n is the D0 of the first op named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - Evict one cycle behind a coarse overflow
+     - ``OVERFLOW_MODE`` is 1 and A alone holds line L. B's ReadShared of L
+       issues at D0 in cycle n and A's Evict of L in cycle n+1.
+     - The ReadShared makes L coarse in D3 in cycle n+3 with count 2 and
+       the group of A and B. The Evict takes that way from the D3 patch in
+       cycle n+4 and writes count 1 with the group still set, so a later
+       ReadUnique of L from C snoops B. With the group vector lost in the
+       patch, the entry keeps a count of 1 with no group set while B holds
+       the line.
+   * - Evict in the cycle of a coarse overflow's write
+     - As above, with A's Evict at D0 in cycle n+4, while the ReadShared is
+       in D4.
+     - The Evict's row misses that write, and D2 patches it in as the write
+       two cycles before in cycle n+6. The Evict writes count 1 with the
+       group of A and B set.
+   * - Last Evict of a coarse line racing an allocate
+     - L is coarse with count 2, held by A and B. A's Evict of L issues at
+       D0 in cycle n, B's in cycle n+1 and C's ReadShared of L in cycle n+2.
+     - In D3 the Evicts decide count 1 in cycle n+3 and the free in cycle
+       n+4, the second taking the first from the D3 patch. The ReadShared
+       takes the free way from the D3 patch in cycle n+5, misses, reads
+       memory and allocates a pointer entry that names C. With the free
+       lost, the ReadShared hits a coarse entry that no agent holds.
+   * - Add from a non-holder whose group is set (review finding CV-1)
+     - ``OVERFLOW_MODE`` is 1 and A alone holds L. C's ReadShared of L
+       overflows it to coarse, count 2 with both groups set. B's ReadShared
+       of L issues at D0 in cycle n and A's Evict in cycle n+1.
+     - B's add writes count 3 although B's group is already set, and A's
+       Evict writes count 2, which equals the holders B and C.
+   * - Dropped sharer's Evict behind a ReadUnique on a coarse entry
+     - L is coarse with count 2 and the group of A and B, held by both. C's
+       ReadUnique of L issues at D0 in cycle n and B's Evict of L in cycle
+       n+1.
+     - The ReadUnique writes a pointer entry naming C in cycle n+3 and
+       invalidates A and B. B's Evict sees that entry from the D3 patch in
+       cycle n+4, changes nothing and gets Comp, and B then answers its
+       snoop. C gets its data once both answers are in.
+   * - Add to a counted entry after a mode change
+     - ``OVERFLOW_MODE`` is 0 and A alone holds L. B's ReadShared of L
+       overflows it to counted with count 2. The mode is then written to 1,
+       and C's ReadShared of L issues at D0 in cycle n and A's Evict in
+       cycle n+1.
+     - C's add keeps the counted entry and writes count 3, and the Evict
+       writes count 2. A later ReadUnique of L snoops every caching agent
+       but its requester, as a counted entry requires.
