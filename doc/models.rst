@@ -807,7 +807,8 @@ Left out
   the set there, and a mode change is checked at one line only, in
   ``model-pipeline-coarse-live``. With the bit free, ReadShared-type
   lookups and Evicts only, the search at two lines stored 3,974,655 states
-  in 266 s with two threads at a load average of about 40.
+  in 260 s with two threads at a load average of 35 to 44, which leaves no
+  margin under the limit.
 - ReadUnique, atomics and WriteStash beside coarse entries of another line.
   They are on coarse entries at one line only, where their writes are
   forwarded to ops of the same line, which is where a dropped sharer's Evict
