@@ -496,20 +496,20 @@ the alternation with the list queue and the broadcast bound of "Manukau-HN
 interface" hold unchanged. Its cursor is loaded a cycle after the job from
 registered copies, for the same reason as a broadcast's.
 
-The expected ack count of a coarse job must be exact before any of its
-answers can arrive, as for every other job, or the engine must count the
-snoops it issues and close the job only once its last snoop has been issued
-and answered. Either way no early answer can underflow the count and the
-done pulse never precedes the last snoop. The exact count is the number of
-agents below ``NUM_CA`` in set groups (``GROUP_SIZE`` per set bit, less the
-missing agents of a partial last group when its bit is set), less one when
-the excluded agent is among them. A popcount of ``NUM_GROUPS`` bits must not
-sit in the D3 cycle that hands the job over, so it is computed in a
-registered step, from the entry before D3 or in the engine's job load
-cycle, which is in time because a broadcast-group job is served two cycles
-after it starts at the earliest. [Snoop engine figures, to be completed:
-the count is made exact by METHOD, at a cost of N flops and M cycles per
-coarse job.]
+A coarse job needs no count of its agents when it starts. It counts each of
+its snoops as the snoop enters the issue stage, a cycle after its serve,
+lowers the count for each answer, and closes once it has nothing left to
+issue, no snoop in flight and a count of zero. An answer can never come
+before its snoop is counted, so the count cannot underflow, and the done
+pulse and summary behave as for every other job. This keeps a popcount of
+``NUM_GROUPS`` bits out of the D3 handover and out of the load cycle. The
+engine keeps a group vector and two state bits per tracker, which is
+``NUM_TRK`` times (``NUM_GROUPS`` + 2) flops plus ``NUM_GROUPS`` + 2 for the
+load copy: 1,170 at the default size, 4,386 at the maximum and 68 at the
+minimum. A coarse job costs no extra cycle. Like a broadcast, a coarse job
+from D3 is first served two cycles after it starts. The find-first that
+jumps to the next set group feeds only the per-tracker cursors, so it
+stays off the path from the group select to the job RAM.
 
 Line data buffer
 ================
