@@ -222,6 +222,7 @@ module tb_home #(
   `include "tb_tests_stash_mut.svh"
   `include "tb_tests_wp_order.svh"
   `include "tb_tests_capacity.svh"
+  `include "tb_tests_coarse.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP
