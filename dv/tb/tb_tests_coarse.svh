@@ -534,13 +534,14 @@ task automatic test_coarse_nonmember_read();
       group_members(groups, writer, expected);
       invalidate(writer, REQ_READ_UNIQUE, line, expected, label, key);
       expect_data(key, LST_E, 0, label);
+      expect_invalid(line, {reader}, label);
       expect_owner(line, writer, label);
     end else begin
       group_members(groups, -1, expected);
       invalidate(io_agent(), REQ_WRITE_PARTIAL, line, expected, label, key, partial_mask());
+      expect_invalid(line, {reader}, label);
       expect_free(line, {reader}, label);
     end
-    expect_invalid(line, {reader}, label);
   end
 endtask
 
@@ -679,7 +680,7 @@ task automatic mode_chain_round(bit old_mode);
   if (reqs[key].first_send == 0) fail($sformatf("%s: the overflowing ReadShared was not sent", label));
   set_overflow_mode(!old_mode);
   run(late_adder, REQ_READ_SHARED, late, late_key);
-  expect_data(late_key, LST_S, 0, {label, ", overflow after the write"});
+  expect_data(late_key, LST_S, NUM_PTRS == 1, {label, ", overflow after the write"});
   if (reqs[late_key].first_send <= mode_taken)
     fail($sformatf("%s: the late add left in cycle %0d, PREADY was high in cycle %0d", label,
                    reqs[late_key].first_send - reset_end, mode_taken - reset_end));
