@@ -26,7 +26,7 @@ define step
 	  tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-slots formal-fill formal-setq formal-return formal-sva \
+.PHONY: all ci lint test coarse-info elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-slots formal-fill formal-setq formal-return formal-sva \
   coverage coverage-build coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr \
   pnr pnr-summary mutants clean
 
@@ -49,6 +49,18 @@ lint-%:
 test:
 	@SIM="$(SIM) $(SIM_THREADS)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
 	  BUILD=$(BUILD) dv/regress.sh dv/regress.list
+
+# COARSE-VECTOR SNOOP COST
+# Snoops and cycles per invalidation of overflowed entries in each overflow mode, at the
+# default set. The run has a folder of its own, so it leaves the results of make test alone.
+coarse-info:
+	@mkdir -p $(BUILD)/coarse-info
+	@echo "top top_coarse_snoop_cost default $(SEED)" >$(BUILD)/coarse-info/run.list
+	@SIM="$(SIM) $(SIM_THREADS)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
+	  BUILD=$(BUILD)/coarse-info JOBS=1 dv/regress.sh $(BUILD)/coarse-info/run.list >$(BUILD)/coarse-info/run.txt; \
+	  rc=$$?; grep '^PASS\|^FAIL\|^  ' $(BUILD)/coarse-info/run.txt | grep -v '^  *[0-9]'; \
+	  sed -n '/^coarse snoop cost/,/^$$/p' $(BUILD)/coarse-info/regress/top.top_coarse_snoop_cost.default.$(SEED).log; \
+	  exit $$rc
 
 # ELAB
 elab: $(addprefix elab-,$(CONFIGS))
