@@ -114,7 +114,6 @@ function automatic string agent_list(int agents[$]);
 endfunction
 
 // MODE REGISTER
-bit overflow_mode;
 longint mode_setup;  // first cycle of PSEL of the last mode write
 longint mode_taken;  // its access cycle with PREADY high
 
@@ -126,7 +125,6 @@ task automatic set_overflow_mode(bit mode);
   mode_setup = now;
   apb_write(MKH_FEATURE_CTRL, value);
   mode_taken = now - 1;
-  overflow_mode = mode;
   apb_expect(MKH_FEATURE_CTRL, value, $sformatf("FEATURE_CTRL after writing OVERFLOW_MODE %0d", mode));
 endtask
 
@@ -348,7 +346,6 @@ task automatic coarse_start();
   coarse_geometry();
   mesh_quiet_knobs();
   trace_on = 1;
-  overflow_mode = OVERFLOW_MODE_RESET;
   apb_expect(MKH_PARAM0, field(group_count, MKH_PARAM0_GROUPS_MASK, MKH_PARAM0_GROUPS_SHIFT) |
              field(group_shift, MKH_PARAM0_GROUP_SHIFT_MASK, MKH_PARAM0_GROUP_SHIFT_SHIFT), "PARAM0 group fields",
              MKH_PARAM0_GROUPS_MASK | MKH_PARAM0_GROUP_SHIFT_MASK);
@@ -382,10 +379,21 @@ task automatic test_coarse_overflow();
     expect_invalid(line, sharers, label);
     expect_owner(line, requester, label);
 
-    // Evicts down to one holder, a reader, the last two Evicts and the free
+    // the highest groups, invalidated from outside them
+    label = $sformatf("mode %0d overflow in the top groups", mode);
+    line = fresh_line();
+    build_overflow(line, label, sharers, groups, no_agents, groups_used - 1 - NUM_PTRS / (1 << group_shift));
+    requester = pick_clear(groups, sharers);
+    if (requester < 0) requester = agent_outside(sharers);
+    expected_set(mode, groups, requester, expected);
+    invalidate(requester, REQ_READ_UNIQUE, line, expected, {label, ", ReadUnique"}, key);
+    expect_invalid(line, sharers, label);
+
+    // Evicts down to one holder, a reader, the last two Evicts and the free, with group 0
+    // set, whose bit sits next to the count
     label = $sformatf("mode %0d Evicts to zero", mode);
     line = fresh_line();
-    build_overflow(line, label, sharers, groups);
+    build_overflow(line, label, sharers, groups, no_agents, 0);
     add_reader(line, sharers, groups, label);
     while (sharers.size() > 1) begin
       pick = $urandom_range(sharers.size() - 1, 0);
@@ -1327,12 +1335,10 @@ task automatic test_coarse_reset();
     reset_pulse(2 + round);
     resync_model();
     ras_monitor_reset();
-    overflow_mode = OVERFLOW_MODE_RESET;
-    if (round == 0) begin
+      if (round == 0) begin
       mode_setup = now;
       apb_write(MKH_FEATURE_CTRL, MKH_FEATURE_CTRL_RESET | MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK);
       mode_taken = now - 1;
-      overflow_mode = 1;
     end else begin
       apb_read(MKH_FEATURE_CTRL, value);
       if (value !== MKH_FEATURE_CTRL_RESET) fail($sformatf("%s: FEATURE_CTRL read in cycle 0 gave %h", label, value));
