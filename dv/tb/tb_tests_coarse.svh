@@ -117,7 +117,7 @@ endfunction
 longint mode_setup;  // first cycle of PSEL of the last mode write
 longint mode_taken;  // its access cycle with PREADY high
 
-task automatic set_overflow_mode(bit mode);
+task automatic write_overflow_mode(bit mode);
   bit [31:0] value;
   apb_read(MKH_FEATURE_CTRL, value);
   value = (value & ~MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK) |
@@ -364,7 +364,7 @@ task automatic test_coarse_overflow();
   string label;
   coarse_start();
   for (int mode = 0; mode < 2; mode++) begin
-    set_overflow_mode(mode);
+    write_overflow_mode(mode);
 
     // overflow, an add, then an invalidation from a non-holder of a set group
     label = $sformatf("mode %0d overflow", mode);
@@ -422,7 +422,7 @@ task automatic test_coarse_invalidate();
   stash_expect_t e;
   string label;
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int kind = 0; kind < 9; kind++) begin
     line = fresh_line();
     label = $sformatf("coarse case %0d", kind);
@@ -519,7 +519,7 @@ task automatic test_coarse_nonmember_read();
   int reader, writer, key;
   string label;
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int round = 0; round < 4; round++) begin
     line = fresh_line();
     label = $sformatf("round %0d", round);
@@ -607,7 +607,7 @@ task automatic test_coarse_victim_sharer();
   longint from;
   string label;
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int round = 0; round < 3; round++) begin
     line = fresh_line();
     build_overflow(line, $sformatf("round %0d", round), sharers, groups, no_agents, 0);
@@ -657,7 +657,7 @@ task automatic mode_chain_round(bit old_mode);
   longint first_answer, from;
   string label;
   label = $sformatf("mode %0d to %0d", old_mode, !old_mode);
-  set_overflow_mode(old_mode);
+  write_overflow_mode(old_mode);
   held = fresh_line();
   late = fresh_line();
   early = fresh_line();
@@ -686,7 +686,7 @@ task automatic mode_chain_round(bit old_mode);
   key = issue(adder, REQ_READ_SHARED, held);
   wait_cycles(30);
   if (reqs[key].first_send == 0) fail($sformatf("%s: the overflowing ReadShared was not sent", label));
-  set_overflow_mode(!old_mode);
+  write_overflow_mode(!old_mode);
   run(late_adder, REQ_READ_SHARED, late, late_key);
   expect_data(late_key, LST_S, NUM_PTRS == 1, {label, ", overflow after the write"});
   if (reqs[late_key].first_send <= mode_taken)
@@ -843,7 +843,7 @@ endtask
 
 task automatic test_coarse_fifth_sharer();
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   fifth_sharer_coarse(0);
   fifth_sharer_coarse(1);
   fifth_sharer_coarse(0);
@@ -863,7 +863,7 @@ task automatic test_coarse_evict_cross();
   longint from;
   string label;
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int round = 0; round < 6; round++) begin
     line = fresh_line();
     label = $sformatf("Evict crossing, order %0d", round % 3);
@@ -914,7 +914,7 @@ task automatic test_coarse_victim_amo();
   longint from, addr, last_victim_snoop;
   string label;
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int round = 0; round < 6; round++) begin
     line = fresh_line();
     build_overflow(line, $sformatf("round %0d", round), sharers, groups, no_agents, 0);
@@ -999,7 +999,7 @@ task automatic test_coarse_stash();
   stash_expect_t e;
   string label;
   coarse_start();
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int round = 0; round < 6; round++) begin
     line = fresh_line();
     build_overflow(line, $sformatf("round %0d", round), sharers, groups);
@@ -1068,11 +1068,11 @@ task automatic test_coarse_flush_scrub();
   apb_write(MKH_IRQ_ENABLE, '0);
 
   // a counted entry, three coarse ones, and a listed or owned one
-  set_overflow_mode(0);
+  write_overflow_mode(0);
   line = fresh_line();
   build_overflow(line, "counted", sharers, groups);
   flush_entry(line, 1, groups, -1, lines, kinds, line_groups, owners);
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   for (int i = 0; i < 3; i++) begin
     line = fresh_line();
     build_overflow(line, "coarse", sharers, groups, no_agents, -1, 1);
@@ -1163,7 +1163,7 @@ task automatic test_coarse_ecc();
   string label;
   coarse_start();
   apb_write(MKH_IRQ_ENABLE, '0);
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   cnt_w = $clog2(NUM_CA + 1);
   corrected = 0;
   uncorrected = 0;
@@ -1245,18 +1245,18 @@ task automatic test_coarse_mode_toggle_directed();
   traffic_rate = 200;
   traffic_on = 1;
 
-  set_overflow_mode(0);
+  write_overflow_mode(0);
   build_overflow(counted, "counted", counted_sharers, counted_groups);
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   build_overflow(coarse, "coarse", coarse_sharers, coarse_groups);
   build_overflow(freed, "coarse to be freed", freed_sharers, freed_groups);
-  set_overflow_mode(0);
+  write_overflow_mode(0);
   add_reader(coarse, coarse_sharers, coarse_groups, "coarse in mode 0");
   add_reader(counted, counted_sharers, counted_groups, "counted in mode 0");
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   add_reader(counted, counted_sharers, counted_groups, "counted in mode 1");
   add_reader(coarse, coarse_sharers, coarse_groups, "coarse in mode 1");
-  set_overflow_mode(0);
+  write_overflow_mode(0);
 
   // each kind kept until now
   coarse_owner = pick_clear(coarse_groups, coarse_sharers);
@@ -1277,7 +1277,7 @@ task automatic test_coarse_mode_toggle_directed();
   invalidate(requester, REQ_READ_UNIQUE, coarse, expected, "line overflowed again in mode 0", key);
 
   // the freed coarse line starts a new group vector in mode 1
-  set_overflow_mode(1);
+  write_overflow_mode(1);
   while (freed_sharers.size() > 0) begin
     pick = $urandom_range(freed_sharers.size() - 1, 0);
     evict_expect(freed_sharers[pick], freed, "Evicts to zero");
@@ -1314,7 +1314,7 @@ task automatic test_coarse_reset();
     mesh_defaults();
     withhold_rate = 0;
     set_pool_random(16, 4);
-    set_overflow_mode(1);
+    write_overflow_mode(1);
     first = fresh_line();
     second = fresh_line();
     build_overflow(first, label, sharers, groups);
@@ -1395,7 +1395,7 @@ task automatic test_coarse_snoop_cost();
   string entry_name[2] = '{"fresh  ", "churned"};
   coarse_start();
   for (int mode = 0; mode < 2; mode++) begin
-    set_overflow_mode(mode);
+    write_overflow_mode(mode);
     for (int churned = 0; churned < 2; churned++) begin
       snoops[mode][churned] = 0.0;
       span[mode][churned] = 0.0;
