@@ -7,8 +7,32 @@
 #define LINE_BYTES 64
 #define HISTORY 32
 #define MAX_SUBSET_WRITES 12
+#define AGENT_WORDS 4 /* up to 256 caching agents */
+#define MAX_CANDIDATES 256
+#define MAX_FLOATING 64
+#define MAX_BRANCH 10 /* Evicts that may fall on either side of one lookup */
+#define MAX_MODE_WRITES 64
 
 /* TYPES */
+/* One directory entry that the ports allow. applied marks the floating Evicts of the line
+   that this entry has already taken. */
+typedef struct {
+  int kind;
+  int either; /* overflowed while the mode was free: counted or coarse */
+  int count;
+  int owner;
+  uint64_t groups;
+  uint64_t listed[AGENT_WORDS];
+  uint64_t applied;
+} dir_entry;
+
+/* An Evict acts on the entry somewhere between its request and its Comp. */
+typedef struct {
+  int agent;
+  long long sent;
+  long long comp; /* -1 until the Comp is on the port */
+} floating_evict;
+
 typedef struct {
   int agent;
   int txn;
@@ -37,6 +61,11 @@ typedef struct {
   int home_owned; /* the last atomic left the line in the home buffer, as far as the ports show */
   int stash_state; /* REF_STASH_NONE, OFFERED, ACCEPTED or DECLINED, the last offer's */
   int stash_target;
+  dir_entry *entries; /* directory entries the ports still allow */
+  int entry_count;
+  floating_evict evicts[MAX_FLOATING];
+  int evict_count;
+  long long last_lookup; /* first answer of the last transaction that looked the line up */
 } line_record;
 
 /* MODEL STATE */
@@ -116,6 +145,8 @@ static line_record *find_line(long long line, int create) {
   memcpy(rec->history[0], rec->base, LINE_BYTES);
   rec->state = (uint8_t *)calloc((size_t)num_ca, 1);
   rec->evicting = (uint8_t *)calloc((size_t)num_ca, 1);
+  rec->entries = (dir_entry *)calloc(MAX_CANDIDATES, sizeof(dir_entry));
+  rec->entry_count = 1;
   if (table_used == line_list_capacity) {
     line_list_capacity = line_list_capacity ? 2 * line_list_capacity : 1024;
     line_list = (long long *)realloc(line_list, (size_t)line_list_capacity * sizeof(long long));
@@ -143,7 +174,9 @@ static void table_free(void) {
   for (long long i = 0; i < table_capacity; i++) {
     if (!table[i].used) continue;
     free(table[i].state);
+    free(table[i].evicting);
     free(table[i].pending);
+    free(table[i].entries);
   }
   free(table);
   free(line_list);
@@ -582,6 +615,7 @@ void ref_drop_all_holders(void) {
     table[i].home_owned = 0;
     table[i].stash_state = REF_STASH_NONE;
   }
+  ref_dir_reset();
 }
 
 /* MEMORY ERRORS */
@@ -1000,3 +1034,513 @@ void ref_dir_listed(long long line, int listed) {
   line_record *rec = find_line(line, 1);
   if (listed > num_ptrs) rec->counted = 1;
 }
+
+/* DIRECTORY ENTRIES */
+/* The entry of a line is followed as the set of entries that the ports still allow. A
+   transaction's lookup falls between its request and its first answer, and an Evict acts
+   between its request and its Comp, so an Evict whose window overlaps a lookup's may have
+   acted on either side of it. Each such case splits the set, and the snoops of every
+   invalidation and the kind of every reply prune it again. */
+static int group_shift = 2;
+static int overflow_mode = 0;
+static long long mode_setup[MAX_MODE_WRITES], mode_ready[MAX_MODE_WRITES];
+static int mode_value[MAX_MODE_WRITES];
+static int mode_writes = 0;
+static int mode_base = 0; /* value before the oldest write kept */
+static long long dir_stats[8];
+
+static const char *dir_kind_name[7] = {"none", "pointer S", "counted S", "coarse S", "owner", "home owned",
+                                       "stash offered"};
+
+void ref_dir_setup(int shift) { group_shift = shift; }
+
+void ref_dir_reset(void) {
+  for (long long i = 0; i < table_capacity; i++) {
+    if (!table[i].used) continue;
+    memset(table[i].entries, 0, sizeof(dir_entry));
+    table[i].entry_count = 1;
+    table[i].evict_count = 0;
+    table[i].last_lookup = 0;
+  }
+}
+
+void ref_dir_mode_reset(void) {
+  overflow_mode = 0;
+  mode_base = 0;
+  mode_writes = 0;
+}
+
+/* A write takes effect between its setup cycle and the cycle after PREADY. */
+void ref_dir_mode_write(int mode, long long setup, long long ready) {
+  if (mode_writes == MAX_MODE_WRITES) {
+    mode_base = mode_value[0];
+    memmove(mode_setup, mode_setup + 1, (MAX_MODE_WRITES - 1) * sizeof(long long));
+    memmove(mode_ready, mode_ready + 1, (MAX_MODE_WRITES - 1) * sizeof(long long));
+    memmove(mode_value, mode_value + 1, (MAX_MODE_WRITES - 1) * sizeof(int));
+    mode_writes--;
+  }
+  mode_setup[mode_writes] = setup;
+  mode_ready[mode_writes] = ready;
+  mode_value[mode_writes] = mode & 1;
+  mode_writes++;
+  overflow_mode = mode & 1;
+  if (verbose) printf("REF   overflow mode %d written, setup cycle %lld, PREADY cycle %lld\n", mode & 1, setup, ready);
+}
+
+int ref_dir_mode(void) { return overflow_mode; }
+
+/* Modes an overflowing add may see, bit 0 counted and bit 1 coarse, from its request's
+   cycle and the cycle of its first answer. */
+static int modes_possible(long long sent, long long answer) {
+  int base = mode_base, possible = 0;
+  for (int i = 0; i < mode_writes; i++) {
+    if (mode_ready[i] < sent) base = mode_value[i];
+    else if (mode_setup[i] > answer) break;
+    else possible |= 1 << mode_value[i];
+  }
+  return possible | (1 << base);
+}
+
+/* AGENT SETS */
+static int group_of(int agent) { return agent >> group_shift; }
+
+static int set_has(const uint64_t *set, int agent) { return (int)((set[agent >> 6] >> (agent & 63)) & 1ull); }
+
+static void set_add(uint64_t *set, int agent) { set[agent >> 6] |= 1ull << (agent & 63); }
+
+static void set_del(uint64_t *set, int agent) { set[agent >> 6] &= ~(1ull << (agent & 63)); }
+
+static int set_size(const uint64_t *set) {
+  int n = 0;
+  for (int w = 0; w < AGENT_WORDS; w++) n += popcount64(set[w]);
+  return n;
+}
+
+static void set_all(uint64_t *set) {
+  memset(set, 0, AGENT_WORDS * sizeof(uint64_t));
+  for (int a = 0; a < num_ca; a++) set_add(set, a);
+}
+
+static void set_groups(uint64_t *set, uint64_t groups) {
+  memset(set, 0, AGENT_WORDS * sizeof(uint64_t));
+  for (int a = 0; a < num_ca; a++)
+    if ((groups >> group_of(a)) & 1ull) set_add(set, a);
+}
+
+static void print_set(const char *label, const uint64_t *set) {
+  printf("REF     %-10s %d agents:", label, set_size(set));
+  for (int a = 0; a < num_ca; a++)
+    if (set_has(set, a)) printf(" %d", a);
+  printf("\n");
+}
+
+/* ENTRY OPERATIONS */
+static void entry_clear(dir_entry *e, int kind) {
+  uint64_t applied = e->applied;
+  memset(e, 0, sizeof(*e));
+  e->kind = kind;
+  e->applied = applied;
+}
+
+static int entry_shared(const dir_entry *e) {
+  return e->kind == REF_DIR_POINTER || e->kind == REF_DIR_COUNTED || e->kind == REF_DIR_COARSE;
+}
+
+static int entry_empty(const dir_entry *e) {
+  return e->kind == REF_DIR_NONE || e->kind == REF_DIR_HOME || e->kind == REF_DIR_STASH;
+}
+
+/* Evict, or the removal pass after a failed read. Returns 1 when it freed an overflowed entry. */
+static int entry_remove(dir_entry *e, int agent) {
+  switch (e->kind) {
+    case REF_DIR_POINTER:
+      set_del(e->listed, agent);
+      if (set_size(e->listed) == 0) entry_clear(e, REF_DIR_NONE);
+      return 0;
+    case REF_DIR_COUNTED:
+    case REF_DIR_COARSE: {
+      int was = e->kind;
+      e->count--;
+      if (e->count > 0) return 0;
+      entry_clear(e, REF_DIR_NONE);
+      return was == REF_DIR_COARSE ? 2 : 1;
+    }
+    case REF_DIR_OWNER:
+      if (e->owner == agent) entry_clear(e, REF_DIR_NONE);
+      return 0;
+    default: return 0;
+  }
+}
+
+static void entry_owner(dir_entry *e, int kind, int agent) {
+  entry_clear(e, kind);
+  e->owner = agent;
+  if (agent >= 0 && agent < num_ca) set_add(e->listed, agent);
+}
+
+static void entry_add(dir_entry *e, int agent, int modes) {
+  switch (e->kind) {
+    case REF_DIR_NONE:
+    case REF_DIR_HOME:
+    case REF_DIR_STASH: entry_owner(e, REF_DIR_OWNER, agent); break;
+    case REF_DIR_OWNER:
+      if (e->owner == agent) break;
+      {
+        int old = e->owner;
+        entry_clear(e, REF_DIR_POINTER);
+        set_add(e->listed, old);
+        set_add(e->listed, agent);
+      }
+      break;
+    case REF_DIR_POINTER:
+      if (set_has(e->listed, agent)) break;
+      if (set_size(e->listed) < num_ptrs) {
+        set_add(e->listed, agent);
+        break;
+      }
+      {
+        uint64_t groups = 1ull << group_of(agent);
+        for (int a = 0; a < num_ca; a++)
+          if (set_has(e->listed, a)) groups |= 1ull << group_of(a);
+        entry_clear(e, modes == 2 ? REF_DIR_COARSE : REF_DIR_COUNTED);
+        e->either = modes == 3;
+        e->count = num_ptrs + 1;
+        e->groups = groups;
+        dir_stats[e->either ? 2 : modes == 2 ? 1 : 0]++;
+      }
+      break;
+    default:
+      if (e->count < num_ca) e->count++;
+      e->groups |= 1ull << group_of(agent);
+      break;
+  }
+}
+
+/* EXPECTED SNOOPS */
+static int invalidating(int op) {
+  return op == REF_READ_UNIQUE || op == REF_UPGRADE || op == REF_WRITE_PARTIAL || op == REF_WRITE_STASH ||
+         op == REF_ATOMIC_ALU || op == REF_ATOMIC_CAS || op == REF_OP_VICTIM;
+}
+
+static int left_out(int op, int agent) {
+  return (op == REF_READ_UNIQUE || op == REF_UPGRADE) && agent >= 0 && agent < num_ca ? agent : -1;
+}
+
+/* SnpInv targets of a shared entry, in the given kind */
+static void shared_targets(const dir_entry *e, int kind, int excluded, uint64_t *set) {
+  if (kind == REF_DIR_POINTER) memcpy(set, e->listed, AGENT_WORDS * sizeof(uint64_t));
+  else if (kind == REF_DIR_COUNTED) set_all(set);
+  else set_groups(set, e->groups);
+  if (excluded >= 0) set_del(set, excluded);
+}
+
+static int same_set(const uint64_t *a, const uint64_t *b) {
+  return memcmp(a, b, AGENT_WORDS * sizeof(uint64_t)) == 0;
+}
+
+/* Whether entry e at the lookup explains what the ports showed. Returns the kind it was
+   served as, or -1. */
+static int entry_explains(const dir_entry *e, int op, int agent, int seen, int forward, const uint64_t *snooped,
+                          int inv_snoops, int data_snoops) {
+  uint64_t expected[AGENT_WORDS];
+  int excluded = left_out(op, agent);
+  if (forward >= 0) {
+    if (inv_snoops != 0 || e->kind != REF_DIR_OWNER || e->owner != forward) return -1;
+    return op == REF_READ_SHARED || op == REF_READ_UNIQUE || op == REF_UPGRADE || op == REF_READ_ONCE ? e->kind : -1;
+  }
+  switch (op) {
+    case REF_READ_SHARED:
+      if (inv_snoops != 0 || e->kind == REF_DIR_OWNER) return -1;
+      if ((seen & REF_SEEN_MEMORY_E) && !entry_empty(e)) return -1;
+      if ((seen & REF_SEEN_MEMORY_S) && !entry_shared(e)) return -1;
+      return e->kind;
+    case REF_WRITE_BACK:
+      if (inv_snoops != 0) return -1;
+      if (seen & REF_SEEN_DBID) return e->kind == REF_DIR_OWNER && e->owner == agent ? e->kind : -1;
+      return e->kind == REF_DIR_OWNER && e->owner == agent ? -1 : e->kind;
+    case REF_READ_ONCE:
+      return inv_snoops == 0 && e->kind != REF_DIR_OWNER ? e->kind : -1;
+    default: break;
+  }
+  if (!invalidating(op)) return e->kind;
+  if (op == REF_UPGRADE) {
+    int listed = e->kind == REF_DIR_POINTER && set_has(e->listed, agent);
+    if ((seen & REF_SEEN_UPGRADE_COMP) && !listed) return -1;
+    if ((seen & REF_SEEN_UPGRADE_DATA) && listed) return -1;
+  }
+  if (entry_empty(e)) return inv_snoops == 0 ? e->kind : -1;
+  if (e->kind == REF_DIR_OWNER) {
+    if (op == REF_READ_UNIQUE || op == REF_UPGRADE) return e->owner == agent && inv_snoops == 0 ? e->kind : -1;
+    memset(expected, 0, sizeof(expected));
+    set_add(expected, e->owner);
+    return inv_snoops == 1 && data_snoops == 1 && same_set(expected, snooped) ? e->kind : -1;
+  }
+  if (data_snoops != 0) return -1;
+  shared_targets(e, e->kind, excluded, expected);
+  if (inv_snoops == set_size(expected) && same_set(expected, snooped)) return e->kind;
+  if (!e->either) return -1;
+  shared_targets(e, e->kind == REF_DIR_COUNTED ? REF_DIR_COARSE : REF_DIR_COUNTED, excluded, expected);
+  if (inv_snoops == set_size(expected) && same_set(expected, snooped))
+    return e->kind == REF_DIR_COUNTED ? REF_DIR_COARSE : REF_DIR_COUNTED;
+  return -1;
+}
+
+static void entry_apply(dir_entry *e, int op, int agent, int seen, int modes) {
+  switch (op) {
+    case REF_READ_SHARED: entry_add(e, agent, modes); break;
+    case REF_READ_UNIQUE:
+    case REF_UPGRADE:
+      if (!(e->kind == REF_DIR_OWNER && e->owner == agent)) entry_owner(e, REF_DIR_OWNER, agent);
+      break;
+    case REF_WRITE_PARTIAL:
+      if (e->kind != REF_DIR_HOME && e->kind != REF_DIR_STASH) entry_clear(e, REF_DIR_NONE);
+      break;
+    case REF_WRITE_STASH: entry_owner(e, REF_DIR_STASH, -1); break;
+    case REF_ATOMIC_ALU:
+    case REF_ATOMIC_CAS: entry_clear(e, REF_DIR_HOME); break;
+    case REF_OP_VICTIM: entry_clear(e, REF_DIR_NONE); break;
+    case REF_WRITE_BACK:
+      if ((seen & REF_SEEN_DBID) && e->kind == REF_DIR_OWNER && e->owner == agent) entry_clear(e, REF_DIR_NONE);
+      break;
+    case REF_OP_STASH_ACCEPT:
+      if (e->kind == REF_DIR_STASH) entry_owner(e, REF_DIR_OWNER, agent);
+      break;
+    case REF_OP_STASH_DECLINE:
+      if (e->kind == REF_DIR_STASH) entry_clear(e, REF_DIR_NONE);
+      break;
+    case REF_OP_FIXUP:
+      if (e->kind == REF_DIR_POINTER && set_has(e->listed, agent)) entry_remove(e, agent);
+      break;
+    default: break;
+  }
+  if ((seen & REF_SEEN_ERROR) && (op == REF_READ_SHARED || op == REF_READ_UNIQUE || op == REF_UPGRADE))
+    entry_remove(e, agent);
+}
+
+/* ENTRY SET */
+static dir_entry *scratch = NULL;
+static int scratch_count;
+static int set_freed;
+
+static void scratch_push(const dir_entry *e) {
+  for (int i = 0; i < scratch_count; i++)
+    if (memcmp(&scratch[i], e, sizeof(*e)) == 0) return;
+  if (scratch_count == MAX_CANDIDATES) {
+    dir_stats[3]++;
+    return;
+  }
+  scratch[scratch_count++] = *e;
+}
+
+static void scratch_take(line_record *rec) {
+  memcpy(rec->entries, scratch, (size_t)scratch_count * sizeof(dir_entry));
+  rec->entry_count = scratch_count;
+}
+
+/* Evicts whose Comp came before the lookup window act before it, and those sent before
+   its end may act on either side of it. */
+static void split_on_evicts(line_record *rec, long long low, long long high) {
+  if (!scratch) scratch = (dir_entry *)malloc(MAX_CANDIDATES * sizeof(dir_entry));
+  scratch_count = 0;
+  set_freed = 0;
+  for (int k = 0; k < rec->entry_count; k++) {
+    dir_entry e = rec->entries[k];
+    int maybe[MAX_BRANCH];
+    int count = 0;
+    for (int i = 0; i < rec->evict_count; i++) {
+      floating_evict *v = &rec->evicts[i];
+      if ((e.applied >> i) & 1ull) continue;
+      if (v->comp >= 0 && v->comp < low) {
+        set_freed |= entry_remove(&e, v->agent);
+        e.applied |= 1ull << i;
+      } else if (v->sent < high) {
+        if (count < MAX_BRANCH) maybe[count++] = i;
+        else dir_stats[4]++;
+      }
+    }
+    for (unsigned s = 0; s < (1u << count); s++) {
+      dir_entry f = e;
+      for (int j = 0; j < count; j++)
+        if ((s >> j) & 1u) {
+          set_freed |= entry_remove(&f, rec->evicts[maybe[j]].agent);
+          f.applied |= 1ull << maybe[j];
+        }
+      scratch_push(&f);
+    }
+  }
+  scratch_take(rec);
+}
+
+/* An Evict with its Comp that every entry has taken is dropped. */
+static void drop_done_evicts(line_record *rec) {
+  int i = 0;
+  while (i < rec->evict_count) {
+    int done = rec->evicts[i].comp >= 0;
+    for (int k = 0; k < rec->entry_count && done; k++) done = (int)((rec->entries[k].applied >> i) & 1ull);
+    if (!done) {
+      i++;
+      continue;
+    }
+    for (int j = i; j + 1 < rec->evict_count; j++) rec->evicts[j] = rec->evicts[j + 1];
+    rec->evict_count--;
+    for (int k = 0; k < rec->entry_count; k++) {
+      uint64_t a = rec->entries[k].applied;
+      uint64_t low_bits = a & ((1ull << i) - 1);
+      rec->entries[k].applied = low_bits | ((a >> (i + 1)) << i);
+    }
+  }
+  /* entries that differ only in Evicts now dropped are one */
+  if (!scratch) scratch = (dir_entry *)malloc(MAX_CANDIDATES * sizeof(dir_entry));
+  scratch_count = 0;
+  for (int k = 0; k < rec->entry_count; k++) scratch_push(&rec->entries[k]);
+  scratch_take(rec);
+}
+
+void ref_dir_evict_sent(long long line, int agent, long long stamp) {
+  line_record *rec = find_line(line, 1);
+  if (agent < 0 || agent >= num_ca) return;
+  if (rec->evict_count == MAX_FLOATING) {
+    printf("REF   line %llx has %d Evicts in flight, the oldest is taken as acted\n", line, MAX_FLOATING);
+    for (int k = 0; k < rec->entry_count; k++)
+      if (!(rec->entries[k].applied & 1ull)) {
+        entry_remove(&rec->entries[k], rec->evicts[0].agent);
+        rec->entries[k].applied |= 1ull;
+      }
+    rec->evicts[0].comp = stamp;
+    drop_done_evicts(rec);
+  }
+  rec->evicts[rec->evict_count].agent = agent;
+  rec->evicts[rec->evict_count].sent = stamp;
+  rec->evicts[rec->evict_count].comp = -1;
+  rec->evict_count++;
+}
+
+void ref_dir_evict_comp(long long line, int agent, long long stamp) {
+  line_record *rec = find_line(line, 1);
+  for (int i = 0; i < rec->evict_count; i++)
+    if (rec->evicts[i].agent == agent && rec->evicts[i].comp < 0) {
+      rec->evicts[i].comp = stamp;
+      return;
+    }
+}
+
+static const char *dir_op_name(int op) {
+  switch (op) {
+    case REF_READ_SHARED: return "ReadShared";
+    case REF_READ_UNIQUE: return "ReadUnique";
+    case REF_UPGRADE: return "Upgrade";
+    case REF_WRITE_BACK: return "WriteBack";
+    case REF_READ_ONCE: return "ReadOnce";
+    case REF_WRITE_PARTIAL: return "WritePartial";
+    case REF_ATOMIC_ALU: return "AtomicAlu";
+    case REF_ATOMIC_CAS: return "AtomicCas";
+    case REF_WRITE_STASH: return "WriteStash";
+    case REF_OP_VICTIM: return "victim";
+    default: return "pass";
+  }
+}
+
+static void report_mismatch(line_record *rec, int op, int agent, int forward, const uint64_t *snooped, int inv_snoops,
+                            int data_snoops) {
+  uint64_t expected[AGENT_WORDS];
+  printf("REF   line %llx: %s of agent %d, the snoops match no entry the ports allow\n", rec->line, dir_op_name(op),
+         agent);
+  printf("REF     seen %d invalidations (%d SnpInvData)%s", inv_snoops, data_snoops, forward >= 0 ? ", forward to" : "");
+  if (forward >= 0) printf(" %d", forward);
+  printf("\n");
+  print_set("seen", snooped);
+  for (int k = 0; k < rec->entry_count && k < 4; k++) {
+    const dir_entry *e = &rec->entries[k];
+    printf("REF     allowed entry %d: %s%s count %d groups %llx owner %d\n", k, dir_kind_name[e->kind],
+           e->either ? " (either kind)" : "", e->count, (unsigned long long)e->groups, e->owner);
+    if (entry_shared(e) && invalidating(op)) {
+      shared_targets(e, e->kind, left_out(op, agent), expected);
+      print_set("expected", expected);
+    }
+  }
+}
+
+/* Checks what the ports showed of one lookup against the entries allowed, keeps those that
+   explain it and applies the lookup. The result packs the kind served (bits 2:0), either
+   kind (bit 3), the set groups (bits 15:8), the overflow made (bits 17:16: 1 counted,
+   2 coarse, 3 either), an overflowed entry freed by Evicts before it (bits 19:18:
+   1 counted, 2 coarse), several entries still allowed (bit 20) and a mismatch (bit 30). */
+int ref_dir_commit(long long line, int op, int agent, long long sent, long long answer, int seen, int forward,
+                   const svBitVecVal *snooped_bits, int inv_snoops, int data_snoops) {
+  line_record *rec = find_line(line, 1);
+  uint64_t snooped[AGENT_WORDS];
+  int result = 0, kept = 0, served = -1, modes, before_kind = -1, before_either = 0;
+  uint64_t before_groups = 0;
+  long long low = sent > rec->last_lookup ? sent : rec->last_lookup;
+  if (answer < low) answer = low;
+  for (int w = 0; w < AGENT_WORDS; w++)
+    snooped[w] = (uint64_t)snooped_bits[2 * w] | ((uint64_t)snooped_bits[2 * w + 1] << 32);
+
+  /* passes inside a transaction keep its place in the order */
+  if (op < REF_OP_STASH_ACCEPT) {
+    split_on_evicts(rec, low, answer);
+    if (set_freed) result |= set_freed << 18;
+  }
+  modes = modes_possible(sent, answer);
+
+  if (!scratch) scratch = (dir_entry *)malloc(MAX_CANDIDATES * sizeof(dir_entry));
+  scratch_count = 0;
+  for (int k = 0; k < rec->entry_count; k++) {
+    int kind = entry_explains(&rec->entries[k], op, agent, seen, forward, snooped, inv_snoops, data_snoops);
+    if (kind < 0) continue;
+    if (served < 0) {
+      served = kind;
+      before_kind = rec->entries[k].kind;
+      before_either = rec->entries[k].either;
+      before_groups = rec->entries[k].groups;
+    }
+    scratch_push(&rec->entries[k]);
+    kept++;
+  }
+  if (kept == 0 && !rec->lost) {
+    report_mismatch(rec, op, agent, forward, snooped, inv_snoops, data_snoops);
+    result |= 1 << 30;
+  }
+  if (kept > 0) scratch_take(rec);
+  if (kept > 1) result |= 1 << 20;
+
+  for (int k = 0; k < rec->entry_count; k++) {
+    int kind = rec->entries[k].kind;
+    entry_apply(&rec->entries[k], op, agent, seen, modes);
+    if (kind == REF_DIR_POINTER && (rec->entries[k].kind == REF_DIR_COUNTED || rec->entries[k].kind == REF_DIR_COARSE))
+      result |= (rec->entries[k].either ? 3 : rec->entries[k].kind == REF_DIR_COARSE ? 2 : 1) << 16;
+  }
+  scratch_count = 0;
+  for (int k = 0; k < rec->entry_count; k++) scratch_push(&rec->entries[k]);
+  scratch_take(rec);
+  drop_done_evicts(rec);
+  if (op < REF_OP_STASH_ACCEPT && answer > rec->last_lookup) rec->last_lookup = answer;
+
+  if (served >= 0) {
+    result |= served & 7;
+    if (before_either) result |= 1 << 3;
+    if (before_kind == REF_DIR_COARSE || before_either) result |= popcount64(before_groups) << 8;
+  }
+  if (verbose)
+    printf("REF   line %llx: %s of agent %d served as %s, %d entries allowed now, first %s count %d groups %llx\n",
+           line, dir_op_name(op), agent, served >= 0 ? dir_kind_name[served] : "?", rec->entry_count,
+           dir_kind_name[rec->entries[0].kind], rec->entries[0].count, (unsigned long long)rec->entries[0].groups);
+  return result;
+}
+
+/* The kind of the line's entry when every allowed entry agrees, else -1 */
+int ref_dir_kind(long long line, int *count, int *groups) {
+  line_record *rec = find_line(line, 0);
+  *count = 0;
+  *groups = 0;
+  if (!rec) return REF_DIR_NONE;
+  for (int k = 1; k < rec->entry_count; k++)
+    if (rec->entries[k].kind != rec->entries[0].kind || rec->entries[k].either != rec->entries[0].either) return -1;
+  *count = rec->entries[0].count;
+  *groups = (int)rec->entries[0].groups;
+  return rec->entries[0].either ? REF_DIR_EITHER : rec->entries[0].kind;
+}
+
+/* 0 overflows to counted, 1 to coarse, 2 to either, 3 entry sets cut short, 4 Evicts
+   beyond the split limit */
+long long ref_dir_stat(int which) { return which >= 0 && which < 8 ? dir_stats[which] : 0; }

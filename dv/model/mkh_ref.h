@@ -67,6 +67,30 @@ extern "C" {
 #define REF_AMO_SIZE_64 1
 #define REF_AMO_SIZE_128 2
 
+/* directory entry kinds */
+#define REF_DIR_NONE 0
+#define REF_DIR_POINTER 1
+#define REF_DIR_COUNTED 2
+#define REF_DIR_COARSE 3
+#define REF_DIR_OWNER 4
+#define REF_DIR_HOME 5
+#define REF_DIR_STASH 6
+#define REF_DIR_EITHER 7 /* counted or coarse, from ref_dir_kind */
+
+/* directory passes without a request of their own */
+#define REF_OP_VICTIM 16
+#define REF_OP_STASH_ACCEPT 17
+#define REF_OP_STASH_DECLINE 18
+#define REF_OP_FIXUP 19
+
+/* replies seen for a lookup */
+#define REF_SEEN_ERROR 1 /* CompData with STS_DATA_ERR, a removal pass follows */
+#define REF_SEEN_MEMORY_E 2
+#define REF_SEEN_MEMORY_S 4
+#define REF_SEEN_UPGRADE_COMP 8
+#define REF_SEEN_UPGRADE_DATA 16
+#define REF_SEEN_DBID 32 /* CompDBIDResp to a WriteBack */
+
 /* SET-UP */
 void ref_init(int num_ca, int num_ptrs, int seed);
 void ref_set_verbose(int level);
@@ -128,6 +152,19 @@ int ref_atomic_check(long long line, int offset, int op, int size, int is_cas, c
 int ref_home_owned(long long line);
 void ref_set_home_owned(long long line, int owned);
 int ref_selftest(void);
+
+/* DIRECTORY ENTRIES */
+void ref_dir_setup(int shift);
+void ref_dir_reset(void);
+void ref_dir_mode_reset(void);
+void ref_dir_mode_write(int mode, long long setup, long long ready);
+int ref_dir_mode(void);
+void ref_dir_evict_sent(long long line, int agent, long long stamp);
+void ref_dir_evict_comp(long long line, int agent, long long stamp);
+int ref_dir_commit(long long line, int op, int agent, long long sent, long long answer, int seen, int forward,
+                   const svBitVecVal *snooped, int inv_snoops, int data_snoops);
+int ref_dir_kind(long long line, int *count, int *groups);
+long long ref_dir_stat(int which);
 
 #ifdef __cplusplus
 }

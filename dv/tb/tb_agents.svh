@@ -360,6 +360,7 @@ function automatic void request_sent(msg_t m);
     reqs[key].stash_epoch = stash_enable_writes;
     reqs[key].stash_home = ref_home_owned(m.line) || atomic_open(m.line);
   end
+  dir_request_sent(m);
   last_req_stamp = m.stamp;
 endfunction
 
@@ -384,6 +385,7 @@ endfunction
 
 function automatic void data_sent(msg_t m);
   if (m.op == DATI_SNP_RESP && m.beat == 1) htxn_dirty[m.htxn] = now;
+  dir_answer_sent(m);
 endfunction
 
 function automatic void finish_request(int key);
@@ -711,6 +713,7 @@ function automatic void stash_decide(int agent, msg_t m);
     reqs[writer].stash_outcome = accept ? STASH_ACCEPTED : STASH_DECLINED;
     sample_stash_offer(reqs[writer].stash_entry, accept ? 0 : busy ? 2 : full ? 3 : 1, reqs[writer].wmask == '1);
   end
+  dir_stash_answer(m.line, agent, accept);
   send_stash_answer(agent, m, accept ? LST_M : LST_I, accept ? txn : 0);
 endfunction
 
@@ -1203,6 +1206,7 @@ function automatic int copies_check();
   int bad;
   bad = 0;
   stash_end_check();
+  dir_end_check();
   capacity_report();
   foreach (lines[key]) begin
     if (lines[key].state != LST_I && !lines[key].wb_out) begin

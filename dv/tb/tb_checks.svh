@@ -62,6 +62,7 @@ function automatic void monitor_snoop(msg_t m);
   if (m.op == SNP_STASH) stash_port_offer(m);
   line_snoops[m.line] = line_snoops.exists(m.line) ? line_snoops[m.line] + 1 : 1;
   snoop_type_count[m.line] = (snoop_type_count.exists(m.line) ? snoop_type_count[m.line] : 0) | (1 << m.op);
+  dir_snoop(m);
 endfunction
 
 // Grants are checked in the order RetryAcks and CreditGrants leave the response port. The
@@ -79,6 +80,7 @@ function automatic void monitor_response(msg_t m);
   response_fields(m);
   amo_port_response(m);
   stash_port_response(m);
+  dir_response(m);
   if (m.op == RSPO_RETRY || m.op == RSPO_GRANT) begin
     if (show_admission)
       $display("  admission cycle %0d: %s agent %0d class %0d", m.stamp - reset_end, m.op == RSPO_RETRY ? "RetryAck" :
@@ -163,6 +165,7 @@ endfunction
 function automatic void monitor_data(msg_t m);
   data_fields(m);
   stash_port_data(m);
+  dir_data(m);
 endfunction
 
 // STASH MONITORS

@@ -123,7 +123,45 @@ covergroup cg_stash_fallback with function sample (int reason, int full);
   cp_full: coverpoint full {bins partial = {0}; bins full = {1};}
 endgroup
 
+// invalidations by the entry kind that served them (coarse entries also by set groups)
+covergroup cg_invalidation with function sample (int op, int kind);
+  cp_op: coverpoint op {
+    bins read_unique = {REQ_READ_UNIQUE};
+    bins upgrade = {REQ_UPGRADE};
+    bins write_partial = {REQ_WRITE_PARTIAL};
+    bins write_stash = {REQ_WRITE_STASH};
+    bins atomic = {REQ_ATOMIC_ALU, REQ_ATOMIC_CAS};
+    bins victim = {OP_VICTIM};
+  }
+  cp_kind: coverpoint kind {
+    bins pointer = {ENTRY_POINTER};
+    bins counted = {ENTRY_COUNTED};
+    bins coarse = {ENTRY_COARSE};
+    bins owner = {ENTRY_OWNER};
+  }
+  x_op_kind: cross cp_op, cp_kind;
+endgroup
+
+covergroup cg_coarse_entry with function sample (int groups, int either);
+  cp_groups: coverpoint groups {bins one = {1}; bins several = {[2:$]};}
+  cp_either: coverpoint either {bins one_kind = {0}; bins either_kind = {1};}
+endgroup
+
+// overflows by the kind made, 3 for either kind
+covergroup cg_overflow with function sample (int kind);
+  cp_kind: coverpoint kind {bins counted = {1}; bins coarse = {2}; bins either = {3};}
+endgroup
+
+// overflowed entries that Evicts freed, either-kind entries count as counted
+covergroup cg_overflow_free with function sample (int kind);
+  cp_kind: coverpoint kind {bins counted = {1}; bins coarse = {2};}
+endgroup
+
 cg_request cover_request = new;
+cg_invalidation cover_invalidation = new;
+cg_coarse_entry cover_coarse_entry = new;
+cg_overflow cover_overflow = new;
+cg_overflow_free cover_overflow_free = new;
 cg_snoop cover_snoop = new;
 cg_evict_cross cover_evict_cross = new;
 cg_directory cover_directory = new;
@@ -160,6 +198,19 @@ endfunction
 
 function automatic void sample_stash_fallback(int reason, int full);
   cover_stash_fallback.sample(reason, full);
+endfunction
+
+function automatic void sample_invalidation(int op, int kind, int groups, int either);
+  cover_invalidation.sample(op, kind);
+  if (kind == ENTRY_COARSE || either) cover_coarse_entry.sample(groups, either);
+endfunction
+
+function automatic void sample_overflow(int kind);
+  cover_overflow.sample(kind);
+endfunction
+
+function automatic void sample_overflow_free(int kind);
+  cover_overflow_free.sample(kind);
 endfunction
 
 function automatic void sample_retry(int qos, int granted);

@@ -208,6 +208,7 @@ module tb_home #(
   `include "tb_apb.svh"
   `include "tb_checks.svh"
   `include "tb_cover.svh"
+  `include "tb_coarse_check.svh"
   `include "tb_tests_amo.svh"
   `include "tb_tests_amo2.svh"
   `include "tb_tests_amo3.svh"
