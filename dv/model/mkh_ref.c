@@ -639,6 +639,8 @@ int ref_line_count(void) { return (int)table_used; }
 long long ref_line_at(int index) { return index < table_used ? line_list[index] : -1; }
 
 /* DIRECTORY OUTCOME */
+static int overflow_targets(long long line, int excluded);
+
 void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int *snoop_count, int *reply) {
   line_record *rec = find_line(line, 1);
   int owner = -1, others = 0, dirty = 0;
@@ -702,7 +704,7 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
         *grant = dirty ? REF_LST_M : REF_LST_E;
       } else if (rec->counted) {
         *snoop = REF_SNP_INV;
-        *snoop_count = num_ca - 1;
+        *snoop_count = overflow_targets(line, agent);
       } else if (others) {
         *snoop = REF_SNP_INV;
         *snoop_count = others;
@@ -724,7 +726,7 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
         *snoop_count = 1;
       } else if (rec->counted) {
         *snoop = REF_SNP_INV;
-        *snoop_count = num_ca;
+        *snoop_count = overflow_targets(line, -1);
       } else if (others) {
         *snoop = REF_SNP_INV;
         *snoop_count = others;
@@ -741,7 +743,7 @@ void ref_predict(long long line, int agent, int op, int *grant, int *snoop, int 
         *snoop_count = 1;
       } else if (rec->counted) {
         *snoop = REF_SNP_INV;
-        *snoop_count = num_ca;
+        *snoop_count = overflow_targets(line, -1);
       } else if (others) {
         *snoop = REF_SNP_INV;
         *snoop_count = others;
@@ -1544,3 +1546,18 @@ int ref_dir_kind(long long line, int *count, int *groups) {
 /* 0 overflows to counted, 1 to coarse, 2 to either, 3 entry sets cut short, 4 Evicts
    beyond the split limit */
 long long ref_dir_stat(int which) { return which >= 0 && which < 8 ? dir_stats[which] : 0; }
+
+/* Snoops of an invalidation of an overflowed entry, from a coarse entry's groups when the
+   entry is known to be coarse, else every caching agent but the one left out */
+static int overflow_targets(long long line, int excluded) {
+  uint64_t set[AGENT_WORDS];
+  int count, groups;
+  if (ref_dir_kind(line, &count, &groups) == REF_DIR_COARSE) {
+    line_record *rec = find_line(line, 0);
+    set_groups(set, rec->entries[0].groups);
+  } else {
+    set_all(set);
+  }
+  if (excluded >= 0 && excluded < num_ca) set_del(set, excluded);
+  return set_size(set);
+}

@@ -1014,8 +1014,8 @@ task automatic test_random(int lines, int sets, int cycles);
   random_traffic(cycles);
 endtask
 
-// few lines shared by many agents, so entries overflow to counted mode and return
-task automatic test_random_overflow();
+// few lines shared by many agents, so entries overflow and return
+task automatic overflow_mix();
   mesh_defaults();
   set_pool_random(6, 3);
   weight_read_shared = 60;
@@ -1025,7 +1025,47 @@ task automatic test_random_overflow();
   weight_store = 10;
   weight_atomic = 3;
   max_outstanding = 2;
+endtask
+
+task automatic test_random_overflow();
+  overflow_mix();
   random_traffic(20000);
+endtask
+
+task automatic set_overflow_mode(int mode);
+  apb_set_field(MKH_FEATURE_CTRL, MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK, MKH_FEATURE_CTRL_OVERFLOW_MODE_SHIFT, mode);
+endtask
+
+task automatic test_random_coarse();
+  set_overflow_mode(1);
+  test_random_mix();
+endtask
+
+task automatic test_random_overflow_coarse();
+  set_overflow_mode(1);
+  overflow_mix();
+  random_traffic(20000);
+  if (ref_dir_stat(1) == 0) fail("no entry overflowed to coarse S");
+endtask
+
+// The mode flips at random times in mid-traffic, so some writes fall while overflowing
+// adds wait in their line's chain.
+task automatic test_random_mode_toggle();
+  longint stop;
+  int writes;
+  overflow_mix();
+  traffic_on = 1;
+  stop = now + 30000;
+  writes = 0;
+  while (now < stop && !test_over) begin
+    wait_cycles($urandom_range(1200, 20));
+    set_overflow_mode($urandom_range(3, 0) == 0 ? overflow_mode : 1 - overflow_mode);
+    writes++;
+  end
+  traffic_on = 0;
+  $display("overflow mode writes %0d, overflows to counted %0d coarse %0d either %0d", writes, ref_dir_stat(0),
+           ref_dir_stat(1), ref_dir_stat(2));
+  if (ref_dir_stat(0) == 0 || ref_dir_stat(1) == 0) fail("overflows did not reach both kinds");
 endtask
 
 task automatic test_random_errors();
@@ -1423,6 +1463,9 @@ task automatic run_test();
       test_random(NUM_WAYS + 3, 2, 20000);
     end
     "top_random_overflow": test_random_overflow();
+    "top_random_coarse": test_random_coarse();
+    "top_random_overflow_coarse": test_random_overflow_coarse();
+    "top_random_mode_toggle": test_random_mode_toggle();
     "top_random_errors": test_random_errors();
     "top_random_backpressure": test_random_backpressure();
     "top_fwd_not_forwarded": test_fwd_not_forwarded();
