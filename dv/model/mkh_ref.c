@@ -1188,12 +1188,12 @@ static void entry_add(dir_entry *e, int agent, int modes) {
     case REF_DIR_OWNER:
       if (e->owner == agent) break;
       {
+        /* the old owner stays listed, and a second pointer overflows at one slot */
         int old = e->owner;
         entry_clear(e, REF_DIR_POINTER);
         set_add(e->listed, old);
-        set_add(e->listed, agent);
       }
-      break;
+      /* fall through */
     case REF_DIR_POINTER:
       if (set_has(e->listed, agent)) break;
       if (set_size(e->listed) < num_ptrs) {
@@ -1311,7 +1311,9 @@ static void entry_apply(dir_entry *e, int op, int agent, int seen, int modes) {
       if (e->kind == REF_DIR_STASH) entry_clear(e, REF_DIR_NONE);
       break;
     case REF_OP_FIXUP:
-      if (e->kind == REF_DIR_POINTER && set_has(e->listed, agent)) entry_remove(e, agent);
+      if ((e->kind == REF_DIR_POINTER && set_has(e->listed, agent)) || e->kind == REF_DIR_COUNTED ||
+          e->kind == REF_DIR_COARSE)
+        entry_remove(e, agent);
       break;
     default: break;
   }

@@ -32,6 +32,8 @@ typedef struct {
   int data_snoops;
   int forward;
   int forward_op;
+  int last_target;
+  bit out_of_order;  // an invalidation to a lower agent than the one before
 } dir_job_t;
 
 dir_job_t dir_jobs[NUM_TRK];
@@ -133,6 +135,9 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
     if (job.forward >= 0) text = {text, $sformatf(" and a forward to agent %0d", job.forward)};
     fail($sformatf("directory entry: %s, which no entry the ports allow explains", text));
   end
+  if ((result & 7) == ENTRY_COARSE && job.out_of_order && !(result & DIR_MISMATCH))
+    fail($sformatf("directory entry: coarse invalidations of line %h (tracker %0d) are not in ascending agent order",
+                   line, htxn));
   if (job.snoops > 0 && !(result & DIR_MISMATCH)) begin
     dir_kind_checks[result & 7]++;
     if (result & 8) dir_either_checks++;
@@ -202,6 +207,8 @@ function automatic void dir_snoop(msg_t m);
     dir_fixup_line[t] = -1;
   end
   if (m.op == SNP_INV || m.op == SNP_INV_DATA) begin
+    if (dir_jobs[t].snoops > 0 && m.tgt <= dir_jobs[t].last_target) dir_jobs[t].out_of_order = 1;
+    dir_jobs[t].last_target = m.tgt;
     dir_jobs[t].targets[m.tgt] = 1'b1;
     dir_jobs[t].snoops++;
     if (m.op == SNP_INV_DATA) dir_jobs[t].data_snoops++;

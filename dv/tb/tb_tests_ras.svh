@@ -628,7 +628,10 @@ task automatic random_apb_access(bit under_traffic);
       else wdata[23:16] = 8'($urandom_range((NUM_TRK - 2) / 2, 0));
       qos_low_weight = int'(get_field(wdata, MKH_QOS_LOW_WEIGHT_MASK, MKH_QOS_LOW_WEIGHT_SHIFT));
     end
-    MKH_FEATURE_CTRL: if (under_traffic) wdata = shadow[index];
+    // the overflow mode may change in mid-traffic, stashing may not
+    MKH_FEATURE_CTRL:
+    if (under_traffic)
+      wdata = (shadow[index] & ~MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK) | (wdata & MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK);
     MKH_SCRUB_CTRL: wdata[0] = 1'b0;
     MKH_ERR_INJECT: wdata[0] = 1'b0;
     MKH_FLUSH_CTRL: wdata[0] = 1'b0;
