@@ -1091,16 +1091,15 @@ void ref_dir_mode_write(int mode, long long setup, long long ready) {
 
 int ref_dir_mode(void) { return overflow_mode; }
 
-/* Modes an overflowing add may see, bit 0 counted and bit 1 coarse, from its request's
-   cycle and the cycle of its first answer. */
+/* Modes an overflowing add may see, bit 0 counted and bit 1 coarse. The add is judged
+   against the last write whose setup cycle is no later than its request's first answer:
+   the new mode when the request came after that write's PREADY cycle, else either. */
 static int modes_possible(long long sent, long long answer) {
-  int base = mode_base, possible = 0;
-  for (int i = 0; i < mode_writes; i++) {
-    if (mode_ready[i] < sent) base = mode_value[i];
-    else if (mode_setup[i] > answer) break;
-    else possible |= 1 << mode_value[i];
-  }
-  return possible | (1 << base);
+  int last = -1;
+  for (int i = 0; i < mode_writes && mode_setup[i] <= answer; i++) last = i;
+  if (last < 0) return 1 << mode_base;
+  if (sent > mode_ready[last]) return 1 << mode_value[last];
+  return (1 << mode_value[last]) | (1 << (last > 0 ? mode_value[last - 1] : mode_base));
 }
 
 /* AGENT SETS */

@@ -75,6 +75,12 @@ function automatic void dir_clear();
   dir_committed.delete();
 endfunction
 
+initial
+  if ($test$plusargs("dir_check_off")) begin
+    dir_check_on = 0;
+    $display("directory entry check off by +dir_check_off");
+  end
+
 // MODE AND MEMORY READS
 always @(posedge clk) begin
   if (rst) begin
@@ -135,8 +141,8 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
     if (job.forward >= 0) text = {text, $sformatf(" and a forward to agent %0d", job.forward)};
     fail($sformatf("directory entry: %s, which no entry the ports allow explains", text));
   end
-  if ((result & 7) == ENTRY_COARSE && job.out_of_order && !(result & DIR_MISMATCH))
-    fail($sformatf("directory entry: coarse invalidations of line %h (tracker %0d) are not in ascending agent order",
+  if (((result & 7) == ENTRY_COARSE || (result & 7) == ENTRY_COUNTED) && job.out_of_order && !(result & DIR_MISMATCH))
+    fail($sformatf("directory entry: invalidations of the overflowed line %h (tracker %0d) are not in ascending agent order",
                    line, htxn));
   if (job.snoops > 0 && !(result & DIR_MISMATCH)) begin
     dir_kind_checks[result & 7]++;
