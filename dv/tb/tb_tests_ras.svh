@@ -121,7 +121,9 @@ endtask
 // DIRECTORY CODE WORD
 // Widths from the entry layout of the interface specification, kept apart from the RTL's own.
 localparam int RAS_SET_W = $clog2(NUM_SETS);
-localparam int RAS_ENTRY_W = 3 + (LINE_W - SLICE_W - RAS_SET_W) + NUM_PTRS * ($clog2(NUM_CA) + 1);
+localparam int RAS_LIST_W = NUM_PTRS * ($clog2(NUM_CA) + 1);
+localparam int RAS_SHR_W = RAS_LIST_W > $clog2(NUM_CA + 1) + 2 ? RAS_LIST_W : $clog2(NUM_CA + 1) + 2;
+localparam int RAS_ENTRY_W = 3 + (LINE_W - SLICE_W - RAS_SET_W) + RAS_SHR_W;
 
 function automatic int ecc_r();
   for (int r = 1; r < 16; r++) if ((1 << r) >= RAS_ENTRY_W + r + 1) return r;
@@ -628,7 +630,10 @@ task automatic random_apb_access(bit under_traffic);
       else wdata[23:16] = 8'($urandom_range((NUM_TRK - 2) / 2, 0));
       qos_low_weight = int'(get_field(wdata, MKH_QOS_LOW_WEIGHT_MASK, MKH_QOS_LOW_WEIGHT_SHIFT));
     end
-    MKH_FEATURE_CTRL: if (under_traffic) wdata = shadow[index];
+    // the overflow mode may change in mid-traffic, stashing may not
+    MKH_FEATURE_CTRL:
+    if (under_traffic)
+      wdata = (shadow[index] & ~MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK) | (wdata & MKH_FEATURE_CTRL_OVERFLOW_MODE_MASK);
     MKH_SCRUB_CTRL: wdata[0] = 1'b0;
     MKH_ERR_INJECT: wdata[0] = 1'b0;
     MKH_FLUSH_CTRL: wdata[0] = 1'b0;
