@@ -1479,11 +1479,11 @@ int ref_dir_commit(long long line, int op, int agent, long long sent, long long 
   for (int w = 0; w < AGENT_WORDS; w++)
     snooped[w] = (uint64_t)snooped_bits[2 * w] | ((uint64_t)snooped_bits[2 * w + 1] << 32);
 
-  /* passes inside a transaction keep its place in the order */
-  if (op < REF_OP_STASH_ACCEPT) {
-    split_on_evicts(rec, low, answer);
-    if (set_freed) result |= set_freed << 18;
-  }
+  /* A pass inside a transaction comes after every Evict whose Comp has left. A stale
+     Evict of a stash target, for one, acts on the entry stash offered. */
+  if (op < REF_OP_STASH_ACCEPT) split_on_evicts(rec, low, answer);
+  else split_on_evicts(rec, sent + 1, -1);
+  if (set_freed) result |= set_freed << 18;
   modes = modes_possible(sent, answer);
 
   if (!scratch) scratch = (dir_entry *)malloc(MAX_CANDIDATES * sizeof(dir_entry));

@@ -41,6 +41,7 @@ int dir_line_job[longint];  // open job of each line, by htxn
 int dir_htxn_key[NUM_TRK];  // request of each tracker from its DBIDResp
 int dir_key_htxn[int];
 longint dir_committed[int];  // issue cycle of each request whose lookup the model took
+int dir_line_writes[longint][$];  // WritePartials and WriteStashes of each line from their DBIDResp
 longint dir_ar_stamp[NUM_TRK];
 longint dir_ar_line[NUM_TRK];
 longint dir_fixup_line[NUM_TRK];  // SnpFwdShared of the tracker, for the fix-up pass
@@ -71,6 +72,7 @@ function automatic void dir_clear();
     dir_fixup_line[t] = -1;
   end
   dir_line_job.delete();
+  dir_line_writes.delete();
   dir_key_htxn.delete();
   dir_committed.delete();
 endfunction
@@ -134,6 +136,8 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
   result = ref_dir_commit(line, op, agent, sent, answer, seen, job.forward, job.targets, job.snoops,
                           job.data_snoops);
   dir_checks++;
+  note(line, $sformatf("directory: %s of agent %0d, tracker %0d, sent %0d answer %0d seen %0d, %0d invalidations, forward %0d, result %h",
+                       label, agent, htxn, sent - reset_end, answer - reset_end, seen, job.snoops, job.forward, result));
   if (result & DIR_MISMATCH) begin
     dir_mismatches++;
     text = $sformatf("%s of agent %0d on line %h (tracker %0d): %0d invalidations", label, agent, line, htxn,
@@ -157,10 +161,24 @@ endfunction
 function automatic void dir_commit_request(int key, int htxn, longint stamp, int seen);
   req_t r;
   longint answer;
+  int earlier[$];
   if (!dir_check_on || !reqs.exists(key)) return;
   r = reqs[key];
   if (dir_committed.exists(key) && dir_committed[key] == r.issue_cycle) return;
   dir_committed[key] = r.issue_cycle;
+  // A write completes once memory has taken it, and its Comp can leave after the reply of
+  // a later request of the line, so the writes accepted ahead are taken first.
+  if (dir_line_writes.exists(r.line)) begin
+    for (int i = dir_line_writes[r.line].size() - 1; i >= 0; i--) begin
+      int other;
+      other = dir_line_writes[r.line][i];
+      if (other == key || !reqs.exists(other) || dir_committed.exists(other) && dir_committed[other] ==
+          reqs[other].issue_cycle)
+        dir_line_writes[r.line].delete(i);
+    end
+    earlier = dir_line_writes[r.line].find with (reqs[item].send_cycle < r.send_cycle);
+    foreach (earlier[i]) dir_commit_request(earlier[i], dir_key_htxn[earlier[i]], stamp, 0);
+  end
   answer = stamp;
   if (htxn >= 0 && dir_ar_line[htxn] == r.line && dir_ar_stamp[htxn] >= r.send_cycle && dir_ar_stamp[htxn] < answer)
     answer = dir_ar_stamp[htxn];
@@ -242,7 +260,10 @@ function automatic void dir_response(msg_t m);
     RSPO_COMP: begin
       if (m.status == STS_REQ_ERR || r.expect_error) return;
       case (r.op)
-        REQ_EVICT: ref_dir_evict_comp(r.line, r.agent, m.stamp);
+        REQ_EVICT: begin
+          ref_dir_evict_comp(r.line, r.agent, m.stamp);
+          note(r.line, $sformatf("directory: Comp of the Evict of agent %0d on the port", r.agent));
+        end
         REQ_UPGRADE: dir_commit_request(key, m.htxn, m.stamp, SEEN_UPGRADE_COMP);
         REQ_WRITE_BACK: dir_commit_request(key, -1, m.stamp, 0);
         REQ_WRITE_PARTIAL, REQ_WRITE_STASH:
@@ -251,8 +272,10 @@ function automatic void dir_response(msg_t m);
       endcase
     end
     RSPO_DBID: begin
+      note(r.line, $sformatf("directory: DBIDResp to agent %0d txn %0d names tracker %0d", r.agent, r.txn, m.htxn));
       dir_htxn_key[m.htxn] = key;
       dir_key_htxn[key] = m.htxn;
+      if (r.op == REQ_WRITE_PARTIAL || r.op == REQ_WRITE_STASH) dir_line_writes[r.line].push_back(key);
     end
     RSPO_COMP_DBID: if (r.op == REQ_WRITE_BACK) dir_commit_request(key, -1, m.stamp, SEEN_DBID);
     default: ;
@@ -284,7 +307,10 @@ function automatic void dir_request_sent(msg_t m);
   int key;
   if (!dir_check_on || m.op != REQ_EVICT) return;
   key = req_key(m.src, m.txn);
-  if (reqs.exists(key) && !reqs[key].expect_error) ref_dir_evict_sent(m.line, m.src, m.stamp);
+  if (reqs.exists(key) && !reqs[key].expect_error) begin
+    ref_dir_evict_sent(m.line, m.src, m.stamp);
+    note(m.line, $sformatf("directory: Evict of agent %0d on the port", m.src));
+  end
 endfunction
 
 // The owner of a SnpFwdShared answered from its write-back buffer, so a pass removes it.
