@@ -1434,6 +1434,10 @@ task automatic test_coarse_snoop_cost();
             if (first_snoop == 0) first_snoop = snoop_trace[i].stamp;
             last_snoop = snoop_trace[i].stamp;
           end
+        // nothing else competes for the snoop channel here, so clear groups must cost no cycle
+        if (seen.size() > 0 && last_snoop - first_snoop + 1 != seen.size())
+          fail($sformatf("mode %0d %s entry: %0d snoops took %0d cycles, one per cycle expected", mode,
+                         entry_name[churned], seen.size(), last_snoop - first_snoop + 1));
         snoops[mode][churned] += real'(seen.size()) / 4.0;
         span[mode][churned] += real'(last_snoop - first_snoop + 1) / 4.0;
         latency[mode][churned] += real'(reqs[key].done_cycle - reqs[key].first_send) / 4.0;
