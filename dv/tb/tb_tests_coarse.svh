@@ -686,10 +686,18 @@ task automatic mode_chain_round(bit old_mode);
   key = issue(adder, REQ_READ_SHARED, held);
   wait_cycles(30);
   if (reqs[key].first_send == 0) fail($sformatf("%s: the overflowing ReadShared was not sent", label));
-  write_overflow_mode(!old_mode);
-  run(late_adder, REQ_READ_SHARED, late, late_key);
+  // The late add is queued in the write's PREADY cycle, so its flit is on the port in the
+  // first cycle that must see the new mode.
+  fork
+    write_overflow_mode(!old_mode);
+    begin
+      while (!(s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready === 1'b1) && !test_over) @(negedge clk);
+      late_key = issue(late_adder, REQ_READ_SHARED, late);
+    end
+  join
+  wait_done(late_key);
   expect_data(late_key, LST_S, NUM_PTRS == 1, {label, ", overflow after the write"});
-  if (reqs[late_key].first_send <= mode_taken)
+  if (reqs[late_key].first_send != mode_taken + 1)
     fail($sformatf("%s: the late add left in cycle %0d, PREADY was high in cycle %0d", label,
                    reqs[late_key].first_send - reset_end, mode_taken - reset_end));
   wait_done(head_key);
