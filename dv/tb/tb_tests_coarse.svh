@@ -1400,6 +1400,7 @@ task automatic test_coarse_snoop_cost();
   real snoops[2][2];
   real span[2][2];
   real latency[2][2];
+  real needed[2][2];  // agents of the groups that hold the line when it is invalidated
   string entry_name[2] = '{"fresh  ", "churned"};
   coarse_start();
   for (int mode = 0; mode < 2; mode++) begin
@@ -1408,6 +1409,7 @@ task automatic test_coarse_snoop_cost();
       snoops[mode][churned] = 0.0;
       span[mode][churned] = 0.0;
       latency[mode][churned] = 0.0;
+      needed[mode][churned] = 0.0;
       for (int rep = 0; rep < 4; rep++) begin
         line = fresh_line();
         sharers.delete();
@@ -1447,6 +1449,8 @@ task automatic test_coarse_snoop_cost();
           fail($sformatf("mode %0d %s entry: %0d snoops took %0d cycles, one per cycle expected", mode,
                          entry_name[churned], seen.size(), last_snoop - first_snoop + 1));
         snoops[mode][churned] += real'(seen.size()) / 4.0;
+        group_members(groups_of(holders), requester, expected);
+        needed[mode][churned] += real'(expected.size()) / 4.0;
         span[mode][churned] += real'(last_snoop - first_snoop + 1) / 4.0;
         latency[mode][churned] += real'(reqs[key].done_cycle - reqs[key].first_send) / 4.0;
       end
@@ -1454,11 +1458,13 @@ task automatic test_coarse_snoop_cost();
   end
   $display("coarse snoop cost at NUM_CA %0d, NUM_PTRS %0d, %0d groups of %0d agents", NUM_CA, NUM_PTRS, group_count,
            1 << group_shift);
-  $display("  entry    mode  snoops  snoop cycles  request to data");
+  $display("  entry    mode  snoops  holders' groups  snoop cycles  request to data");
   for (int churned = 0; churned < 2; churned++)
     for (int mode = 0; mode < 2; mode++)
-      $display("  %s  %4d  %6.1f  %12.1f  %15.1f", entry_name[churned], mode, snoops[mode][churned],
-               span[mode][churned], latency[mode][churned]);
+      $display("  %s  %4d  %6.1f  %15.1f  %12.1f  %15.1f", entry_name[churned], mode, snoops[mode][churned],
+               needed[mode][churned], span[mode][churned], latency[mode][churned]);
+  if (NUM_PTRS + 1 >= groups_used)
+    $display("  At this size the first overflow sets every group, so a churned entry costs what a fresh one does.");
   $display("");
   for (int churned = 0; churned < 2; churned++)
     for (int mode = 0; mode < 2; mode++) begin
