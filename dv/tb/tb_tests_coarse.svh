@@ -208,6 +208,7 @@ function automatic void expect_data(int key, int state, bit forwarded, string la
 endfunction
 
 task automatic read_expect(int agent, longint line, int state, bit forwarded, int snoops, string label);
+  /*verilator no_inline_task*/
   int key;
   run(agent, REQ_READ_SHARED, line, key);
   expect_data(key, state, forwarded, label);
@@ -246,6 +247,7 @@ endtask
 // forwarded by it, on an owned line the first one is forwarded, and every later one gets S
 // from memory with no snoop.
 task automatic share_in_order(longint line, int agents[$], string label, bit owned = 0);
+  /*verilator no_inline_task*/
   int key;
   bit forward;
   foreach (agents[i]) begin
@@ -284,6 +286,7 @@ endfunction
 // Random traffic may run on other lines, so the line is taken as settled once it has seen
 // no snoop for 64 cycles and no request of the testbench is open on it.
 task automatic settle_line(longint line);
+  /*verilator no_inline_task*/
   int count, still;
   if (!traffic_on) wait_quiet();
   still = 0;
@@ -306,6 +309,7 @@ endfunction
 // The request runs alone, so every snoop of its line since it was issued is its own.
 task automatic invalidate(int agent, int op, longint line, int expected[$], string label, output int key,
                           input bit [63:0] mask = '1);
+  /*verilator no_inline_task*/
   longint from;
   int seen[$];
   int kinds;
@@ -356,6 +360,7 @@ endtask
 
 // OVERFLOW, EVICTS AND THE FREE
 task automatic test_coarse_overflow();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int expected[$];
@@ -411,6 +416,7 @@ endtask
 
 // EVERY INVALIDATING REQUEST
 task automatic test_coarse_invalidate();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int expected[$];
@@ -512,6 +518,7 @@ endtask
 
 // CV-1: A NON-HOLDER OF A SET GROUP READS
 task automatic test_coarse_nonmember_read();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int expected[$];
@@ -599,6 +606,7 @@ function automatic void check_victim(string label, longint line, longint from, l
 endfunction
 
 task automatic test_coarse_victim_sharer();
+  /*verilator no_inline_task*/
   longint line, miss;
   longint filled[$];
   int sharers[$];
@@ -644,6 +652,7 @@ endtask
 // Lines overflowed before the write keep the old kind, and one overflowed by a request sent
 // after the write's PREADY takes the new kind.
 task automatic mode_chain_round(bit old_mode);
+  /*verilator no_inline_task*/
   longint held, late, early;
   int held_holders[$];
   int late_sharers[$];
@@ -758,6 +767,7 @@ task automatic mode_chain_round(bit old_mode);
 endtask
 
 task automatic test_coarse_mode_chain();
+  /*verilator no_inline_task*/
   coarse_start();
   mode_chain_round(0);
   mode_chain_round(1);
@@ -768,6 +778,7 @@ endtask
 // missing: one from a clear group, one holder already invalidated, one non-holder of a
 // set group. A final ReadUnique shows what the entry holds.
 task automatic fifth_sharer_coarse(bit upgrade);
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int readers[$];
@@ -850,6 +861,7 @@ task automatic fifth_sharer_coarse(bit upgrade);
 endtask
 
 task automatic test_coarse_fifth_sharer();
+  /*verilator no_inline_task*/
   coarse_start();
   write_overflow_mode(1);
   fifth_sharer_coarse(0);
@@ -862,6 +874,7 @@ endtask
 // Comp comes first. Order 2: the Evict is sent ahead of the ReadUnique. The holder is
 // snooped in every order, because a remove leaves the group bits alone.
 task automatic test_coarse_evict_cross();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int expected[$];
@@ -912,6 +925,7 @@ endtask
 // so it waits for the victim and then finds no entry. Rounds 2 to 5: the miss and the atomic
 // are sent close together in either order, and exactly one of them invalidates the line.
 task automatic test_coarse_victim_amo();
+  /*verilator no_inline_task*/
   longint line, miss;
   longint filled[$];
   int sharers[$];
@@ -995,6 +1009,7 @@ endtask
 
 // WRITESTASH TO A COARSE ENTRY
 task automatic test_coarse_stash();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int expected[$];
@@ -1057,6 +1072,7 @@ task automatic flush_entry(longint line, int kind, bit [63:0] groups, int owner,
 endtask
 
 task automatic test_coarse_flush_scrub();
+  /*verilator no_inline_task*/
   longint lines[$];
   int kinds[$];  // 0 coarse, 1 counted, 2 listed, 3 owned
   bit [63:0] line_groups[$];
@@ -1160,6 +1176,7 @@ function automatic int coarse_ecc_r();
 endfunction
 
 task automatic test_coarse_ecc();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int expected[$];
@@ -1233,6 +1250,7 @@ endtask
 // Random traffic runs on other sets. Each entry keeps its kind through the mode writes
 // until an invalidation or a free rewrites it.
 task automatic test_coarse_mode_toggle_directed();
+  /*verilator no_inline_task*/
   longint counted, coarse, freed;
   int counted_sharers[$];
   int coarse_sharers[$];
@@ -1308,6 +1326,7 @@ endtask
 // follow at once, and the mode written in cycle 0 or the reset value decides the next
 // overflow.
 task automatic test_coarse_reset();
+  /*verilator no_inline_task*/
   longint first, second, line;
   int sharers[$];
   int second_sharers[$];
@@ -1389,6 +1408,7 @@ endtask
 // loses every holder but agent 0 and gains readers of group 0, so its holders sit in one
 // group while its group bits still cover the first overflow. The last agent invalidates.
 task automatic test_coarse_snoop_cost();
+  /*verilator no_inline_task*/
   longint line;
   int sharers[$];
   int holders[$];
