@@ -26,7 +26,7 @@ define step
 	  tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test coarse-info elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-slots formal-fill formal-setq formal-return formal-sva \
+.PHONY: all ci lint test coarse-info elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-dir-one formal-slots formal-fill formal-setq formal-return formal-sva \
   coverage coverage-build coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr \
   pnr pnr-summary mutants clean
 
@@ -160,7 +160,7 @@ mutants:
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
 
 # MODELS (outside CI)
-MODELS := protocol protocol-stash pipeline pipeline-live pipeline-stash setq
+MODELS := protocol protocol-stash pipeline pipeline-live pipeline-stash pipeline-coarse pipeline-coarse-live setq
 
 model: $(addprefix model-,$(MODELS))
 
@@ -170,18 +170,25 @@ MODEL_THREADS ?= 4
 MODEL_TIMEOUT ?= 300
 RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules off
 
-# The liveness pass runs in one thread, so the pipeline model runs at full size
-# with its drain property off and again at a smaller size with it on. Cache
-# stashing gets runs of its own, cut elsewhere to fit the time limit.
+# The liveness pass runs in one thread, so the pipeline model runs at three
+# lines with its drain property off and again at a smaller size with it on.
+# Cache stashing and the coarse entries get runs of their own, cut elsewhere
+# to fit the time limit. The release 1.1 runs have two agents, no ReadUnique
+# and counted overflow only. The coarse runs have three agents in two groups.
 # A size edit is a sed script, and a run fails if it changes no line.
 MODEL_SOURCE_protocol-stash := protocol
 MODEL_SOURCE_pipeline-live := pipeline
 MODEL_SOURCE_pipeline-stash := pipeline
+MODEL_SOURCE_pipeline-coarse := pipeline
+MODEL_SOURCE_pipeline-coarse-live := pipeline
+PIPELINE_COUNTED := s/^\(  COARSE:\).*/\1 false;/;s/^\(  UNIQUE:\).*/\1 false;/
 MODEL_EDIT_protocol := s/^\(  WRITE_STASH:\).*/\1 false;/
 MODEL_EDIT_protocol-stash := s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/;s/^\(  STASH_FULL:\).*/\1 false;/
-MODEL_EDIT_pipeline := s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/
-MODEL_EDIT_pipeline-live := s/^\(  LINE_COUNT:\).*/\1 2;/
-MODEL_EDIT_pipeline-stash := s/^\(  AGENT_COUNT:\).*/\1 1;/;s/^\(  ATOMICS:\).*/\1 false;/
+MODEL_EDIT_pipeline := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 2;/;s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/
+MODEL_EDIT_pipeline-live := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 2;/;s/^\(  LINE_COUNT:\).*/\1 2;/
+MODEL_EDIT_pipeline-stash := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 1;/;s/^\(  ATOMICS:\).*/\1 false;/
+MODEL_EDIT_pipeline-coarse := s/^\(  LINE_COUNT:\).*/\1 2;/;s/^\(  COARSE_ONLY:\).*/\1 true;/;s/^\(  UNIQUE:\).*/\1 false;/;s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/;s/^\(  ATOMICS:\).*/\1 false;/
+MODEL_EDIT_pipeline-coarse-live := s/^\(  LINE_COUNT:\).*/\1 1;/
 
 model-%:
 	@command -v rumur >/dev/null || { echo "FAIL model-$*: rumur is not installed (Debian package rumur)"; exit 1; }
@@ -200,7 +207,7 @@ model-%:
 FORMAL_TIMEOUT ?= 1800
 FORMAL_SBY = TMPDIR=/tmp dv/run_limited.sh $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$(1) formal/$(2).sby $(3)
 
-formal: formal-enc formal-dir formal-slots formal-fill formal-setq formal-return formal-sva
+formal: formal-enc formal-dir formal-dir-one formal-slots formal-fill formal-setq formal-return formal-sva
 
 # The groups run side by side, and the step fails unless the sub-make passes.
 FORMAL_BG := $(BUILD)/formal-bg
@@ -221,6 +228,10 @@ formal-wait:
 formal-enc:
 	$(call step,formal-sharer-enc-prove,$(call FORMAL_SBY,sharer_enc_prove,sharer_enc,prove))
 	$(call step,formal-sharer-enc-cover,$(call FORMAL_SBY,sharer_enc_cover,sharer_enc,cover))
+	$(call step,formal-sharer-enc-prove-one,$(call FORMAL_SBY,sharer_enc_prove_one,sharer_enc,prove_one))
+	$(call step,formal-sharer-enc-cover-one,$(call FORMAL_SBY,sharer_enc_cover_one,sharer_enc,cover_one))
+	$(call step,formal-sharer-enc-prove-odd,$(call FORMAL_SBY,sharer_enc_prove_odd,sharer_enc,prove_odd))
+	$(call step,formal-sharer-enc-cover-odd,$(call FORMAL_SBY,sharer_enc_cover_odd,sharer_enc,cover_odd))
 
 formal-dir: formal-dir-prove formal-dir-covers
 
@@ -231,6 +242,13 @@ formal-dir-covers:
 	$(call step,formal-dir-cover,$(call FORMAL_SBY,dir_cover,dir,cover))
 	$(call step,formal-dir-cover-victim,$(call FORMAL_SBY,dir_cover_victim,dir,cover_victim))
 	$(call step,formal-dir-cover-held,$(call FORMAL_SBY,dir_cover_held,dir,cover_held))
+	$(call step,formal-dir-cover-race,$(call FORMAL_SBY,dir_cover_race,dir,cover_race))
+	$(call step,formal-dir-cover-coarse,$(call FORMAL_SBY,dir_cover_coarse,dir,cover_coarse))
+
+# one pointer, where a coarse entry can leave a group clear
+formal-dir-one:
+	$(call step,formal-dir-induct-one,$(call FORMAL_SBY,dir_induct_one,dir,induct_one))
+	$(call step,formal-dir-cover-one,$(call FORMAL_SBY,dir_cover_one,dir,cover_one))
 
 formal-slots:
 	$(call step,formal-amo-slots-pair,$(call FORMAL_SBY,amo_slots_pair,amo_slots,pair))
