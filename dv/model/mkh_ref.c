@@ -1044,7 +1044,6 @@ void ref_dir_listed(long long line, int listed) {
    acted on either side of it. Each such case splits the set, and the snoops of every
    invalidation and the kind of every reply prune it again. */
 static int group_shift = 2;
-static int overflow_mode = 0;
 static long long mode_setup[MAX_MODE_WRITES], mode_ready[MAX_MODE_WRITES];
 static int mode_value[MAX_MODE_WRITES];
 static int mode_writes = 0;
@@ -1067,7 +1066,6 @@ void ref_dir_reset(void) {
 }
 
 void ref_dir_mode_reset(void) {
-  overflow_mode = 0;
   mode_base = 0;
   mode_writes = 0;
 }
@@ -1085,11 +1083,8 @@ void ref_dir_mode_write(int mode, long long setup, long long ready) {
   mode_ready[mode_writes] = ready;
   mode_value[mode_writes] = mode & 1;
   mode_writes++;
-  overflow_mode = mode & 1;
   if (verbose) printf("REF   overflow mode %d written, setup cycle %lld, PREADY cycle %lld\n", mode & 1, setup, ready);
 }
-
-int ref_dir_mode(void) { return overflow_mode; }
 
 /* Modes an overflowing add may see, bit 0 counted and bit 1 coarse. The add is judged
    against the last write whose setup cycle is no later than its request's first answer:
@@ -1464,12 +1459,13 @@ static void report_mismatch(line_record *rec, int op, int agent, int forward, co
 }
 
 /* Checks what the ports showed of one lookup against the entries allowed, keeps those that
-   explain it and applies the lookup. The result packs the kind served (bits 2:0), either
+   explain it and applies the lookup. The lookup falls after sent and before answer, and
+   the next lookup of the line after next_low. The result packs the kind served (bits 2:0), either
    kind (bit 3), the set groups (bits 15:8), the overflow made (bits 17:16: 1 counted,
    2 coarse, 3 either), an overflowed entry freed by Evicts before it (bits 19:18:
    1 counted, 2 coarse), several entries still allowed (bit 20) and a mismatch (bit 30). */
-int ref_dir_commit(long long line, int op, int agent, long long sent, long long answer, int seen, int forward,
-                   const svBitVecVal *snooped_bits, int inv_snoops, int data_snoops) {
+int ref_dir_commit(long long line, int op, int agent, long long sent, long long answer, long long next_low, int seen,
+                   int forward, const svBitVecVal *snooped_bits, int inv_snoops, int data_snoops) {
   line_record *rec = find_line(line, 1);
   uint64_t snooped[AGENT_WORDS];
   int result = 0, kept = 0, served = -1, modes, before_kind = -1, before_either = 0;
@@ -1517,7 +1513,7 @@ int ref_dir_commit(long long line, int op, int agent, long long sent, long long 
   for (int k = 0; k < rec->entry_count; k++) scratch_push(&rec->entries[k]);
   scratch_take(rec);
   drop_done_evicts(rec);
-  if (op < REF_OP_STASH_ACCEPT && answer > rec->last_lookup) rec->last_lookup = answer;
+  if (op < REF_OP_STASH_ACCEPT && next_low > rec->last_lookup) rec->last_lookup = next_low;
 
   if (served >= 0) {
     result |= served & 7;

@@ -158,11 +158,10 @@ void ref_dir_setup(int shift);
 void ref_dir_reset(void);
 void ref_dir_mode_reset(void);
 void ref_dir_mode_write(int mode, long long setup, long long ready);
-int ref_dir_mode(void);
 void ref_dir_evict_sent(long long line, int agent, long long stamp);
 void ref_dir_evict_comp(long long line, int agent, long long stamp);
-int ref_dir_commit(long long line, int op, int agent, long long sent, long long answer, int seen, int forward,
-                   const svBitVecVal *snooped, int inv_snoops, int data_snoops);
+int ref_dir_commit(long long line, int op, int agent, long long sent, long long answer, long long next_low, int seen,
+                   int forward, const svBitVecVal *snooped, int inv_snoops, int data_snoops);
 int ref_dir_kind(long long line, int *count, int *groups);
 long long ref_dir_stat(int which);
 

@@ -1,10 +1,8 @@
 // DIRECTORY ENTRY KINDS AND PASSES, AS IN THE MODEL
-localparam int ENTRY_NONE = 0;
 localparam int ENTRY_POINTER = 1;
 localparam int ENTRY_COUNTED = 2;
 localparam int ENTRY_COARSE = 3;
 localparam int ENTRY_OWNER = 4;
-localparam int ENTRY_EITHER = 7;
 
 localparam int OP_VICTIM = 16;
 localparam int OP_STASH_ACCEPT = 17;
@@ -31,7 +29,6 @@ typedef struct {
   int snoops;
   int data_snoops;
   int forward;
-  int forward_op;
   int last_target;
   bit out_of_order;  // an invalidation to a lower agent than the one before
 } dir_job_t;
@@ -54,12 +51,12 @@ int overflow_mode_writes;
 longint dir_apb_setup;
 int dir_checks;
 int dir_mismatches;
-int dir_unclaimed;
 int dir_kind_checks[8];
 int dir_either_checks;
 int dir_open_choices;  // lookups the snoops left with several allowed entries
 
-// cycle of the port values sampled at this rising edge, as the mesh stamps them
+// Cycle of the port values sampled at this rising edge, as the mesh stamps them. It comes
+// from the time and the 2.5 ns clock, because the cycle loop counts up at this same edge.
 function automatic longint port_cycle();
   return longint'($realtime / 2.5 + 0.5) - 1;
 endfunction
@@ -122,6 +119,7 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
                                    string label);
   dir_job_t job;
   int result;
+  longint next_low;
   string text;
   job = '{default: 0};
   job.forward = -1;
@@ -133,7 +131,9 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
     if (dir_line_job.exists(line) && dir_line_job[line] == htxn) dir_line_job.delete(line);
     if (job.first < answer) answer = job.first;
   end
-  result = ref_dir_commit(line, op, agent, sent, answer, seen, job.forward, job.targets, job.snoops,
+  // The Comp of a write without snoops can leave after the next lookup of its line.
+  next_low = (op == REQ_WRITE_PARTIAL || op == REQ_WRITE_STASH) && job.snoops == 0 ? sent : answer;
+  result = ref_dir_commit(line, op, agent, sent, answer, next_low, seen, job.forward, job.targets, job.snoops,
                           job.data_snoops);
   dir_checks++;
   note(line, $sformatf("directory: %s of agent %0d, tracker %0d, sent %0d answer %0d seen %0d, %0d invalidations, forward %0d, result %h",
@@ -200,7 +200,6 @@ function automatic void dir_close(int htxn, longint stamp);
     dir_commit_request(key, htxn, stamp, 0);
     if (!dir_jobs[htxn].open) return;
   end
-  dir_unclaimed++;
   fail($sformatf("directory entry: %0d snoops of tracker %0d for line %h that no request's reply claims",
                  dir_jobs[htxn].snoops, htxn, dir_jobs[htxn].line));
   dir_jobs[htxn].open = 0;
@@ -239,7 +238,6 @@ function automatic void dir_snoop(msg_t m);
     return;
   end
   dir_jobs[t].forward = m.tgt;
-  dir_jobs[t].forward_op = m.op;
   if (m.op == SNP_FWD_SHARED) begin
     dir_fixup_line[t] = m.line;
     dir_fixup_owner[t] = m.tgt;
@@ -329,8 +327,8 @@ endfunction
 // END OF TEST
 function automatic void dir_end_check();
   for (int t = 0; t < NUM_TRK; t++) dir_close(t, now);
-  $display("directory entry checks %0d: invalidations of pointer %0d counted %0d coarse %0d owner %0d entries, %0d of either kind, %0d lookups left open by the order",
-           dir_checks, dir_kind_checks[ENTRY_POINTER], dir_kind_checks[ENTRY_COUNTED], dir_kind_checks[ENTRY_COARSE],
+  $display("directory entry checks %0d, %0d failed: invalidations of pointer %0d counted %0d coarse %0d owner %0d entries, %0d of either kind, %0d lookups left open by the order",
+           dir_checks, dir_mismatches, dir_kind_checks[ENTRY_POINTER], dir_kind_checks[ENTRY_COUNTED], dir_kind_checks[ENTRY_COARSE],
            dir_kind_checks[ENTRY_OWNER], dir_either_checks, dir_open_choices);
   $display("overflows to counted %0d coarse %0d either %0d, overflow mode writes %0d, entry sets cut short %0d",
            ref_dir_stat(0), ref_dir_stat(1), ref_dir_stat(2), overflow_mode_writes, ref_dir_stat(3) + ref_dir_stat(4));

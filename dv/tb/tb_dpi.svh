@@ -55,11 +55,10 @@ import "DPI-C" function void ref_dir_setup(input int shift);
 import "DPI-C" function void ref_dir_reset();
 import "DPI-C" function void ref_dir_mode_reset();
 import "DPI-C" function void ref_dir_mode_write(input int mode, input longint setup, input longint ready);
-import "DPI-C" function int ref_dir_mode();
 import "DPI-C" function void ref_dir_evict_sent(input longint line, input int agent, input longint stamp);
 import "DPI-C" function void ref_dir_evict_comp(input longint line, input int agent, input longint stamp);
 import "DPI-C" function int ref_dir_commit(input longint line, input int op, input int agent, input longint sent,
-                                          input longint answer, input int seen, input int forward,
+                                          input longint answer, input longint next_low, input int seen, input int forward,
                                           input bit [255:0] snooped, input int inv_snoops, input int data_snoops);
 import "DPI-C" function int ref_dir_kind(input longint line, output int count, output int groups);
 import "DPI-C" function longint ref_dir_stat(input int which);
