@@ -46,6 +46,7 @@ int dir_fixup_owner[NUM_TRK];
 
 bit dir_check_on = 1;
 bit dir_in_reset;
+bit dir_inject_armed;  // a double-bit error waits for the next directory write
 int overflow_mode;  // FEATURE_CTRL.OVERFLOW_MODE as last written
 int overflow_mode_writes;
 longint dir_apb_setup;
@@ -90,6 +91,7 @@ always @(posedge clk) begin
       ref_dir_setup(GROUP_SHIFT);
     end
     dir_in_reset = 1;
+    dir_inject_armed = 0;
     overflow_mode = 0;
   end else begin
     dir_in_reset = 0;
@@ -100,12 +102,8 @@ always @(posedge clk) begin
         overflow_mode_writes++;
         ref_dir_mode_write(overflow_mode, dir_apb_setup, port_cycle());
       end
-      // An uncorrectable error makes an entry read as invalid, which the ports do not show.
-      if (s_apb_paddr == MKH_ERR_INJECT[APB_ADDR_W-1:0] && (s_apb_pwdata & MKH_ERR_INJECT_ARM_MASK) &&
-          (s_apb_pwdata & MKH_ERR_INJECT_DOUBLE_MASK) && dir_check_on) begin
-        dir_check_on = 0;
-        $display("directory entry check off from cycle %0d: a double-bit error is injected", now - reset_end);
-      end
+      if (s_apb_paddr == MKH_ERR_INJECT[APB_ADDR_W-1:0])
+        dir_inject_armed = (s_apb_pwdata & MKH_ERR_INJECT_ARM_MASK) && (s_apb_pwdata & MKH_ERR_INJECT_DOUBLE_MASK);
     end
     if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) < NUM_TRK) begin
       dir_ar_stamp[int'(m_axi_arid)] = port_cycle();
@@ -303,6 +301,11 @@ endfunction
 
 function automatic void dir_request_sent(msg_t m);
   int key;
+  // An uncorrectable error makes an entry read as invalid, which the ports do not show.
+  if (dir_inject_armed && dir_check_on) begin
+    dir_check_on = 0;
+    $display("directory entry check off from cycle %0d: traffic with a double-bit error armed", now - reset_end);
+  end
   if (!dir_check_on || m.op != REQ_EVICT) return;
   key = req_key(m.src, m.txn);
   if (reqs.exists(key) && !reqs[key].expect_error) begin
