@@ -55,6 +55,8 @@ int dir_mismatches;
 int dir_kind_checks[8];
 int dir_either_checks;
 int dir_open_choices;  // lookups the snoops left with several allowed entries
+int dir_group_counts[2];  // coarse invalidations with one and with several set groups
+int dir_freed[3];  // overflowed entries freed by Evicts, counted and coarse
 
 // Cycle of the port values sampled at this rising edge, as the mesh stamps them. It comes
 // from the time and the 2.5 ns clock, because the cycle loop counts up at this same edge.
@@ -149,11 +151,16 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
   if (job.snoops > 0 && !(result & DIR_MISMATCH)) begin
     dir_kind_checks[result & 7]++;
     if (result & 8) dir_either_checks++;
+    if ((result & 7) == ENTRY_COARSE) dir_group_counts[((result >> 8) & 255) > 1]++;
     sample_invalidation(op, result & 7, (result >> 8) & 255, (result >> 3) & 1);
   end
   if (result & (1 << 20)) dir_open_choices++;
   if ((result >> 16) & 3) sample_overflow((result >> 16) & 3);
-  if ((result >> 18) & 3) sample_overflow_free((result >> 18) & 3);
+  for (int kind = 1; kind <= 2; kind++)
+    if ((result >> 18) & kind) begin
+      sample_overflow_free(kind);
+      dir_freed[kind]++;
+    end
 endfunction
 
 function automatic void dir_commit_request(int key, int htxn, longint stamp, int seen);
@@ -335,5 +342,7 @@ function automatic void dir_end_check();
            dir_kind_checks[ENTRY_OWNER], dir_either_checks, dir_open_choices);
   $display("overflows to counted %0d coarse %0d either %0d, overflow mode writes %0d, entry sets cut short %0d",
            ref_dir_stat(0), ref_dir_stat(1), ref_dir_stat(2), overflow_mode_writes, ref_dir_stat(3) + ref_dir_stat(4));
+  $display("coarse invalidations with one set group %0d, with several %0d; overflowed entries freed by Evicts: counted %0d coarse %0d",
+           dir_group_counts[0], dir_group_counts[1], dir_freed[1], dir_freed[2]);
   if (!dir_check_on) $display("directory entry check was off for part of the test");
 endfunction
