@@ -208,6 +208,7 @@ module tb_home #(
   `include "tb_apb.svh"
   `include "tb_checks.svh"
   `include "tb_cover.svh"
+  `include "tb_coarse_check.svh"
   `include "tb_tests_amo.svh"
   `include "tb_tests_amo2.svh"
   `include "tb_tests_amo3.svh"
@@ -222,6 +223,7 @@ module tb_home #(
   `include "tb_tests_stash_mut.svh"
   `include "tb_tests_wp_order.svh"
   `include "tb_tests_capacity.svh"
+  `include "tb_tests_coarse.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP
