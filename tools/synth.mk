@@ -112,6 +112,9 @@ gates-pnr:
 	$(call step,gates-pnr-stash,$(GATES_SIM) +test=top_stash_entry_kinds)
 	@grep -q '^TEST top_stash_entry_kinds PASSED' $(BUILD)/logs/gates-pnr-stash.log || \
 	  { echo "FAIL gates-pnr-stash: no pass line in $(BUILD)/logs/gates-pnr-stash.log"; exit 1; }
+	$(call step,gates-pnr-coarse,$(GATES_SIM) +test=top_coarse_invalidate)
+	@grep -q '^TEST top_coarse_invalidate PASSED' $(BUILD)/logs/gates-pnr-coarse.log || \
+	  { echo "FAIL gates-pnr-coarse: no pass line in $(BUILD)/logs/gates-pnr-coarse.log"; exit 1; }
 
 gates-pnr-reset:
 	@test -f $(GATES_NETLIST) || { echo "FAIL gates-pnr-reset: no netlist $(GATES_NETLIST), run make synth-pnr"; exit 1; }
