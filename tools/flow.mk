@@ -4,7 +4,10 @@ SIM := poppy sim
 SIM_CACHE = --cache $(BUILD)/sim_cache
 # The test step and the mutants run one simulation per core. Left to its default of
 # one thread per core, each run on a full machine waits on its slowest thread.
-SIM_THREADS := --threads 1
+# Poppy also keeps every build thread busy for the whole run, each taking about
+# as much processor time as the simulation thread, so a run gets one. With none
+# it runs on one thread at twice that processor time.
+SIM_THREADS := --threads 1 --build-threads 1
 SIM_TOP = --top
 SIM_SEED = --seed
 SIM_PARAM = -G
