@@ -40,6 +40,7 @@ endfunction
 // AGENT STATE
 cline_t lines[bit [63:0]];
 req_t reqs[int];
+bit open_reqs[int];  // keys of reqs not yet done, so that periodic checks skip the done ones
 int next_txn[NUM_AGENTS_TB];
 int outstanding[NUM_AGENTS_TB];
 int retried[NUM_AGENTS_TB*2][$];  // keys of retried requests per agent and class
@@ -144,6 +145,7 @@ endfunction
 function automatic void agents_reset();
   lines.delete();
   reqs.delete();
+  open_reqs.delete();
   data_wait.delete();
   data_due.delete();
   amo_reset();
@@ -249,6 +251,7 @@ function automatic int issue(int agent, int op, longint line, int qos = -1, bit 
   c.held = 0;
   put_line(agent, line, c);
   reqs[req_key(agent, txn)] = r;
+  open_reqs[req_key(agent, txn)] = 1;
   outstanding[agent]++;
   requests_issued++;
 
@@ -365,7 +368,7 @@ endfunction
 
 // An atomic of the line that is still open may leave it home owned at the stash's lookup.
 function automatic bit atomic_open(longint line);
-  foreach (reqs[key])
+  foreach (open_reqs[key])
     if (is_atomic(reqs[key].op) && reqs[key].line == line && reqs[key].phase != RQ_DONE && !reqs[key].expect_error)
       return 1;
   return 0;
@@ -394,6 +397,7 @@ function automatic void finish_request(int key);
   r.done_cycle = now;
   r.snoops = snoops_of(r.line) - r.snoop_base;
   reqs[key] = r;
+  open_reqs.delete(key);
   c = get_line(r.agent, r.line);
   if (c.busy_txn == r.txn) c.busy_txn = -1;
   put_line(r.agent, r.line, c);
@@ -694,6 +698,7 @@ function automatic void stash_decide(int agent, msg_t m);
     r.first_send = now;
     r.send_cycle = now;
     reqs[req_key(agent, txn)] = r;
+    open_reqs[req_key(agent, txn)] = 1;
     c.busy_txn = txn;
     put_line(agent, m.line, c);
     outstanding[agent]++;
@@ -1258,7 +1263,7 @@ endfunction
 function automatic int open_requests();
   int count;
   count = 0;
-  foreach (reqs[key])
+  foreach (open_reqs[key])
     if (reqs[key].phase != RQ_DONE) count++;
   return count;
 endfunction

@@ -570,7 +570,7 @@ endfunction
 
 function automatic void check_request_bounds();
   longint limit;
-  foreach (reqs[key]) begin
+  foreach (open_reqs[key]) begin
     if (reqs[key].phase == RQ_DONE || reqs[key].first_send == 0) continue;
     limit = reqs[key].op == REQ_EVICT ? bound_evict() : bound_request(reqs[key].retries);
     limit += flush_allowance(reqs[key].first_send, reqs[key].op == REQ_EVICT);
