@@ -14,11 +14,14 @@ mkdir -p "$out/runs"
 rm -f "$out"/runs/*
 
 run_one() {
-  local name=$1 seed=$2 flag=${3:-} log rc
+  local name=$1 seed=$2 flag=${3:-} log rc random_state=""
   log="$out/runs/$name.$seed.log"
+  # Verilator draws every four-state variable without an initial value from the seed,
+  # the testbench's too, where the test step draws those of mkh_home alone.
+  [ "$flag" = "random-state" ] && random_state=+verilator+rand+reset+2
   # wall, user and system seconds of the run, beside its log
   TIMEFORMAT='%R %U %S'
-  { time dv/run_limited.sh "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" +count_preload \
+  { time dv/run_limited.sh "${TEST_TIMEOUT:-1200}" "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" $random_state +count_preload \
     +verilator+coverage+file+"$out/runs/$name.$seed.dat" >"$log" 2>&1; } 2>"$out/runs/$name.$seed.time"
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
