@@ -108,5 +108,6 @@ while read -r suite name cfg seed flag; do
 done <"$list"
 
 longest_runs "$list" "$build" "${TEST_TIMEOUT:-1200}" "$jobs" "$load_start"
+cat "$build"/*.time 2>/dev/null | awk '{ cpu += $2 + $3 } END { printf "test runs: %.1f min of processor time in all\n", cpu / 60 }'
 echo "test: $pass passed, $fail failed, $known_fail known issues failing, $known_pass known issues passing"
 [ $fail -eq 0 ]
