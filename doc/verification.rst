@@ -2007,6 +2007,48 @@ save time.
   shares them by thread. In the runs of Measured time below, the test
   step's runs got a fifth to a third of a core each and the other
   simulations about one core each.
+- Every simulation also runs with one build thread (``SIM_THREADS``). The
+  simulator compiles the design on its build threads while the run goes
+  on, by default one per core, and a build thread can take as much
+  processor time as the simulation thread. At the maximum set that
+  compilation costs more than most tests. With one build thread a short
+  run ends before its compilation does, and a long one runs slower code
+  for longer. The table gives processor seconds of the same commit, run
+  side by side or one after the other at the same load. With no build
+  thread at all ``top_dir_accept`` took 105 s, and with two 103 s.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 50 25 25
+
+     * - Line, seed 1
+       - Default (s)
+       - One build thread (s)
+     * - ``top_flows`` max
+       - 41.8
+       - 15.6
+     * - ``top_dir_accept`` max
+       - 99.1 and 148.4
+       - 52.5 to 58.3
+     * - ``top_random`` max
+       - 128.7
+       - 53.3
+     * - ``top_err_count_saturate`` max
+       - 131.0
+       - 184.7
+     * - ``top_flows`` min
+       - 3.2
+       - 3.1
+
+  The two count saturation tests at the maximum set are therefore the only
+  lines we know of that take longer with one build thread.
+- The testbench keeps the keys of its open requests (``open_reqs``) beside
+  the request table, which holds every request ever issued under its
+  agent and transaction number. The bound check every 1,024 cycles, the
+  count of open requests and the search for an open atomic at each
+  WriteStash walk those keys alone. ``top_random`` at the maximum set took
+  46.7 s instead of 55.8 s, side by side with one build thread each, and
+  printed the same log.
 - The directory's cover job is split into three tasks, and ``make formal``
   runs them beside the directory's induction (see "Manukau-HN formal
   proofs", Directory pipeline). The single job had been stopped at its
@@ -2032,6 +2074,49 @@ save time.
   checks to act only on lookup and load cycles made no measurable
   difference, and neither did removing every check of the tracker checker
   while keeping its bind. No cheaper form that keeps every check was found.
+
+  We looked again with one build thread, taking checker files out of a copy
+  of ``dv/tb/tb.f`` for ``top_dir_accept`` at the maximum set (the atomic
+  job checker stays, because a test reads one of its signals). Nearly all
+  of the cost is the FIFO checker, which is bound to each of the 21 FIFOs
+  of the maximum set. Runs side by side are paired in the table.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 70 30
+
+     * - Checkers, ``top_dir_accept`` max, one build thread
+       - Processor time (s)
+     * - All
+       - 52.5 to 58.3
+     * - None
+       - 38.0
+     * - All but the tracker checker
+       - 53.7
+     * - All but the other atomic, fill queue and fill ready checkers
+       - 59.2
+     * - All but the FIFO, RAM, count and response turn checkers
+       - 38.3
+     * - All but the mesh port checker (beside the row above)
+       - 65.1
+     * - All but the directory, sharer, snoop, RAS, admission, data buffer,
+         memory port and set queue checkers
+       - 55.6
+     * - All but the FIFO checker
+       - 40.8
+     * - All but the RAM checker (beside the row above)
+       - 65.4
+     * - FIFO checker bound with an empty body
+       - 40.3
+     * - FIFO checker as one clocked block of immediate checks (beside the
+         row above)
+       - 63.3
+
+  A FIFO checker reduced to its count checks, with or without its data
+  ports, or reporting through ``$error`` instead of assertions, took 54 to
+  67 s at the same loads. The cost thus comes with any clocked work in the
+  21 FIFO checkers and not with the form of their checks, so the checkers
+  were left as they are.
 - The mesh model once visited only agents with flits in flight instead of
   all 272 agents of the maximum set, which saved some 2 % of a maximum-set
   run. Merged with the coverage build's out-of-line helpers, it made nine
@@ -2050,7 +2135,11 @@ save time.
   the whole testbench in under 2 s (1.7 s with ``--lint-only`` at the
   default and minimum sets), and the folder named as its cache stayed empty
   in our runs, so there is no saved work to share. A row's time is its
-  test's simulation.
+  test's simulation. The cache stays empty because the testbench calls the
+  reference model through DPI. A small design with one DPI import was not
+  cached, and the same design without it was, as the directory unit bench
+  is. Every top-level run therefore compiles the design anew on its build
+  threads (see one build thread above).
 - The coverage runs of the two count saturation tests preload the counts
   (see Count saturation). ``make test`` still counts from zero.
 - ``dv/regress.sh`` starts the longest lines first, by the wall times of the
@@ -2072,6 +2161,135 @@ save time.
 
 Measured time
 -------------
+
+``.ci/run`` prints the wall time of ``make ci``, its processor time (user
+and system, of every process that make started, the coverage build and
+the proofs that run in the background included) and the number of cores.
+The test step prints the processor time of its runs.
+
+The ``.ci/run`` of ``1336b96`` on a clean checkout of 8 cores, with an
+empty home folder, passed all 526 steps in 83 minutes 54 seconds of ``make
+ci`` and took 552 minutes of user and 25 of system time (one-minute load
+average 1.2 to 61.7). The test step took about 74 minutes and 494
+processor-minutes: 343 for the 124 lines of the maximum set, 120 for the
+default set and 31 for the minimum set. The longest runs were the count
+saturation tests (423 and 509 s of processor time), ``top_dir_accept`` and
+``top_mem_line_order`` (about 470 and 510 s) and the random tests (340 to
+410 s each), all at the maximum set. The coverage runs took 45
+processor-minutes, and the proofs ran up to 1,844 s of wall time each
+beside the tests. On 2 cores that work cannot end within the two hours of
+CI.
+
+One build thread per simulation and the keys of open requests (see Cuts)
+were measured line by line, each line of ``1336b96`` with the default
+build threads side by side with the same line with both cuts, at a
+one-minute load average of 25 to 45. The figures are processor seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Line, seed 1
+     - Before (s)
+     - After (s)
+   * - ``top_dir_accept`` max
+     - 118.1
+     - 61.1
+   * - ``top_mem_line_order`` max
+     - 142.2
+     - 75.5
+   * - ``top_qos_weights`` max
+     - 128.0
+     - 80.6
+   * - ``top_amo_replace_pass`` max
+     - 109.2
+     - 66.5
+   * - ``top_amo_random`` max
+     - 112.7
+     - 53.0
+   * - ``top_random_init`` max
+     - 57.0
+     - 20.6
+   * - ``top_ecc_count_saturate`` max
+     - 191.8
+     - 212.6
+   * - ``top_err_count_saturate`` max
+     - 259.3
+     - 186.3
+   * - ``top_random`` default
+     - 33.7
+     - 24.2
+   * - ``top_stash_stream`` default
+     - 29.9
+     - 13.3
+   * - ``top_random_backpressure`` default
+     - 29.2
+     - 18.5
+   * - ``top_flows`` default
+     - 12.8
+     - 6.9
+   * - ``top_err_count_saturate`` default
+     - 80.6
+     - 79.9
+   * - ``top_random`` min
+     - 11.0
+     - 7.6
+   * - ``top_reset_mid_traffic`` min
+     - 6.6
+     - 6.6
+   * - ``top_smoke`` min
+     - 3.2
+     - 3.7
+
+Every pair printed the same log. The processor time of a run with the
+default build threads depends on the load: ``top_err_count_saturate`` at
+the maximum set took 131.0 s in an earlier pair, against 184.7 s with one
+build thread, while one build thread gave 184.7 and 186.3 s in the two
+pairs. The lines of the maximum set other than the count saturation tests
+took half their former processor time (418 s against 838 s), the two
+count saturation tests 0.9 to 1.2 times it, the default set 0.6 of it
+without its count saturation tests (which we take as unchanged) and the
+minimum set 0.9. Taken over the figures of ``1336b96``, the test step
+would take about 280 to 285 processor-minutes instead of 494, and ``make
+ci`` about 365 instead of 577 (63 %), since the coverage runs, the coverage
+build and the proofs do not change. This is an extrapolation from the
+lines above, and the ``.ci/run`` of the release commit gives the measured
+figure. It is short of half, and 365 processor-minutes would take about
+three hours on 2 cores.
+
+To fit 2 cores, a run must stay near 200 processor-minutes. Of the work
+that remains, the maximum set's lines are the one part large enough to
+make the difference alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part of ``make ci``
+     - ``1336b96`` (min)
+     - With the cuts (min, estimated)
+   * - Maximum-set lines other than the count saturation tests (122)
+     - 328
+     - 163
+   * - Count saturation tests at the maximum set (2)
+     - 15.5
+     - 14 to 19
+   * - Default-set lines (136)
+     - 120
+     - 76
+   * - Minimum-set lines (130)
+     - 31
+     - 27
+   * - Coverage runs
+     - 45
+     - 45
+   * - Coverage build, proofs, mutants, lint and elaboration
+     - 38
+     - 38 or less
+
+Without the lines of the maximum set, a run would take about 185 to 190
+processor-minutes, which 2 cores can take within the limit only with
+nothing else on the machine. No line has been moved out of ``make ci``.
 
 The ``.ci/run`` of the release 1.1 commit ``46f7f0a`` on a clean checkout
 of 8 cores, with nothing else on the machine, passed all 526 steps in 30
@@ -2199,9 +2417,13 @@ three branches not reached cannot be reached at the default set:
   that is not a power of two, which the default set's counts are not.
 - ``mkh_ras_seq``, the default arm of the flush sequencer's state decode.
 
-``top_random_init`` runs with a random DUT state in the simulator only.
-``dv/coverage_run.sh`` does not pass its ``random-state`` flag on, so
-under Verilator the DUT starts from zeros in that run.
+``dv/coverage_run.sh`` passes the ``random-state`` flag of
+``top_random_init`` on as ``+verilator+rand+reset+2``, so that Verilator
+draws the start values from the line's seed (``+verilator+seed``). It draws
+every four-state variable without an initial value, those of the testbench
+included, where the simulator draws those of ``mkh_home`` alone. Against a
+start from zeros, the run reached 260 of its 2,455 coverage points a
+different number of times, and it passes.
 
 Line and branch coverage is counted on ``rtl/`` only (``dv/coverage.vlt``).
 The bin not hit in the first run is a SnpInv to an agent with a WriteBack
