@@ -2114,9 +2114,11 @@ save time.
 
   A FIFO checker reduced to its count checks, with or without its data
   ports, or reporting through ``$error`` instead of assertions, took 54 to
-  67 s at the same loads. The cost thus comes with any clocked work in the
-  21 FIFO checkers and not with the form of their checks, so the checkers
-  were left as they are.
+  67 s at the same loads. One form without parameters for all 21 FIFOs,
+  with data ports of 1,024 bits and the depth as an input, took 62.5 s
+  beside 63.8 s for the checker as it is. The cost thus comes with any
+  clocked work in the 21 FIFO checkers and not with the form of their
+  checks, so the checkers were left as they are.
 - The mesh model once visited only agents with flits in flight instead of
   all 272 agents of the maximum set, which saved some 2 % of a maximum-set
   run. Merged with the coverage build's out-of-line helpers, it made nine
