@@ -13,6 +13,11 @@ MUTANTS = {
     "m113": ("mkh_snoop_eng", "wire tjob_vic = s_tjob_trk >= VIC_FIRST;", "wire tjob_vic = s_tjob_trk > VIC_FIRST;"),
     # a real fault beside M113, for the miter's check that it can fail
     "m113_read": ("mkh_snoop_eng", "wire issue_vic = issue_trk_reg >= VIC_FIRST;", "wire issue_vic = issue_trk_reg > VIC_FIRST;"),
+    "m132": ("mkh_snoop_eng", "issue_new_reg <= 1'b0;", "issue_new_reg <= 1'b1;"),
+    "m133": ("mkh_snoop_eng", "coarse_reg <= 1'b0;", "coarse_reg <= 1'b1;"),
+    # a real fault beside M132 and M133: a coarse job starts with a full ack count
+    "m129": ("mkh_snoop_eng", "acks_reg <= start_coarse ? {ACK_W{1'b0}} : start_acks;",
+             "acks_reg <= start_coarse ? {ACK_W{1'b1}} : start_acks;"),
 }
 
 

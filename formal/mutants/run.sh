@@ -47,3 +47,8 @@ done
 for task in min default read_fault read_fault_default; do
   sby -f -d "$out/snoop_vic_job_$task" formal/mutants/snoop_vic_job.sby "$task"
 done
+
+# M132 AND M133
+for task in m132 m132_default m133 m133_default count_fault; do
+  sby -f -d "$out/snoop_idle_$task" formal/mutants/snoop_idle.sby "$task"
+done
