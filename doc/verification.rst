@@ -2689,7 +2689,7 @@ Five of them survived their first tests, and two did not build:
   boxes and proves that both copies drive every register file pin alike,
   apart from write data under a clear mask bit. It runs at every padded
   geometry of the three sets and the layout set: the data buffer at the
-  minimum set (32 by 256), the directory (64 by 187, 4096 by 1039, 4096 by
+  minimum set (32 by 256), the directory (64 by 195, 4096 by 1039, 4096 by
   1759 and 512 by 1103) and the snoop job RAM (64 by 88 and 128 by 134). The
   proof rests on the write mask of the register files as the models in
   ``dv/macros`` implement it.

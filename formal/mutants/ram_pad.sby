@@ -15,7 +15,7 @@ smtbmc yices
 
 [script]
 dbuf_min: read_slang --top ram_pad_miter -G DEPTH=32 -G WIDTH=256 \
-dir_min: read_slang --top ram_pad_miter -G DEPTH=64 -G WIDTH=187 \
+dir_min: read_slang --top ram_pad_miter -G DEPTH=64 -G WIDTH=195 \
 dir_default: read_slang --top ram_pad_miter -G DEPTH=4096 -G WIDTH=1039 \
 dir_max: read_slang --top ram_pad_miter -G DEPTH=4096 -G WIDTH=1759 \
 dir_pnr: read_slang --top ram_pad_miter -G DEPTH=512 -G WIDTH=1103 \
