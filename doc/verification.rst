@@ -2438,9 +2438,9 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 115 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 135 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 85 more
+which one of its operators applies, half from control lines, and 105 more
 were added for the units that joined later and for the lines that release
 1.1 changed, each set committed before any run:
 
@@ -2463,7 +2463,9 @@ were added for the units that joined later and for the lines that release
 - two each for the memory port and the RAS unit (M92 to M95, seed words
   ``gone-line-<unit>``), whose rows M05 and M32 had lost their lines,
 - twenty over the lines that release 1.1 added or rewrote (M96 to M115,
-  seed word ``release-1.1-changed``, see Release 1.1 below).
+  seed word ``release-1.1-changed``, see Release 1.1 below),
+- twenty over the lines that release 1.2 added or rewrote (M116 to M135,
+  seed word ``release-1.2-changed``, see Release 1.2 below).
 
 Before the ALU draws the script skipped every declaration line. It now also
 takes a net declared with its assignment (``wire x = ...``) and mutates only
@@ -2817,11 +2819,83 @@ over the whole table then gave 93 rows killed, 10 proved equivalent, 2
 waived, 10 gone and none open, in the ``.ci/run`` of the release commit
 (see Sign-off).
 
+Release 1.2
+-----------
+
+Release 1.2 added the coarse-vector overflow mode (coarse entries in the
+directory pipeline and the sharer encoder, and coarse jobs in the snoop
+engine). The draw with the seed word ``release-1.2-changed`` took ten
+control and ten data lines from the lines that the release added or
+rewrote, and the rows were committed before any of them ran. Seventeen fell
+in the snoop engine, two in the sharer encoder and one in the directory
+resolve stage. For this draw ``dv/mutants/tests.map`` sends the snoop
+engine to the four coarse tests of the snoop unit bench, ``top_random_coarse``,
+the twelve stash tests and ``top_random``, and the directory units to the
+coarse tests of the directory unit bench ahead of their earlier tests, all
+at the minimum set.
+
+The rows ran through ``dv/mutants/run.sh`` on a table holding only M116 to
+M135, two rows at a time, with the same lists and proofs as ``make
+mutants``, on a testbench that already held the coarse random and
+directed tests. The results were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Row
+     - Unit
+     - Result
+   * - M116
+     - ``mkh_dir_resolve.v``
+     - killed by ``dir_coarse_ops`` (minimum set)
+   * - M118, M126
+     - ``mkh_sharer_enc.v``
+     - killed by ``dir_coarse_ops`` (minimum set)
+   * - M117, M120, M123, M125, M127 to M131, M134, M135
+     - ``mkh_snoop_eng.v``
+     - killed by ``snoop_coarse`` (minimum set)
+   * - M119, M121, M122, M124
+     - ``mkh_snoop_eng.v``
+     - killed by ``snoop_mixed`` (minimum set)
+   * - M132, M133
+     - ``mkh_snoop_eng.v``
+     - proved equivalent (``snoop_idle.sby``)
+
+Every control row was killed by the first coarse test of its unit bench, or
+by ``snoop_mixed`` for the broadcast start and jump lines, which only a
+broadcast with an excluded agent reaches. Eight data rows were killed the
+same way. Two data rows survived all 18 of their tests:
+
+- M132 resets the issue stage's new-snoop flag to one. In the first cycle
+  after a reset a coarse snoop may then count into the tracker named by the
+  unreset issue registers. Every tracker is idle in that cycle, and an idle
+  tracker's ack count is not read and is loaded again when its next job
+  starts.
+- M133 resets a tracker's coarse flag to one. The flag is read only
+  together with the busy flag, which reset clears, and every job start loads
+  both.
+
+Neither fault reaches a port, so no test can kill them.
+``formal/mutants/snoop_idle.sby`` proves the snoop engine's outputs equal
+to each mutant's by 2-step induction at the miter size and the default set.
+Its invariants hold every register and RAM row equal, except the new-snoop
+flag in the cycle after a reset and a tracker's ack count and coarse flag
+while the tracker is idle. As a check of the check, its ``count_fault``
+task fails on M129's fault, a coarse job that starts with a full ack count.
+Both rows are listed in ``dv/mutants/proved.tsv`` with these jobs, and a
+second run of ``dv/mutants/run.sh`` on a table of M132 and M133 alone
+passed all 18 tests of each row and then all three proof tasks of each, so
+both came out proved equivalent. Each default-set task took about three
+minutes. So the twenty rows stand at 18 killed and 2 proved equivalent, with
+no new waiver and no row gone.
+
 Results
 -------
 
 The table now stands as below, from the ``make mutants`` run of release
-1.1 and the runs of M84, M99, M103 and M113 that followed it.
+1.1, the runs of M84, M99, M103 and M113 that followed it, and the run of
+M116 to M135 (see Release 1.2).
 ``mkh_secded_syn.v`` and ``mkh_home.v`` have no candidate line and no
 rows.
 
@@ -2921,8 +2995,8 @@ rows.
      - 0
      - 0
    * - ``mkh_dir_resolve.v``
-     - 2
-     - 2
+     - 3
+     - 3
      - 0
      - 0
      - 0
@@ -3026,16 +3100,16 @@ rows.
      - 0
      - 0
    * - ``mkh_sharer_enc.v``
-     - 2
-     - 2
+     - 4
+     - 4
      - 0
      - 0
      - 0
      - 0
    * - ``mkh_snoop_eng.v``
-     - 7
-     - 5
-     - 1
+     - 24
+     - 20
+     - 3
      - 1
      - 0
      - 0
@@ -3075,9 +3149,9 @@ rows.
      - 0
      - 0
    * - All units
-     - 115
-     - 93
-     - 10
+     - 135
+     - 111
+     - 12
      - 2
      - 0
      - 10
@@ -3094,16 +3168,16 @@ rows.
      - Open
      - Gone
    * - Control
-     - 56
-     - 48
+     - 66
+     - 58
      - 1
      - 1
      - 0
      - 6
    * - Data
-     - 59
-     - 45
-     - 9
+     - 69
+     - 53
+     - 11
      - 1
      - 0
      - 4
