@@ -148,7 +148,7 @@ mutants:
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
 
 # MODELS (outside CI)
-MODELS := protocol protocol-stash pipeline pipeline-live pipeline-stash setq
+MODELS := protocol protocol-stash protocol-coarse protocol-clear-group pipeline pipeline-live pipeline-stash setq
 
 model: $(addprefix model-,$(MODELS))
 
@@ -160,13 +160,18 @@ RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules
 
 # The liveness pass runs in one thread, so the pipeline model runs at full size
 # with its drain property off and again at a smaller size with it on. Cache
-# stashing gets runs of its own, cut elsewhere to fit the time limit.
+# stashing gets runs of its own, cut elsewhere to fit the time limit, and so
+# does coarse overflow, at two pointers and at one pointer with a clear group.
 # A size edit is a sed script, and a run fails if it changes no line.
 MODEL_SOURCE_protocol-stash := protocol
+MODEL_SOURCE_protocol-coarse := protocol
+MODEL_SOURCE_protocol-clear-group := protocol
 MODEL_SOURCE_pipeline-live := pipeline
 MODEL_SOURCE_pipeline-stash := pipeline
-MODEL_EDIT_protocol := s/^\(  WRITE_STASH:\).*/\1 false;/
-MODEL_EDIT_protocol-stash := s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/;s/^\(  STASH_FULL:\).*/\1 false;/
+MODEL_EDIT_protocol := s/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  COARSE:\).*/\1 false;/
+MODEL_EDIT_protocol-stash := s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/;s/^\(  STASH_FULL:\).*/\1 false;/;s/^\(  COARSE:\).*/\1 false;/
+MODEL_EDIT_protocol-coarse := s/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  GROUP_COUNT:\).*/\1 1;/;s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/
+MODEL_EDIT_protocol-clear-group := s/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  PTR_COUNT:\).*/\1 1;/;s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/
 MODEL_EDIT_pipeline := s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/
 MODEL_EDIT_pipeline-live := s/^\(  LINE_COUNT:\).*/\1 2;/
 MODEL_EDIT_pipeline-stash := s/^\(  AGENT_COUNT:\).*/\1 1;/;s/^\(  ATOMICS:\).*/\1 false;/

@@ -12,6 +12,9 @@ const
   WRITE_PARTIAL: true;
   WRITE_STASH: true;
   STASH_FULL: true;    -- a WriteStash may write every byte and read nothing
+  COARSE: true;        -- OVERFLOW_MODE may be written at any step
+  GROUP_COUNT: 2;      -- one agent alone in the last group, the others in group 0
+  CLEAR_GROUP: PTR_COUNT + 1 < CA_COUNT & GROUP_COUNT > 1;  -- an overflow can leave a group clear
 
 type
   Ca: scalarset(CA_COUNT);
@@ -19,6 +22,8 @@ type
   Way: 0 .. WAY_COUNT - 1;
   WaySel: -1 .. WAY_COUNT - 1;
   Slot: 0 .. PTR_COUNT - 1;
+  Group: 0 .. GROUP_COUNT - 1;
+  GroupSet: array [Group] of boolean;
   Count: 0 .. CA_COUNT;
   ChainPos: 0 .. CHAIN_LEN - 1;
   ChainLen: 0 .. CHAIN_LEN;
@@ -55,7 +60,7 @@ type
   SnpOp: enum { SNP_NONE, SNP_INV, SNP_INVD, SNP_FWDS, SNP_FWDU, SNP_FWDO, SNP_STASH };
   HomeMsg: enum { H_NONE, H_COMP, H_DBID, H_COMPDBID, H_COMPDATA, H_FWDDATA };
   -- D_STASH: offered to the target named in owner, D_OTHER: way held by the second line
-  DirState: enum { D_INV, D_PTR, D_CNT, D_OWN, D_HOME, D_STASH, D_OTHER };
+  DirState: enum { D_INV, D_PTR, D_CNT, D_COARSE, D_OWN, D_HOME, D_STASH, D_OTHER };
   Phase: enum {
     T_SNOOP,           -- snoops, memory read or fill outstanding
     T_ACK,
@@ -75,6 +80,7 @@ type
     tag: Line;
     ptr: array [Slot] of Pointer;
     count: Count;
+    groups: GroupSet;
     owner: Ca;
   end;
 
@@ -132,6 +138,8 @@ type
     evicting: boolean;
     acked: boolean;
     target: Ca;        -- WriteStash
+    coarse: boolean;   -- the lookup invalidated a coarse entry
+    groups: GroupSet;  -- its group vector
   end;
 
   Victim: record
@@ -183,6 +191,9 @@ var
   io_toag: array [Line] of ToAgent;
 
   held: array [Ca] of array [Line] of boolean;  -- SnpStash reached the target with its Evict outstanding
+
+  overflow_mode: boolean;                      -- FEATURE_CTRL.OVERFLOW_MODE
+  group: array [Ca] of Group;                  -- fixed at the start
 
 -- DIRECTORY HELPERS
 
@@ -268,15 +279,33 @@ begin
   dir[w].tag := l;
 end;
 
+procedure set_pointer(w: Way; l: Line; a: Ca);
+begin
+  undefine dir[w];
+  dir[w].state := D_PTR;
+  dir[w].tag := l;
+  for s: Slot do
+    dir[w].ptr[s].valid := false;
+  end;
+  dir[w].ptr[0].valid := true;
+  dir[w].ptr[0].id := a;
+end;
+
+-- A coarse entry has no membership. Its add always counts and sets the
+-- agent's group bit, whatever the bits say.
 procedure add_sharer(w: Way; a: Ca);
 var
   placed: boolean;
+  groups: GroupSet;
 begin
-  if dir[w].state = D_CNT then
+  if dir[w].state = D_CNT | dir[w].state = D_COARSE then
     if dir[w].count = CA_COUNT then
       error "sharer count overflow";
     end;
     dir[w].count := dir[w].count + 1;
+    if dir[w].state = D_COARSE then
+      dir[w].groups[group[a]] := true;
+    end;
   elsif !listed(w, a) then
     placed := false;
     for s: Slot do
@@ -286,9 +315,24 @@ begin
         placed := true;
       end;
     end;
+
+    -- overflow, to the kind that the mode selects now
     if !placed then
-      undefine dir[w].ptr;
-      dir[w].state := D_CNT;
+      if overflow_mode then
+        for g: Group do
+          groups[g] := false;
+        end;
+        for s: Slot do
+          groups[group[dir[w].ptr[s].id]] := true;
+        end;
+        groups[group[a]] := true;
+        undefine dir[w].ptr;
+        dir[w].state := D_COARSE;
+        dir[w].groups := groups;
+      else
+        undefine dir[w].ptr;
+        dir[w].state := D_CNT;
+      end;
       dir[w].count := PTR_COUNT + 1;
     end;
   end;
@@ -314,7 +358,7 @@ begin
     if !left then
       clear_entry(w);
     end;
-  case D_CNT:
+  case D_CNT, D_COARSE:
     if dir[w].count = 0 then
       error "sharer count underflow";
     end;
@@ -462,11 +506,24 @@ begin
   send_data(trk[l].requester, l, H_COMPDATA, trk[l].grant, mem[l]);
 end;
 
+-- Only a caching agent's own ReadUnique or Upgrade leaves out its requester.
+-- Every other invalidation passes this.
+function no_exclusion(): Requester;
+var
+  r: Requester;
+begin
+  undefine r;
+  r.io := true;
+  return r;
+end;
+
 -- Pointer-mode snoops go to the listed slots, counted mode to every caching
--- agent but the excluded one.
+-- agent but the excluded one, coarse mode to every caching agent of a set
+-- group but the excluded one.
 procedure snoop_sharers(w: Way; l: Line; exclude: Requester; var pending: Count);
 begin
-  if dir[w].state = D_PTR then
+  switch dir[w].state
+  case D_PTR:
     for s: Slot do
       if dir[w].ptr[s].valid then
         if exclude.io | dir[w].ptr[s].id != exclude.id then
@@ -475,13 +532,22 @@ begin
         end;
       end;
     end;
-  else
+  case D_CNT:
     for c: Ca do
       if exclude.io | c != exclude.id then
         send_snoop(c, l, SNP_INV);
         pending := pending + 1;
       end;
     end;
+  case D_COARSE:
+    for c: Ca do
+      if dir[w].groups[group[c]] & (exclude.io | c != exclude.id) then
+        send_snoop(c, l, SNP_INV);
+        pending := pending + 1;
+      end;
+    end;
+  else
+    error "sharer snoops of an entry without sharers";
   end;
 end;
 
@@ -540,7 +606,6 @@ end;
 procedure create_victim(w: Way);
 var
   old: Line;
-  nobody: Requester;
 begin
   old := dir[w].tag;
   if vic[old].active then
@@ -562,9 +627,8 @@ begin
   vic[old].pending := 0;
   vic[old].dirty := false;
   switch dir[w].state
-  case D_PTR, D_CNT:
-    nobody.io := true;
-    snoop_sharers(w, old, nobody, vic[old].pending);
+  case D_PTR, D_CNT, D_COARSE:
+    snoop_sharers(w, old, no_exclusion(), vic[old].pending);
   case D_OWN:
     send_snoop(dir[w].owner, old, SNP_INVD);
     vic[old].pending := 1;
@@ -807,6 +871,7 @@ begin
   trk[l].not_fwd := false;
   trk[l].evicting := false;
   trk[l].acked := false;
+  trk[l].coarse := false;
   if !r.io then
     a := r.id;
   end;
@@ -850,12 +915,19 @@ begin
     end;
   end;
 
+  if w >= 0 then
+    if dir[w].state = D_COARSE & op != OP_RS & op != OP_RO & op != OP_WB then
+      trk[l].coarse := true;
+      trk[l].groups := dir[w].groups;
+    end;
+  end;
+
   switch op
   case OP_AMO:
     trk[l].mem_read := true;
     switch dir[w].state
-    case D_PTR, D_CNT:
-      snoop_sharers(w, l, r, trk[l].pending);
+    case D_PTR, D_CNT, D_COARSE:
+      snoop_sharers(w, l, no_exclusion(), trk[l].pending);
     case D_OWN:
       trk[l].owner := dir[w].owner;
       trk[l].pending := 1;
@@ -868,7 +940,7 @@ begin
 
   case OP_RS:
     switch dir[w].state
-    case D_PTR, D_CNT:
+    case D_PTR, D_CNT, D_COARSE:
       add_sharer(w, a);
       trk[l].mem_read := true;
       trk[l].grant := G_S;
@@ -882,12 +954,8 @@ begin
         trk[l].grant := G_S;
         trk[l].pending := 1;
         send_forward(dir[w].owner, l, SNP_FWDS, r);
-        undefine dir[w].owner;
-        dir[w].state := D_PTR;
-        dir[w].ptr[0].valid := true;
-        dir[w].ptr[0].id := trk[l].owner;
-        dir[w].ptr[1].valid := true;
-        dir[w].ptr[1].id := a;
+        set_pointer(w, l, trk[l].owner);
+        add_sharer(w, a);
       end;
     else
       error "lookup on an invalid way";
@@ -900,7 +968,7 @@ begin
       trk[l].mem_read := !(op = OP_UPG & listed(w, a));
       snoop_sharers(w, l, r, trk[l].pending);
       set_owner(w, l, a);
-    case D_CNT:
+    case D_CNT, D_COARSE:
       trk[l].mem_read := true;
       snoop_sharers(w, l, r, trk[l].pending);
       set_owner(w, l, a);
@@ -948,8 +1016,8 @@ begin
   case OP_WP:
     if w >= 0 then
       switch dir[w].state
-      case D_PTR, D_CNT:
-        snoop_sharers(w, l, r, trk[l].pending);
+      case D_PTR, D_CNT, D_COARSE:
+        snoop_sharers(w, l, no_exclusion(), trk[l].pending);
       case D_OWN:
         send_snoop(dir[w].owner, l, SNP_INVD);
         trk[l].pending := 1;
@@ -963,8 +1031,8 @@ begin
   case OP_WS:
     trk[l].target := head.target;
     switch dir[w].state
-    case D_PTR, D_CNT:
-      snoop_sharers(w, l, r, trk[l].pending);
+    case D_PTR, D_CNT, D_COARSE:
+      snoop_sharers(w, l, no_exclusion(), trk[l].pending);
     case D_OWN:
       send_snoop(dir[w].owner, l, SNP_INVD);
       trk[l].pending := 1;
@@ -1246,6 +1314,16 @@ ruleset l: Line do
     create_victim(w);
   end;
 
+end;
+
+-- CONFIGURATION
+
+-- The mode is read only where an add overflows a full pointer entry. Every
+-- entry keeps its kind, so counted and coarse entries coexist.
+rule "OVERFLOW_MODE written"
+  COARSE
+==>
+  overflow_mode := !overflow_mode;
 end;
 
 -- STASH AT THE HOME
@@ -1553,8 +1631,16 @@ ruleset a: Ca; l: Line do
         send_resp(a, l, true, true);
       case SNP_INVD:
         send_resp_data(a, l, false, true, ca[a][l].data);
+
+      -- A broadcast or coarse job can reach an agent whose buffer was
+      -- snooped already. It is no longer the owner, so it sends no data.
+      case SNP_INV:
+        if ca[a][l].state = CA_MWB then
+          error "SnpInv to an owner with a WriteBack outstanding";
+        end;
+        send_resp(a, l, false, true);
       else
-        error "SnpInv to an agent with a WriteBack outstanding";
+        error "snoop of an unknown kind";
       end;
       ca[a][l].state := CA_WBI;
 
@@ -1565,10 +1651,12 @@ ruleset a: Ca; l: Line do
     snp[a][l].op := SNP_NONE;
   end;
 
+  -- A broadcast or coarse job can reach an agent evicting from E once its
+  -- Evict is applied. Before that the entry still names it as owner.
   rule "snoop unexpected while evicting"
     (ca[a][l].state = CA_SEV & snp[a][l].op != SNP_NONE & snp[a][l].op != SNP_INV
      & snp[a][l].op != SNP_STASH)
-    | (ca[a][l].state = CA_EEV & snp[a][l].op = SNP_INV)
+    | (ca[a][l].state = CA_EEV & snp[a][l].op = SNP_INV & evict[a][l])
     | (ca[a][l].state = CA_EVF & snp[a][l].op != SNP_NONE)
   ==>
     error "unexpected snoop to an evicting agent";
@@ -1699,9 +1787,18 @@ end;
 
 -- START
 
--- Memory starts with any value. Every choice is the same up to symmetry.
-ruleset lo: LoBit; hi: HiBit do
+-- Memory starts with any value, and any agent may be the one alone in the
+-- last group. Every choice is the same up to symmetry.
+ruleset lo: LoBit; hi: HiBit; alone: Ca do
 startstate
+  overflow_mode := false;
+  for c: Ca do
+    if COARSE & c = alone then
+      group[c] := GROUP_COUNT - 1;
+    else
+      group[c] := 0;
+    end;
+  end;
   for w: Way do
     clear_entry(w);
   end;
@@ -1807,7 +1904,7 @@ begin
       end;
     end;
     return true;
-  case D_CNT:
+  case D_CNT, D_COARSE:
     for c: Ca do
       if writer(ca[c][l].state) then
         return false;
@@ -1936,9 +2033,35 @@ invariant "no stashed line at the target before its CompData"
     stash_target_clean(l)
   end;
 
-invariant "counted entry never empty"
+invariant "counted or coarse entry never empty"
   forall w: Way do
-    dir[w].state = D_CNT -> dir[w].count > 0
+    (dir[w].state = D_CNT | dir[w].state = D_COARSE) -> dir[w].count > 0
+  end;
+
+-- Checked in every state, not only on quiet lines. An agent whose Evict is
+-- still to be applied is counted in the entry and needs its group too.
+function holders_in_groups(l: Line): boolean;
+var
+  w: WaySel;
+begin
+  w := find_way(l);
+  if w < 0 then
+    return true;
+  end;
+  if dir[w].state != D_COARSE then
+    return true;
+  end;
+  for c: Ca do
+    if (holds_copy(ca[c][l].state) | evict[c][l]) & !dir[w].groups[group[c]] then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+invariant "every holder of a coarse line lies in a set group"
+  forall l: Line do
+    holders_in_groups(l)
   end;
 
 liveness "every line drains"
@@ -2009,13 +2132,15 @@ cover "three atomics queued on a resident line"
   | exists l: Line do queued_count(l) = 3 end;
 
 cover "atomic fill with the dirty owner's data on its way"
-  exists l: Line do
+  !CA_ATOMICS & !IO_ATOMICS
+  | exists l: Line do
     trk[l].active & trk[l].op = OP_AMO
     & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
   end;
 
 cover "broadcast victim with an atomic waiting"
-  exists l: Line do
+  !CA_ATOMICS & !IO_ATOMICS
+  | exists l: Line do
     vic[l].active & vic[l].pending = CA_COUNT & chain_has(l, OP_AMO)
   end;
 
@@ -2105,3 +2230,77 @@ cover "WriteStash data and a dirty owner's data both on their way"
     trk[l].active & trk[l].op = OP_WS & trk[l].phase = T_SNOOP & !io_dhome[l].valid
     & exists a: Ca do srsp[a][l].valid & srsp[a][l].has_data end
   end;
+
+-- COARSE COVERS
+
+function coarse_job(l: Line): boolean;
+begin
+  return trk[l].active & trk[l].phase = T_SNOOP & trk[l].pending > 0 & trk[l].coarse;
+end;
+
+function holds_nothing(s: CaState): boolean;
+begin
+  return s = CA_I | s = CA_ISD | s = CA_IMD | s = CA_IMA | s = CA_AMO;
+end;
+
+function entry_kind(l: Line): DirState;
+var
+  w: WaySel;
+begin
+  w := find_way(l);
+  if w < 0 then
+    return D_INV;
+  end;
+  return dir[w].state;
+end;
+
+cover "coarse snoop to a group member that holds nothing"
+  !COARSE
+  | exists l: Line do exists a: Ca do
+    coarse_job(l) & snp[a][l].op = SNP_INV & holds_nothing(ca[a][l].state)
+  end end;
+
+cover "clean Evict crossing a coarse invalidation"
+  !COARSE
+  | exists l: Line do exists a: Ca do
+    coarse_job(l) & snp[a][l].op = SNP_INV & ca[a][l].state = CA_SEV & evict[a][l]
+  end end;
+
+cover "ReadShared waiting behind a coarse invalidation"
+  !COARSE
+  | exists l: Line do exists a: Ca do
+    coarse_job(l) & ca[a][l].state = CA_ISD & chain_has(l, OP_RS)
+  end end;
+
+cover "request from an agent in a clear group during a coarse invalidation"
+  !COARSE | !CLEAR_GROUP
+  | exists l: Line do exists a: Ca do
+    coarse_job(l) & !trk[l].groups[group[a]]
+    & (ca[a][l].state = CA_ISD | ca[a][l].state = CA_IMD | ca[a][l].state = CA_AMO)
+  end end;
+
+cover "Evict from an agent in a clear group during a coarse invalidation"
+  !COARSE | !CLEAR_GROUP
+  | exists l: Line do exists a: Ca do
+    coarse_job(l) & !trk[l].groups[group[a]] & evicting(ca[a][l].state)
+  end end;
+
+cover "coarse entry with a clear group"
+  !COARSE | !CLEAR_GROUP
+  | exists w: Way do
+    dir[w].state = D_COARSE & exists g: Group do !dir[w].groups[g] end
+  end;
+
+cover "Upgrade served as ReadUnique on a coarse entry"
+  !COARSE
+  | exists l: Line do
+    coarse_job(l) & trk[l].op = OP_UPG
+  end;
+
+cover "counted entry kept while the mode selects coarse"
+  !COARSE
+  | exists l: Line do entry_kind(l) = D_CNT & overflow_mode end;
+
+cover "coarse entry kept while the mode selects counted"
+  !COARSE
+  | exists l: Line do entry_kind(l) = D_COARSE & !overflow_mode end;
