@@ -27,10 +27,17 @@ pipeline models before its RTL. Neither model found a counterexample against
 the stashing rules of the architecture. What we had to decide, and what the
 fault copies show, is listed under the two models and under Findings.
 
+Coarse-vector overflow (release 1.2) was added to the protocol model before
+its RTL. No run found a counterexample against the coarse rules of the
+architecture. The one-pointer run did find two snoops that the model had
+declared impossible, which counted broadcast sends at that size as well, and
+both are listed under Findings.
+
 Running the models
 ------------------
 
-``make model`` runs six checks, ``model-protocol``, ``model-protocol-stash``,
+``make model`` runs eight checks, ``model-protocol``, ``model-protocol-stash``,
+``model-protocol-coarse``, ``model-protocol-clear-group``,
 ``model-pipeline``, ``model-pipeline-live``, ``model-pipeline-stash`` and
 ``model-setq``. It is not part of CI. Each model is copied to
 ``build/model``, translated to C, compiled and run, and a run
@@ -39,7 +46,8 @@ deadlock or that passes five minutes fails. The limit is ``MODEL_TIMEOUT``
 (300 seconds), and the steps are::
 
    mkdir -p build/model
-   sed -e 's/^\(  WRITE_STASH:\).*/\1 false;/' model/protocol.m >build/model/protocol.m
+   sed -e 's/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  COARSE:\).*/\1 false;/' \
+       model/protocol.m >build/model/protocol.m
    rumur --threads 4 --pack-state off --scalarset-schedules off \
          --output build/model/protocol.c build/model/protocol.m
    cc -O2 -mcx16 -o build/model/protocol build/model/protocol.c -lpthread
@@ -49,13 +57,24 @@ and the same for the others. Each model file has every feature on at its
 full size, which is too large to finish in time, so the checks run cut-down
 copies of the same two files:
 
-- ``model-protocol`` runs the protocol model with stashing off
-  (``WRITE_STASH`` false), which is the release 1.0 model.
-- ``model-protocol-stash`` runs it with stashing on. The atomics of the
-  caching agents, the I/O agent's ReadOnce and WritePartial, and the
-  full-line WriteStash are off (``CA_ATOMICS``, ``READ_ONCE``,
-  ``WRITE_PARTIAL`` and ``STASH_FULL`` false). The I/O agent still sends
-  atomics, so a line can be home owned when a WriteStash reaches it.
+- ``model-protocol`` runs the protocol model with stashing and coarse
+  overflow off (``WRITE_STASH`` and ``COARSE`` false), which is the release
+  1.0 model.
+- ``model-protocol-stash`` runs it with stashing on and coarse overflow off.
+  The atomics of the caching agents, the I/O agent's ReadOnce and
+  WritePartial, and the full-line WriteStash are off (``CA_ATOMICS``,
+  ``READ_ONCE``, ``WRITE_PARTIAL`` and ``STASH_FULL`` false). The I/O agent
+  still sends atomics, so a line can be home owned when a WriteStash
+  reaches it.
+- ``model-protocol-coarse`` runs it with coarse overflow on at two pointers,
+  with stashing, the atomics of the caching agents and ReadOnce off
+  (``WRITE_STASH``, ``CA_ATOMICS`` and ``READ_ONCE`` false). Every agent is
+  in one group (``GROUP_COUNT`` 1), see Coarse overflow below.
+- ``model-protocol-clear-group`` runs it with coarse overflow on at one
+  pointer (``PTR_COUNT`` 1) with groups {0, 1} and {2}. Stashing, the
+  atomics of the caching agents, ReadOnce and WritePartial are off
+  (``WRITE_STASH``, ``CA_ATOMICS``, ``READ_ONCE`` and ``WRITE_PARTIAL``
+  false). The I/O agent still sends atomics.
 - ``model-pipeline`` runs the pipeline model at full size with stashing off
   (``STASH`` false) and ``DRAIN_CHECK`` false. The drain property is then
   true in every state, so the liveness pass has nothing to prove. Every
@@ -95,6 +114,13 @@ search, so no state can be lost to a hash collision, and the counts below are
 the states that the verifier stored. Deadlock detection is Rumur's default (a
 state whose every enabled rule leads back to itself is a deadlock).
 
+In the two coarse checks the rule that writes ``OVERFLOW_MODE`` is enabled in
+every state and always changes it, so the deadlock check can find nothing
+there. The drain property still fails in any state from which a line can
+never drain, which covers every stuck tracker, victim or chain. The fault
+copy of a coarse victim that waits for a broadcast's answers shows that it
+does.
+
 Rumur proves liveness after the search, in one thread, by expanding every
 state that has not yet been seen to reach the goal. At the full size of the
 pipeline model that pass took most of the run, which is why the pipeline
@@ -114,19 +140,34 @@ model now proves liveness at a smaller size.
      - 3 caching agents and 1 I/O agent, every one sending atomics, ReadOnce
        and WritePartial, 2 pointers, 1 way, 1 home buffer slot, 1 full line
        and a second line that takes and frees the way and the slot, no
-       stashing
-     - 1,525,927
-     - 6,051,889
-     - 103 s
+       stashing and no coarse overflow
+     - 1,531,177
+     - 6,070,187
+     - 77 s
      - no error, every cover reached, liveness proved
    * - ``model-protocol-stash``
      - as ``model-protocol`` with partial WriteStash, atomics from the I/O
        agent only, and no ReadOnce or WritePartial
      - 1,794,980
      - 7,058,771
-     - 97 s
+     - 76 s
      - no error, every cover reached (five true at once by the cut),
        liveness proved
+   * - ``model-protocol-coarse``
+     - as ``model-protocol`` with coarse overflow and mode writes at any
+       step, one group, atomics from the I/O agent only, and no ReadOnce
+     - 1,406,712
+     - 7,149,238
+     - 75 s
+     - no error, every cover reached (three true at once at two pointers),
+       liveness proved
+   * - ``model-protocol-clear-group``
+     - as ``model-protocol-coarse`` with 1 pointer, groups {0, 1} and {2},
+       and no WritePartial
+     - 1,179,258
+     - 5,566,686
+     - 61 s
+     - no error, every cover reached, liveness proved
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
@@ -168,6 +209,16 @@ agree with them. Translation and compilation are outside the time limit and
 took, from the times of the files they wrote, 83 s for ``model-protocol``
 (at the peak of the load), 22 to 27 s for each other model and 10 s for
 ``model-setq``.
+
+The four protocol rows come from a later run of those four targets alone
+(``make model-protocol model-protocol-stash model-protocol-coarse
+model-protocol-clear-group MODEL_THREADS=2``), while the load average read
+every 20 s stayed between 24 and 34. The command took 369 s of wall time,
+of which translation and compilation took about 20 s per check. The search
+alone took 46 s, 47 s, 50 s and 37 s, and the liveness pass the rest.
+``model-protocol`` stores 5,250 more states than before, because an
+atomic's invalidation no longer leaves out its requester (see Decisions of
+the protocol model). ``model-protocol-stash`` is unchanged.
 
 The longest run, ``model-pipeline``, used two fifths of its 300 s at that
 load. The two admission rules of the pipeline model were then folded into
@@ -232,7 +283,8 @@ the other line and creates a victim. The victim sends SnpInv to every sharer
 (every caching agent in counted mode) or SnpInvData to the owner, writes dirty
 data to memory and frees. A request on the victim's line waits until the
 victim is done, which is the victim-match bounce and replay. With two
-pointers, a third sharer turns the entry to counted mode.
+pointers, a third sharer turns the entry to counted mode, or to coarse mode
+(see Coarse overflow).
 
 Line data has two lanes of one bit. Caching agents and atomics write the high
 lane and the I/O agent writes the low lane, so a partial write always has to
@@ -251,7 +303,7 @@ Checks:
   sharers in counted mode, and an owned entry names the only holder,
 - no line has a live victim and an active tracker, and a victim's line has no
   entry,
-- a counted entry is never at zero,
+- a counted or coarse entry is never at zero,
 - every line can always drain to no tracker, no victim and an empty chain
   (Rumur liveness), and no deadlock.
 
@@ -378,6 +430,77 @@ Added checks and covers:
 A ghost bit per agent and line records an offer that found its target with
 an Evict outstanding, and the two covers of a held answer read it.
 
+Coarse overflow
+~~~~~~~~~~~~~~~
+
+A directory entry can be coarse S beside pointer S and counted S. A coarse
+entry holds the number of holders and a group vector. The variable
+``overflow_mode`` is the ``OVERFLOW_MODE`` bit, and one rule writes it in any
+state. Only an add that finds every pointer slot taken reads the bit. At 0
+the entry becomes counted S, at 1 coarse S, both with a count of
+``PTR_COUNT + 1``, and a coarse entry gets the groups of the listed pointers
+and of the new sharer. An entry keeps its kind until it frees or an
+invalidation rewrites it, so a counted entry made before a mode write stays
+counted, and each op acts on the kind it reads.
+
+A coarse entry has no membership:
+
+- an add (ReadShared) increments the count and sets the agent's group bit,
+  whatever the bits already say,
+- a remove (Evict, the was-evicting fix-up) decrements the count, leaves the
+  groups, and frees the entry at zero,
+- Upgrade is served as ReadUnique, with data from memory,
+- an invalidation (ReadUnique, Upgrade, WritePartial, the WriteStash lookup,
+  an atomic fill and a victim) sends SnpInv to every caching agent of a set
+  group in one step and writes the owner in pointer mode, or the
+  home-owned, stash-offered or free entry as before. Only ReadUnique and
+  Upgrade leave out their requester. An agent of a set group that holds
+  nothing answers I.
+
+A ReadShared that is forwarded from an owner now writes the owner into a
+pointer entry and then adds the requester, so at one pointer the forward
+itself overflows to the kind that the mode selects.
+
+The group of each caching agent is a variable that is set in the start state
+and never changes. With ``GROUP_COUNT`` 2 one agent is alone in group 1 and
+the other two share group 0, which is groups {0, 1} and {2} up to renaming.
+The start state lets any agent be the lone one, so agents stay a scalarset
+and symmetry reduction still applies, but only the two permutations that
+keep the grouping merge states. With ``GROUP_COUNT`` 1 every agent is in the
+one group. The tracker keeps the group vector of a coarse entry that its
+lookup invalidated, for the covers only.
+
+At two pointers an overflow needs all three agents, so every coarse entry
+has every group set whatever the grouping, and no snoop set can differ
+between one group and two. ``model-protocol-coarse`` therefore runs with
+one group, which keeps all six permutations of the agents. A clear group
+needs one pointer, and ``model-protocol-clear-group`` runs there with
+groups {0, 1} and {2}, so a second sharer from group 0 makes a coarse entry
+that leaves the third agent unsnooped.
+
+Added checks and covers:
+
+- the exact-directory check of a quiet line covers coarse entries: the
+  count equals the number of holders and no holder is in E or M,
+- in every state, every agent that holds a copy of a line with a coarse
+  entry, or whose Evict of it is still to be applied, lies in a set group,
+- a coarse entry, like a counted one, is never at zero,
+- single writer, latest data, memory reads and draining are checked as
+  before, with entries of both kinds and mode writes at any step,
+- covers, each of which must be reached: a coarse SnpInv to a group member
+  that holds nothing, a clean Evict that crosses a coarse invalidation (its
+  Evict not yet applied when the SnpInv arrives), a ReadShared waiting
+  behind a coarse invalidation, a request and an Evict of an agent in a
+  clear group during a coarse invalidation, a coarse entry with a clear
+  group, an Upgrade served as ReadUnique on a coarse entry, and a counted
+  entry kept while the mode selects coarse and a coarse entry kept while it
+  selects counted.
+
+The covers that need a clear group are true at once when ``CLEAR_GROUP`` is
+false, which holds at two pointers (an overflow then names every agent) and
+with one group. Every coarse cover is true at once when ``COARSE`` is
+false.
+
 Left out
 ~~~~~~~~
 
@@ -416,6 +539,38 @@ Left out
 - The stash enable bit, the request errors of a WriteStash (a source that is
   not an I/O agent, a target that is not a caching agent) and memory write
   errors.
+- Coarse overflow together with stashing. Neither coarse check has
+  WriteStash, so the WriteStash lookup of a coarse entry is not in ``make
+  model``. It takes the same snoop set as a WritePartial. We ran the cut of
+  ``model-protocol-stash`` with coarse overflow on and one group by hand,
+  with the flags of ``make model`` and two threads. It stored 3,634,044
+  states without an error, with every cover reached and liveness proved,
+  and the verifier took 156 s at a load average of about 30, too close to
+  the limit for ``make model``. At two pointers every coarse entry has
+  every group set, so a stash to a coarse entry with a clear group is in
+  no run.
+- The atomics of the caching agents and ReadOnce in both coarse checks, and
+  WritePartial at one pointer. The I/O agent's atomics are in both checks
+  and its WritePartial in ``model-protocol-coarse``, and an atomic from a
+  caching agent takes the same snoop set as one from the I/O agent. With
+  every feature but stashing on, the two-pointer check stored 3,128,772
+  states in 363 s with one group and one thread (load average about 32),
+  and 9,301,544 states in 473 s with groups {0, 1} and {2} and two threads.
+  At one pointer it passed 7.5 million states in 522 s with one thread
+  without finishing, and with the atomics of the caching agents and
+  ReadOnce off it passed 4.46 million states in 196 s without finishing.
+  With the I/O agent's atomics off as well, it stored 3,445,614 states in
+  175 s.
+- Group bits above the groups in use. The model's groups are all in use.
+- Two entries at once. With one line in full, a counted entry and a coarse
+  entry never exist side by side. The covers of a kind kept across a mode
+  write show that an entry acts on its own kind.
+- The mode write in port terms. The model has no cycles and reads the mode
+  at the lookup of the overflowing add, so the window in which either kind
+  is allowed does not exist here. The testbench's reference model checks
+  that rule.
+- Count saturation at ``NUM_CA``. The count of the model never passes the
+  number of agents, and an add beyond it is an error.
 - A target that sends a request of the line after its accept, which review
   finding ST-2 rules out. The agent model has one request per line, so the
   accepted state simply sends none. The fault copy below lets a target
@@ -449,8 +604,28 @@ The remaining choices follow the architecture and do not change it:
 - SnpFwdOnce leaves the owner in its state (E or M) and sends no data to the
   home.
 - An owner in E answers SnpInvData without data, an owner in M with data.
-- SnpInv to an agent in E, M or with a WriteBack outstanding is treated as
-  an unexpected message. It never occurs.
+- SnpInv to an agent in E or M, to an agent evicting from E whose Evict is
+  still to be applied, and to an owner whose WriteBack is outstanding and
+  whose buffer has not been snooped is treated as an unexpected message.
+  None of them occurs. At one pointer a broadcast or coarse SnpInv does
+  reach an agent evicting from E after its Evict was applied and an agent
+  whose write-back buffer was already snooped (see Findings). The first
+  holds the SnpInv until its Comp and answers I, the second answers I with
+  the evicting flag set and no data, as the interface's snoop table says.
+- An atomic's invalidation leaves out nobody in every mode, as the directory
+  does. The model used to leave out the requester of an atomic, which holds
+  no copy then, so only the number of snoops changed.
+- The mode bit is read at the lookup of the add that overflows. Since the
+  lookup is one step, a mode write before or after it covers every time at
+  which D3 can read the bit.
+- A coarse invalidation sends all its snoops in the lookup step, as every
+  invalidation of the model does. The ascending order, the jump over clear
+  groups and the turns with broadcast jobs belong to the snoop engine, and
+  the unordered channels cover every order of arrival.
+- The check that every holder of a coarse line lies in a set group runs in
+  every state and counts an agent whose Evict is still to be applied, so a
+  stale Evict that escaped a coarse snoop set shows before it can reach a
+  later count.
 - The tracker sends CompData or Comp only after every snoop response is in.
 - A pointer-mode entry whose last pointer is removed frees itself, as a
   counted entry does at zero.
@@ -964,6 +1139,46 @@ limits were added, which is the model with both limits off.
      - no stashed line at the target before its CompData
      - 1,042
      -
+   * - protocol
+     - an add to a coarse entry increments the count also when the agent's
+       group bit is set (CV-1)
+     - directory exact on a quiet line
+     - 87,574
+     -
+   * - protocol
+     - a coarse victim leaves out nobody. The copy leaves out the requester
+       of the miss that made it (CV-2)
+     - directory exact on a quiet line
+     - 61,805
+     -
+   * - protocol
+     - a coarse invalidation snoops the set groups. The copy snoops only the
+       agents in S
+     - every holder of a coarse line lies in a set group
+     - 240,376
+     -
+   * - protocol
+     - a coarse add sets the agent's group bit
+     - every holder of a coarse line lies in a set group
+     - 58,685
+     -
+   * - protocol
+     - an overflow to coarse sets the new sharer's group
+     - every holder of a coarse line lies in a set group
+     - 6,464
+     -
+   * - protocol
+     - Upgrade on a coarse entry is served as ReadUnique. The copy answers
+       it with Comp when the requester's group bit is set
+     - unique request got an unexpected response
+     - 961,785
+     -
+   * - protocol
+     - a coarse victim expects as many answers as it sends snoops. The copy
+       expects as many as a broadcast
+     - every line drains (liveness)
+     - 1,230,446, no error in the search
+     -
    * - pipeline
      - an Evict on a stash-offered entry changes nothing (ST-1)
      - a locked line keeps its entry
@@ -990,6 +1205,19 @@ removes the early decline. With the ghost bit added, that model stores
 1,826,116 states at the size of ``model-protocol-stash``, against 1,794,980
 for the current one. The deadlock of the second copy needs every agent
 waiting behind the stash, the I/O agent with an atomic included.
+
+The coarse copies were made from the current model at the size of
+``model-protocol-clear-group`` and run with one thread, with the drain
+property and the covers kept. The traces of the first three are the coarse
+cases under Directed tests. The first three were also made at the size of
+``model-protocol-coarse``. There the first two failed the same check after
+327,247 and 218,357 states. The third passed the search and failed the
+drain property after 1,781,130 states, because with every holder evicting
+its victim sends no snoop and a victim with no snoop never completes in the
+model. The last copy shows the drain property standing in for the deadlock
+check in the coarse checks: the search ends without an error, and the
+liveness pass finds the victim that waits for an answer from the agent of
+the clear group, which was never snooped.
 
 Some removals go unnoticed, and each has a reason that lies in the current
 rules or in a cut of the models:
@@ -1025,6 +1253,9 @@ is a port timing rule, and TR-5 concerns the flush, which neither model
 contains. TR-2 is in the protocol model, as the cover and the fault copy
 above show. Of the stashing findings, ST-3 concerns the set queue, whose
 model has no WriteStash, and ST-4 the reset, which no model contains.
+Of the coarse findings, CV-1, CV-2 and CV-4 are in the protocol model, as
+its covers and fault copies show. CV-3 concerns the mode write's timing at
+the ports and CV-5 the snoop budget, and no model contains either.
 
 Findings
 --------
@@ -1102,6 +1333,32 @@ have since stated the second one as well.
 - The confirm and free passes claim their way in D4 as a lookup does, so
   the forwarding window treats them like any tracker op.
 
+No run found a counterexample against the coarse rules of the architecture.
+The coarse fault copies show that the protocol model reaches the cases of
+review findings CV-1 and CV-2, with the clear group of CV-4, and fails
+without their rules. The one-pointer check found two snoops that the model
+had declared impossible (see Decisions of the protocol model). Both come
+from counted broadcast as much as from coarse mode, and a copy of
+``model-protocol-clear-group`` with coarse mode off and the old agent rule
+fails on each, so they have been possible at one pointer, the minimum
+corner, since release 1.0. The interface's agent rules already answer both,
+so neither changes the architecture:
+
+- An agent evicting from E gets SnpInv after its Evict was applied. A reads
+  X on a miss and gets E, then sends Evict, which frees the entry while its
+  Comp is still on the way. B reads X on a miss and gets E, C's ReadShared
+  is forwarded by B, and the entry overflows to a count of 2. A miss of
+  another line then victimizes X, and the victim's SnpInv reaches A. The
+  copy stopped with "unexpected snoop to an evicting agent" after 91,841
+  states.
+- An agent whose write-back buffer was snooped gets SnpInv. A reads X on a
+  miss, gets E, stores and sends WriteBack, which waits behind B's
+  ReadShared. B's ReadShared is forwarded from A's buffer, A answers with
+  SnpRespData and the evicting flag, the entry overflows to a count of 2,
+  and the fix-up pass removes A. A miss of another line then victimizes X,
+  and the victim's SnpInv reaches A with its WriteBack still waiting. The
+  copy stopped after 31,633 states.
+
 Directed tests from the models
 ------------------------------
 
@@ -1110,8 +1367,12 @@ architecture. The cases below pin down the two protocol rules above, replay
 the shortest traces that the models found for the review findings when the
 fix was removed, and turn each atomic finding and the chain of review finding
 TR-2 into a test. Two cases come from the set queue model, the first from
-its finding and the second from its decision on woken trackers. The last
-two replay the traces of the stashing fault copies.
+its finding and the second from its decision on woken trackers. The next
+two replay the traces of the stashing fault copies. The last five come from
+coarse overflow at one pointer: the two snoops found there, and the traces
+of the first three coarse fault copies. In those, A and B share a group and
+C is in another group, as groups {0, 1} and {2} of the model, and the mode
+is 1 before the first overflow.
 
 .. list-table::
    :header-rows: 1
@@ -1242,3 +1503,51 @@ two replay the traces of the stashing fault copies.
        line. ``top_stash_target_request`` sends the target's ReadShared,
        ReadUnique or Upgrade 1 to 4 cycles behind the WriteStash and
        requires a decline.
+   * - SnpInv to an agent evicting from E (one pointer)
+     - A reads X on a miss, gets E and sends Evict of X, with its Comp held
+       back after the Evict is applied. B reads X on a miss and gets E, then
+       C reads X, which B forwards. Misses fill X's set until X is
+       victimized.
+     - In either mode the victim sends SnpInv to A. A holds it until the
+       Comp of its Evict and answers I, not forwarded, and the victim
+       completes. B and C lose their copies, and a later read of X returns
+       the latest data from memory.
+   * - SnpInv to an agent whose write-back buffer was snooped (one pointer)
+     - A reads X on a miss, gets E and stores. B sends ReadShared of X and A
+       then sends WriteBack of X, which waits behind it. Misses fill X's set
+       until X is victimized, before A's WriteBack is looked up.
+     - A forwards the line to B and sends SnpRespData with was-evicting set,
+       the data goes to memory and the fix-up pass leaves a count of 1. In
+       either mode the victim sends SnpInv to A, which answers I with the
+       evicting flag set and no data. A's WriteBack then finds no entry
+       and gets Comp, and no data is taken.
+   * - Add to a coarse entry whose group bit is set (CV-1)
+     - A reads X on a miss and gets E. C reads X, which A forwards, and the
+       entry overflows to coarse with A's and C's groups and a count of 2. B
+       then reads X.
+     - B's add makes the count 3 although its group bit is already set. A
+       and C then evict, and a ReadUnique of X from C snoops A and B, so B
+       loses its copy. With the rule removed the count stays at 2, the two
+       Evicts free the entry, and C's ReadUnique misses and gets E while B
+       still reads the old line.
+   * - Coarse victim of a line that the miss's requester holds (CV-2)
+     - A reads X on a miss and gets E. B reads X, which A forwards, and the
+       entry overflows to coarse with one group set and C's group clear. A
+       then misses on line Y of X's set, and X is victimized.
+     - The victim snoops A and B and not C. Both answer and drop the line,
+       and X leaves the directory with no copy left. With the rule removed
+       the victim leaves out A, and A still holds X in S after X has left
+       the directory, so a later ReadUnique of X from C gets E from memory
+       beside A's copy.
+   * - Clean Evict crossing a coarse Upgrade
+     - A reads X on a miss and gets E. C reads X, which A forwards, and the
+       entry overflows to coarse with both groups set. A sends Upgrade and B
+       sends ReadShared of X, which wait. C gets its data and sends Evict
+       of X, and the Upgrade is looked up before the Evict is applied.
+     - The Upgrade is served as ReadUnique and snoops B and C. B, which
+       holds nothing, answers I. C holds its SnpInv until its Evict's Comp.
+       The Evict finds A as owner and changes nothing, and C then answers
+       I. A gets CompData. B's ReadShared is forwarded by A and overflows
+       to coarse with A's group alone and a count of 2. With the snoop set
+       taken from the agents in S, C is not snooped, and its Evict can reach
+       the new entry and leave a count of 1 with two holders.
