@@ -159,15 +159,16 @@ model now proves liveness at a smaller size.
      - 1,406,712
      - 7,149,238
      - 75 s
-     - no error, every cover reached (three true at once at two pointers),
-       liveness proved
+     - no error, every cover reached (five true at once by the cut and at
+       two pointers), liveness proved
    * - ``model-protocol-clear-group``
      - as ``model-protocol-coarse`` with 1 pointer, groups {0, 1} and {2},
        and no WritePartial
      - 1,179,258
      - 5,566,686
      - 61 s
-     - no error, every cover reached, liveness proved
+     - no error, every cover reached (five true at once by the cut),
+       liveness proved
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
@@ -215,7 +216,9 @@ The four protocol rows come from a later run of those four targets alone
 model-protocol-clear-group MODEL_THREADS=2``), while the load average read
 every 20 s stayed between 24 and 34. The command took 369 s of wall time,
 of which translation and compilation took about 20 s per check. The search
-alone took 46 s, 47 s, 50 s and 37 s, and the liveness pass the rest.
+alone took 46 s, 47 s, 50 s and 37 s, and the liveness pass the rest. With
+one thread, the verifier took 134 s for ``model-protocol-coarse`` and 83 s
+for ``model-protocol-clear-group`` at a load average of 30 to 45.
 ``model-protocol`` stores 5,250 more states than before, because an
 atomic's invalidation no longer leaves out its requester (see Decisions of
 the protocol model). ``model-protocol-stash`` is unchanged.
@@ -492,8 +495,9 @@ Added checks and covers:
   Evict not yet applied when the SnpInv arrives), a ReadShared waiting
   behind a coarse invalidation, a request and an Evict of an agent in a
   clear group during a coarse invalidation, a coarse entry with a clear
-  group, an Upgrade served as ReadUnique on a coarse entry, and a counted
-  entry kept while the mode selects coarse and a coarse entry kept while it
+  group, an Upgrade served as ReadUnique on a coarse entry, an atomic fill
+  and a WritePartial that invalidate a coarse entry, and a counted entry
+  kept while the mode selects coarse and a coarse entry kept while it
   selects counted.
 
 The covers that need a clear group are true at once when ``CLEAR_GROUP`` is

@@ -2297,6 +2297,18 @@ cover "Upgrade served as ReadUnique on a coarse entry"
     coarse_job(l) & trk[l].op = OP_UPG
   end;
 
+cover "atomic fill invalidating a coarse entry"
+  !COARSE | (!CA_ATOMICS & !IO_ATOMICS)
+  | exists l: Line do
+    coarse_job(l) & trk[l].op = OP_AMO
+  end;
+
+cover "WritePartial invalidating a coarse entry"
+  !COARSE | !WRITE_PARTIAL
+  | exists l: Line do
+    coarse_job(l) & trk[l].op = OP_WP
+  end;
+
 cover "counted entry kept while the mode selects coarse"
   !COARSE
   | exists l: Line do entry_kind(l) = D_CNT & overflow_mode end;
