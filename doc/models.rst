@@ -143,14 +143,14 @@ model now proves liveness at a smaller size.
        stashing and no coarse overflow
      - 1,531,177
      - 6,070,187
-     - 77 s
+     - 72 s
      - no error, every cover reached, liveness proved
    * - ``model-protocol-stash``
      - as ``model-protocol`` with partial WriteStash, atomics from the I/O
        agent only, and no ReadOnce or WritePartial
      - 1,794,980
      - 7,058,771
-     - 76 s
+     - 85 s
      - no error, every cover reached (five true at once by the cut),
        liveness proved
    * - ``model-protocol-coarse``
@@ -158,15 +158,15 @@ model now proves liveness at a smaller size.
        step, one group, atomics from the I/O agent only, and no ReadOnce
      - 1,406,712
      - 7,149,238
-     - 75 s
-     - no error, every cover reached (five true at once by the cut and at
+     - 76 s
+     - no error, every cover reached (seven true at once by the cut and at
        two pointers), liveness proved
    * - ``model-protocol-clear-group``
      - as ``model-protocol-coarse`` with 1 pointer, groups {0, 1} and {2},
        and no WritePartial
      - 1,179,258
      - 5,566,686
-     - 61 s
+     - 59 s
      - no error, every cover reached (five true at once by the cut),
        liveness proved
    * - ``model-pipeline``
@@ -212,11 +212,12 @@ took, from the times of the files they wrote, 83 s for ``model-protocol``
 ``model-setq``.
 
 The four protocol rows come from a later run of those four targets alone
-(``make model-protocol model-protocol-stash model-protocol-coarse
-model-protocol-clear-group MODEL_THREADS=2``), while the load average read
-every 20 s stayed between 24 and 34. The command took 369 s of wall time,
-of which translation and compilation took about 20 s per check. The search
-alone took 46 s, 47 s, 50 s and 37 s, and the liveness pass the rest. With
+(``make model-protocol-clear-group model-protocol-coarse model-protocol
+model-protocol-stash MODEL_THREADS=2``), while the load average read every
+20 s stayed between 30 and 46. The command took 369 s of wall time, of
+which translation and compilation took about 20 s per check. The search
+alone took 44 s, 52 s, 50 s and 35 s in the order of the table, and the
+liveness pass the rest. With
 one thread, the verifier took 134 s for ``model-protocol-coarse`` and 83 s
 for ``model-protocol-clear-group`` at a load average of 30 to 45.
 ``model-protocol`` stores 5,250 more states than before, because an
@@ -498,7 +499,11 @@ Added checks and covers:
   group, an Upgrade served as ReadUnique on a coarse entry, an atomic fill
   and a WritePartial that invalidate a coarse entry, and a counted entry
   kept while the mode selects coarse and a coarse entry kept while it
-  selects counted.
+  selects counted,
+- covers of the two snoops found at one pointer (see Findings): SnpInv to
+  an agent evicting from E after its Evict was applied, and to an agent
+  whose write-back buffer was snooped. Both are true at once at two
+  pointers, where an overflow leaves no third agent.
 
 The covers that need a clear group are true at once when ``CLEAR_GROUP`` is
 false, which holds at two pointers (an overflow then names every agent) and

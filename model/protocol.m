@@ -2309,6 +2309,19 @@ cover "WritePartial invalidating a coarse entry"
     coarse_job(l) & trk[l].op = OP_WP
   end;
 
+-- Both need an overflow beside a third agent, so one pointer.
+cover "SnpInv to an agent evicting from E after its Evict was applied"
+  PTR_COUNT + 2 > CA_COUNT
+  | exists l: Line do exists a: Ca do
+    snp[a][l].op = SNP_INV & ca[a][l].state = CA_EEV & !evict[a][l]
+  end end;
+
+cover "SnpInv to an agent whose write-back buffer was snooped"
+  PTR_COUNT + 2 > CA_COUNT
+  | exists l: Line do exists a: Ca do
+    snp[a][l].op = SNP_INV & ca[a][l].state = CA_WBI
+  end end;
+
 cover "counted entry kept while the mode selects coarse"
   !COARSE
   | exists l: Line do entry_kind(l) = D_CNT & overflow_mode end;
