@@ -493,8 +493,9 @@ Added checks and covers:
   before, with entries of both kinds and mode writes at any step,
 - covers, each of which must be reached: a coarse SnpInv to a group member
   that holds nothing, a clean Evict that crosses a coarse invalidation (its
-  Evict not yet applied when the SnpInv arrives), a ReadShared waiting
-  behind a coarse invalidation, a request and an Evict of an agent in a
+  Evict not yet applied when the SnpInv arrives), a new sharer during a
+  coarse invalidation (a ReadShared waiting behind it, since the lock
+  holds every other request of the line back), a request and an Evict of an agent in a
   clear group during a coarse invalidation, a coarse entry with a clear
   group, an Upgrade served as ReadUnique on a coarse entry, an atomic fill
   and a WritePartial that invalidate a coarse entry, and a counted entry
@@ -507,8 +508,8 @@ Added checks and covers:
 
 The covers that need a clear group are true at once when ``CLEAR_GROUP`` is
 false, which holds at two pointers (an overflow then names every agent) and
-with one group. Every coarse cover is true at once when ``COARSE`` is
-false.
+with one group. The covers of coarse entries are true at once when
+``COARSE`` is false.
 
 Left out
 ~~~~~~~~
