@@ -1514,23 +1514,24 @@ is 1 before the first overflow.
        ReadUnique or Upgrade 1 to 4 cycles behind the WriteStash and
        requires a decline.
    * - SnpInv to an agent evicting from E (one pointer)
-     - A reads X on a miss, gets E and sends Evict of X, with its Comp held
-       back after the Evict is applied. B reads X on a miss and gets E, then
-       C reads X, which B forwards. Misses fill X's set until X is
-       victimized.
+     - A and B share a group. A reads X on a miss, gets E and sends Evict
+       of X, and the testbench holds back the delivery of its Comp. B reads
+       X on a miss and gets E, then C reads X, which B forwards, and the
+       entry overflows. Misses fill X's set until X is victimized.
      - In either mode the victim sends SnpInv to A. A holds it until the
        Comp of its Evict and answers I, not forwarded, and the victim
        completes. B and C lose their copies, and a later read of X returns
        the latest data from memory.
    * - SnpInv to an agent whose write-back buffer was snooped (one pointer)
-     - A reads X on a miss, gets E and stores. B sends ReadShared of X and A
-       then sends WriteBack of X, which waits behind it. Misses fill X's set
-       until X is victimized, before A's WriteBack is looked up.
+     - A reads X on a miss, gets E and stores. With every tracker taken, A
+       sends WriteBack of X and gets RetryAck. B's ReadShared of X is then
+       accepted. Misses fill X's set until X is victimized while A still
+       waits for its CreditGrant.
      - A forwards the line to B and sends SnpRespData with was-evicting set,
        the data goes to memory and the fix-up pass leaves a count of 1. In
        either mode the victim sends SnpInv to A, which answers I with the
-       evicting flag set and no data. A's WriteBack then finds no entry
-       and gets Comp, and no data is taken.
+       evicting flag set and no data. A's resent WriteBack then finds no
+       entry and gets Comp, and no data is taken.
    * - Add to a coarse entry whose group bit is set (CV-1)
      - A reads X on a miss and gets E. C reads X, which A forwards, and the
        entry overflows to coarse with A's and C's groups and a count of 2. B
