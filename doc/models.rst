@@ -1189,6 +1189,12 @@ limits were added, which is the model with both limits off.
      - every line drains (liveness)
      - 1,230,446, no error in the search
      -
+   * - protocol
+     - a mode write converts nothing. The copy turns a counted entry into a
+       coarse one with no group set when the mode goes to 1
+     - every holder of a coarse line lies in a set group
+     - 2,066
+     -
    * - pipeline
      - an Evict on a stash-offered entry changes nothing (ST-1)
      - a locked line keeps its entry
