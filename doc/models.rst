@@ -1230,10 +1230,11 @@ cases under Directed tests. The first three were also made at the size of
 327,247 and 218,357 states. The third passed the search and failed the
 drain property after 1,781,130 states, because with every holder evicting
 its victim sends no snoop and a victim with no snoop never completes in the
-model. The last copy shows the drain property standing in for the deadlock
-check in the coarse checks: the search ends without an error, and the
-liveness pass finds the victim that waits for an answer from the agent of
-the clear group, which was never snooped.
+model. The copy of a victim that expects a broadcast's answers shows the
+drain property standing in for the deadlock check in the coarse checks:
+the search ends without an error, and the liveness pass finds the victim
+that waits for an answer from the agent of the clear group, which was never
+snooped.
 
 Some removals go unnoticed, and each has a reason that lies in the current
 rules or in a cut of the models:
