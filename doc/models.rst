@@ -501,6 +501,8 @@ Added checks and covers:
   and a WritePartial that invalidate a coarse entry, and a counted entry
   kept while the mode selects coarse and a coarse entry kept while it
   selects counted,
+- covers of a WriteStash lookup on a coarse entry, with a clear group and
+  without, which count only in runs with stashing,
 - covers of the two snoops found at one pointer (see Findings): SnpInv to
   an agent evicting from E after its Evict was applied, and to an agent
   whose write-back buffer was snooped. Both are true at once at two
@@ -557,8 +559,11 @@ Left out
   states without an error, with every cover reached and liveness proved,
   and the verifier took 156 s at a load average of about 30, too close to
   the limit for ``make model``. At two pointers every coarse entry has
-  every group set, so a stash to a coarse entry with a clear group is in
-  no run.
+  every group set, so we also ran the same cut at one pointer with groups
+  {0, 1} and {2}. It stored 14,628,122 states without an error, with every
+  cover reached, a WriteStash lookup on a coarse entry with a clear group
+  among them, and liveness proved. The verifier took 780 s with two
+  threads (459 s of search) at a load average of about 30.
 - The atomics of the caching agents and ReadOnce in both coarse checks, and
   WritePartial at one pointer. The I/O agent's atomics are in both checks
   and its WritePartial in ``model-protocol-coarse``, and an atomic from a

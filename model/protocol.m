@@ -2309,6 +2309,18 @@ cover "WritePartial invalidating a coarse entry"
     coarse_job(l) & trk[l].op = OP_WP
   end;
 
+cover "WriteStash lookup invalidating a coarse entry"
+  !COARSE | !WRITE_STASH
+  | exists l: Line do
+    coarse_job(l) & trk[l].op = OP_WS
+  end;
+
+cover "WriteStash lookup on a coarse entry with a clear group"
+  !COARSE | !WRITE_STASH | !CLEAR_GROUP
+  | exists l: Line do
+    coarse_job(l) & trk[l].op = OP_WS & exists g: Group do !trk[l].groups[g] end
+  end;
+
 -- Both need an overflow beside a third agent, so one pointer.
 cover "SnpInv to an agent evicting from E after its Evict was applied"
   PTR_COUNT + 2 > CA_COUNT
