@@ -144,31 +144,32 @@ model now proves liveness at a smaller size.
      - 1,531,177
      - 6,070,187
      - 72 s
-     - no error, every cover reached, liveness proved
+     - no error, every cover reached (those of stashing and coarse overflow
+       true at once), liveness proved
    * - ``model-protocol-stash``
      - as ``model-protocol`` with partial WriteStash, atomics from the I/O
        agent only, and no ReadOnce or WritePartial
      - 1,794,980
      - 7,058,771
      - 85 s
-     - no error, every cover reached (five true at once by the cut),
-       liveness proved
+     - no error, every cover reached (five true at once by the cut, and
+       those of coarse overflow), liveness proved
    * - ``model-protocol-coarse``
      - as ``model-protocol`` with coarse overflow and mode writes at any
        step, one group, atomics from the I/O agent only, and no ReadOnce
      - 1,406,712
      - 7,149,238
      - 76 s
-     - no error, every cover reached (seven true at once by the cut and at
-       two pointers), liveness proved
+     - no error, every cover reached (those of stashing, and seven that the
+       cut or two pointers rule out, true at once), liveness proved
    * - ``model-protocol-clear-group``
      - as ``model-protocol-coarse`` with 1 pointer, groups {0, 1} and {2},
        and no WritePartial
      - 1,179,258
      - 5,566,686
      - 59 s
-     - no error, every cover reached (five true at once by the cut),
-       liveness proved
+     - no error, every cover reached (those of stashing, and five that the
+       cut rules out, true at once), liveness proved
    * - ``model-pipeline``
      - 2 ways, 3 lines in the set, 2 agents with one request outstanding
        each, 1 pointer, 2 request and 2 victim trackers, one atomic at a
