@@ -143,7 +143,7 @@ model now proves liveness at a smaller size.
        stashing and no coarse overflow
      - 1,531,177
      - 6,070,187
-     - 72 s
+     - 61 s
      - no error, every cover reached (those of stashing and coarse overflow
        true at once), liveness proved
    * - ``model-protocol-stash``
@@ -151,7 +151,7 @@ model now proves liveness at a smaller size.
        agent only, and no ReadOnce or WritePartial
      - 1,794,980
      - 7,058,771
-     - 85 s
+     - 70 s
      - no error, every cover reached (five true at once by the cut, and
        those of coarse overflow), liveness proved
    * - ``model-protocol-coarse``
@@ -159,7 +159,7 @@ model now proves liveness at a smaller size.
        step, one group, atomics from the I/O agent only, and no ReadOnce
      - 1,406,712
      - 7,149,238
-     - 76 s
+     - 61 s
      - no error, every cover reached (those of stashing, and seven that the
        cut or two pointers rule out, true at once), liveness proved
    * - ``model-protocol-clear-group``
@@ -167,7 +167,7 @@ model now proves liveness at a smaller size.
        and no WritePartial
      - 1,179,258
      - 5,566,686
-     - 59 s
+     - 54 s
      - no error, every cover reached (those of stashing, and five that the
        cut rules out, true at once), liveness proved
    * - ``model-pipeline``
@@ -215,10 +215,11 @@ took, from the times of the files they wrote, 83 s for ``model-protocol``
 The four protocol rows come from a later run of those four targets alone
 (``make model-protocol-clear-group model-protocol-coarse model-protocol
 model-protocol-stash MODEL_THREADS=2``), while the load average read every
-20 s stayed between 30 and 46. The command took 369 s of wall time, of
+20 s stayed between 13 and 26. The command took 331 s of wall time, of
 which translation and compilation took about 20 s per check. The search
-alone took 44 s, 52 s, 50 s and 35 s in the order of the table, and the
-liveness pass the rest. With
+alone took 30 s, 39 s, 34 s and 32 s in the order of the table, and the
+liveness pass the rest. An earlier run of the same four checks at a load
+average of 30 to 46 took 72 s, 85 s, 76 s and 59 s. With
 one thread, the verifier took 134 s for ``model-protocol-coarse`` and 83 s
 for ``model-protocol-clear-group`` at a load average of 30 to 45.
 ``model-protocol`` stores 5,250 more states than before, because an
