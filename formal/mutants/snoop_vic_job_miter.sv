@@ -53,7 +53,7 @@ module snoop_vic_job_miter #(
   input wire [TRK_W-1:0] s_djob_trk;
   input wire [SNP_OP_W-1:0] s_djob_opcode;
   input wire [LINE_W-1:0] s_djob_line;
-  input wire s_djob_mode;
+  input wire [SJOB_MODE_W-1:0] s_djob_mode;
   input wire [SHR_W-1:0] s_djob_list;
   input wire s_djob_excl_valid;
   input wire [AGENT_W-1:0] s_djob_excl;
@@ -63,7 +63,7 @@ module snoop_vic_job_miter #(
   input wire [TRK_W-1:0] s_tjob_trk;
   input wire [SNP_OP_W-1:0] s_tjob_opcode;
   input wire [LINE_W-1:0] s_tjob_line;
-  input wire s_tjob_mode;
+  input wire [SJOB_MODE_W-1:0] s_tjob_mode;
   input wire [SHR_W-1:0] s_tjob_list;
   input wire s_tjob_excl_valid;
   input wire [AGENT_W-1:0] s_tjob_excl;
@@ -180,12 +180,15 @@ module snoop_vic_job_miter #(
       assume (orig.issue_slot_reg == mut.issue_slot_reg);
       assume (orig.issue_agent_reg == mut.issue_agent_reg);
       assume (orig.issue_req_tjob_reg == mut.issue_req_tjob_reg);
+      assume (orig.issue_new_reg == mut.issue_new_reg);
+      assume (orig.issue_coarse_reg == mut.issue_coarse_reg);
       assume (orig.vic_job_reg[0] == mut.vic_job_reg[0]);
       assume (orig.vic_job_reg[1] == mut.vic_job_reg[1]);
       assume (orig.dload_trk_reg == mut.dload_trk_reg);
-      assume (orig.dload_first_reg == mut.dload_first_reg);
+      assume (orig.dload_coarse_reg == mut.dload_coarse_reg);
+      assume (orig.dload_groups_reg == mut.dload_groups_reg);
       assume (orig.dload_skip_reg == mut.dload_skip_reg);
-      assume (orig.dload_prev_reg == mut.dload_prev_reg);
+      assume (orig.dload_excl_reg == mut.dload_excl_reg);
     end
   end
 
@@ -203,7 +206,10 @@ module snoop_vic_job_miter #(
           assume (orig.g_trk[tracker].bcast_reg == mut.g_trk[tracker].bcast_reg);
           assume (orig.g_trk[tracker].cursor_reg == mut.g_trk[tracker].cursor_reg);
           assume (orig.g_trk[tracker].skip_valid_reg == mut.g_trk[tracker].skip_valid_reg);
-          assume (orig.g_trk[tracker].skip_prev_reg == mut.g_trk[tracker].skip_prev_reg);
+          assume (orig.g_trk[tracker].skip_agent_reg == mut.g_trk[tracker].skip_agent_reg);
+          assume (orig.g_trk[tracker].coarse_reg == mut.g_trk[tracker].coarse_reg);
+          assume (orig.g_trk[tracker].coarse_left_reg == mut.g_trk[tracker].coarse_left_reg);
+          assume (orig.g_trk[tracker].groups_reg == mut.g_trk[tracker].groups_reg);
           assume (orig.g_trk[tracker].tjob_reg == mut.g_trk[tracker].tjob_reg);
         end
       end
@@ -280,13 +286,16 @@ module snoop_vic_job_miter #(
       assert (orig.issue_slot_reg == mut.issue_slot_reg);
       assert (orig.issue_agent_reg == mut.issue_agent_reg);
       assert (orig.issue_req_tjob_reg == mut.issue_req_tjob_reg);
+      assert (orig.issue_new_reg == mut.issue_new_reg);
+      assert (orig.issue_coarse_reg == mut.issue_coarse_reg);
       assert (orig.vic_job_reg[0] == mut.vic_job_reg[0]);
       assert (orig.vic_job_reg[1] == mut.vic_job_reg[1]);
       assert (orig.dload_valid_reg == mut.dload_valid_reg);
       assert (orig.dload_trk_reg == mut.dload_trk_reg);
-      assert (orig.dload_first_reg == mut.dload_first_reg);
+      assert (orig.dload_coarse_reg == mut.dload_coarse_reg);
+      assert (orig.dload_groups_reg == mut.dload_groups_reg);
       assert (orig.dload_skip_reg == mut.dload_skip_reg);
-      assert (orig.dload_prev_reg == mut.dload_prev_reg);
+      assert (orig.dload_excl_reg == mut.dload_excl_reg);
       assert (orig.u_turn.mask_reg == mut.u_turn.mask_reg);
       assert (orig.g_group[0].sel_valid_reg == mut.g_group[0].sel_valid_reg);
       assert (orig.g_group[0].sel_reg == mut.g_group[0].sel_reg);
@@ -318,7 +327,10 @@ module snoop_vic_job_miter #(
           assert (orig.g_trk[tracker].bcast_reg == mut.g_trk[tracker].bcast_reg);
           assert (orig.g_trk[tracker].cursor_reg == mut.g_trk[tracker].cursor_reg);
           assert (orig.g_trk[tracker].skip_valid_reg == mut.g_trk[tracker].skip_valid_reg);
-          assert (orig.g_trk[tracker].skip_prev_reg == mut.g_trk[tracker].skip_prev_reg);
+          assert (orig.g_trk[tracker].skip_agent_reg == mut.g_trk[tracker].skip_agent_reg);
+          assert (orig.g_trk[tracker].coarse_reg == mut.g_trk[tracker].coarse_reg);
+          assert (orig.g_trk[tracker].coarse_left_reg == mut.g_trk[tracker].coarse_left_reg);
+          assert (orig.g_trk[tracker].groups_reg == mut.g_trk[tracker].groups_reg);
           assert (orig.g_trk[tracker].tjob_reg == mut.g_trk[tracker].tjob_reg);
 `ifdef JOB_RAM_MACROS
           assert (orig.u_job_ram.g_macros.bank[0].column[0].g_64x64.regfile.mem[tracker] ==
