@@ -1446,10 +1446,13 @@ the APB access cycle in which ``PREADY`` is high.
   (the first cycle of ``PSEL``) saw the old mode.
 - For every other overflowing add the kind is free.
 
-When writes of ``FEATURE_CTRL`` follow one another closely, an add is judged
-against the last write whose setup cycle is no later than its request's
-first answer. An add whose request was answered before the setup cycle of
-every write since reset saw the reset mode.
+When writes of ``FEATURE_CTRL`` follow one another closely, each write is
+judged alone by these rules. Relative to an overflowing add, a write whose
+``PREADY`` cycle comes before the add's request flit has taken effect, one
+whose setup cycle comes after the request's first answer has not, and any
+other write may or may not have. The add may see the value left by the
+last write that has taken effect (the reset value if there is none) or the
+value of any write that may or may not have.
 
 An entry that an add of free kind overflowed may be counted or coarse. Its
 next invalidation may send either snoop set, the broadcast of counted S or

@@ -1086,15 +1086,20 @@ void ref_dir_mode_write(int mode, long long setup, long long ready) {
   if (verbose) printf("REF   overflow mode %d written, setup cycle %lld, PREADY cycle %lld\n", mode & 1, setup, ready);
 }
 
-/* Modes an overflowing add may see, bit 0 counted and bit 1 coarse. The add is judged
-   against the last write whose setup cycle is no later than its request's first answer:
-   the new mode when the request came after that write's PREADY cycle, else either. */
+/* Modes an overflowing add may see, bit 0 counted and bit 1 coarse. A write whose PREADY
+   cycle came before the request has taken effect, one whose setup cycle came after the first
+   answer has not, and any other write may or may not have. */
 static int modes_possible(long long sent, long long answer) {
-  int last = -1;
-  for (int i = 0; i < mode_writes && mode_setup[i] <= answer; i++) last = i;
-  if (last < 0) return 1 << mode_base;
-  if (sent > mode_ready[last]) return 1 << mode_value[last];
-  return (1 << mode_value[last]) | (1 << (last > 0 ? mode_value[last - 1] : mode_base));
+  int base = mode_base, modes = 0;
+  for (int i = 0; i < mode_writes; i++) {
+    if (mode_ready[i] < sent) {
+      base = mode_value[i];
+      modes = 0;
+    } else if (mode_setup[i] <= answer) {
+      modes |= 1 << mode_value[i];
+    }
+  }
+  return modes | (1 << base);
 }
 
 /* AGENT SETS */
