@@ -578,7 +578,7 @@ Each row names the tests and runs that cover its fix.
      - The scoreboard's exact snoop-set check (every caching agent in a set
        group but the one left out, and no other), and
        ``top_coarse_victim_sharer`` at the default, minimum and maximum
-       sets
+       sets, with the atomic fill job checked by the directory proof
    * - CV-3
      - With the mode at 0, agent 16's ReadShared that will overflow line L
        waits in L's chain behind a memory read, and the mode is written to
@@ -609,10 +609,12 @@ Each row names the tests and runs that cover its fix.
        {0, 1} and {2}, and the directory proof gains a task at one pointer
        with groups {0, 1} and {2, 3}, each with a cover of a coarse entry
        with a clear group.
-     - ``make model`` (the protocol model at one pointer with groups {0, 1}
-       and {2}) and ``make formal`` (the directory proof task at one pointer
-       with groups {0, 1} and {2, 3}), each with its cover of a coarse entry
-       with a clear group
+     - ``make model-protocol-clear-group`` (the protocol model at one
+       pointer with groups {0, 1} and {2}), ``make model-pipeline-coarse``
+       and ``make model-pipeline-coarse-live`` (the pipeline model with
+       three agents in two groups), and ``make formal-dir-one`` (the
+       directory proof task at one pointer with groups {0, 1} and {2, 3}),
+       each with its cover of a coarse entry with a clear group
    * - CV-5
      - Pointer S {0, 4, 8, 12} overflows on agent 16 to groups 0 to 4. Four
        Evicts and three ReadShareds from agents 1 to 3 leave every holder in
