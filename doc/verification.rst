@@ -67,11 +67,13 @@ assignments. Tests run in one initial block and act on falling edges.
      - ``dv/model/mkh_ref.c``. The memory image, every committed version of a
        line, the state of every agent per line, partial writes in flight,
        memory errors per line, whether the last atomic left the line home
-       owned, the directory outcome a request must have, and the atomic
-       operations.
+       owned, the directory outcome a request must have, the directory
+       entries that the ports still allow for each line, the writes of
+       ``OVERFLOW_MODE``, and the atomic operations.
    * - Checkers
-     - Port assertions, the agent-side protocol checks, the grant order
-       mirror, the completion bounds and the watchdogs.
+     - Port assertions, the agent-side protocol checks, the snoop-set check
+       of every invalidation, the grant order mirror, the completion bounds
+       and the watchdogs.
    * - Cover points
      - Covergroups with plain crosses (``dv/tb/tb_cover.svh``).
 
@@ -173,6 +175,74 @@ granted state from the holders it tracks and from the entry mode. An entry is
 counted once more agents are listed than ``NUM_PTRS`` (a SnpFwdShared lists
 the old owner and the requester, also when the owner evicts or declines), and
 returns to pointer mode with a single owner or no holder.
+
+Snoop sets
+----------
+
+Every invalidation in every top-level test is checked for its exact snoop
+set (``dv/tb/tb_coarse_check.svh`` with the directory entries of the
+reference model). The model follows the entry of each line as the set of
+entries that the ports still allow: none, pointer S with its list, counted S
+with its count, coarse S with its count and set groups, owner, home owned
+and stash offered. Each lookup keeps the entries that explain what the ports
+showed and then applies the request to them. The expected snoops are those
+that "Manukau-HN interface" (section Overflow modes) gives:
+
+- a pointer entry snoops its listed agents, a counted entry every caching
+  agent, and a coarse entry every caching agent of its set groups, each
+  less the agent that the request leaves out,
+- an owner entry gets one SnpInvData to its owner,
+- the snoops of a counted or coarse entry leave in ascending agent order.
+
+A test fails when no allowed entry explains an invalidation, when the
+snoops of an overflowed entry are out of order, and when snoops of a
+tracker are claimed by no request and no victim.
+
+The checker sees only the ports. It gathers the SnpInv and SnpInvData of one
+``htxn`` for one line into a job, which ends at the reply of its request, at
+another job of the line or at the tracker's next line. A job is tied to its
+request by the forward snoop that names the request, the DBIDResp that names
+the tracker, the reply, or an AR whose ID is the tracker. A job of one of the
+two highest trackers that no reply claims is a victim. The lookup of a
+request falls after its request flit and after the lookup of the line before
+it, and before its first answer at the ports (a forward snoop, an AR of the
+line or a reply). A WritePartial or WriteStash that sent no snoop may have
+its Comp leave after the next lookup of its line, so that next lookup is
+bounded by the write's request instead. The reply prunes the entries as
+well. A ReadShared granted E from memory found no entry, one granted S from
+memory found a shared entry, an Upgrade answered with Comp was listed in a
+pointer entry and one answered with CompData was not, and a WriteBack given
+CompDBIDResp was still the owner. The stash answer and the fix-up after a
+SnpFwdShared answered from the write-back buffer are applied as passes.
+
+An Evict acts on the entry somewhere between its request flit and its Comp.
+An Evict whose Comp left before a lookup's window has acted before the
+lookup. One that was sent before the window closes and has not completed
+may have acted on either side, so the set of entries splits into both
+cases. The model splits on at most ten such Evicts per lookup and keeps at
+most 256 entries per line, and the summary of each test prints how often
+either limit cut a set short.
+
+A write of ``OVERFLOW_MODE`` is judged against each overflowing add alone,
+as the interface specification lays down. A write whose ``PREADY`` cycle
+came before the add's request flit has taken effect, one whose setup cycle
+came after the add's first answer has not, and any other write may or may
+not have. When both modes are possible, the entry made by the overflow is
+kept as either kind, with its count and set groups. Its first invalidation
+may then snoop every caching agent or the agents of the set groups, and the
+invalidation rewrites the entry, so the choice ends there.
+
+An uncorrectable ECC error makes an entry read as invalid, which the ports
+do not show. The check therefore switches itself off for the rest of the
+test at the first request flit sent while ``ERR_INJECT`` holds an armed
+double-bit error, and prints the cycle. An armed single-bit error leaves it
+on. ``+dir_check_off`` switches the check off for a whole run.
+
+At the end of every test the checker prints the lookups checked and failed,
+the invalidations served by each entry kind and by either kind, the lookups
+that left several entries allowed, the overflows to counted, coarse and
+either kind, the mode writes, the coarse invalidations with one and with
+several set groups, and the overflowed entries that Evicts freed.
 
 Protocol checks
 ---------------
@@ -406,6 +476,17 @@ These checks allow for the pipeline between a port and the register block:
        ``INTERVAL`` times 256 cycles plus this much, less one set, and at
        most one set per ``INTERVAL`` times 256 cycles, plus two sets because
        an op can follow ``ENABLE`` at once.
+
+The overflow mode monitor, beside the snoop-set check, takes every APB
+write of ``FEATURE_CTRL`` without ``PSLVERR`` and keeps ``OVERFLOW_MODE`` as
+last written, with the setup cycle and the ``PREADY`` cycle of the write, for
+the rule of Snoop sets above. A reset sets it back to 0. Inside the RAS
+unit, the bound checker ``mkh_ras_sva`` asserts that the mode register
+resets to its reset value, takes bit 1 of a ``FEATURE_CTRL`` write in the
+next cycle, holds otherwise, and reads back in ``FEATURE_CTRL``. The
+register tests expect the group fields of ``PARAM0`` and write
+``OVERFLOW_MODE`` under traffic, which is the one field of ``FEATURE_CTRL``
+they may change there.
 
 Expected ECC syndromes are computed from the entry layout and the extended
 Hamming code of the interface specification (``ENTRY_W`` and ``ECC_W`` from
