@@ -1188,6 +1188,17 @@ Random tests
        each, one I/O request in four a WriteStash, 20,000 cycles. The run
        fails if an agent ever holds more than three lines, or if it saw no
        Evict, no WriteBack or no stash decline for want of room
+   * - ``top_random_coarse``
+     - The traffic of ``top_random`` with ``OVERFLOW_MODE`` set to 1 first
+   * - ``top_random_overflow_coarse``
+     - The traffic of ``top_random_overflow`` with ``OVERFLOW_MODE`` set to
+       1 first. The run fails if no entry overflowed to coarse S.
+   * - ``top_random_mode_toggle``
+     - The traffic of ``top_random_overflow`` for 30,000 cycles, with a
+       write of ``OVERFLOW_MODE`` every 20 to 1,200 cycles that flips the bit
+       three times in four and writes it again otherwise, so that some
+       writes fall while overflowing adds wait in their chains. The run
+       fails unless entries overflowed to both kinds.
 
 Atomics take part in every random test above. One atomic in eight is
 malformed and must be refused.
@@ -1675,6 +1686,249 @@ the mask crossed with accepted or declined, and ``cg_stash_fallback``, the
 reason a WriteStash was served without an offer (merge read error,
 ``STASH_EN`` clear, home-owned line) and its mask. We have not measured how many of their bins
 these tests reach.
+
+Coarse-vector overflow tests
+----------------------------
+
+These tests build overflowed entries from the ports and check each
+invalidation against the group rule of "Manukau-HN interface" (section
+Overflow modes). The test computes ``G`` and ``GROUP_SHIFT`` from the sizes
+by the rule of the specification, checks them against the group fields of
+``PARAM0``, and checks that ``FEATURE_CTRL`` reads its reset value. An entry
+is built by readers in turn: the first gets E, the second is forwarded by it,
+and every later one gets S from memory with no snoop. The ``NUM_PTRS+1``
+readers of an overflow are packed into as few groups as the size allows,
+from a random group or one the test names. Each request runs alone on its
+line, and the line counts as settled once it has seen no snoop for 64
+cycles, so every snoop of the line in that time is the request's own. A
+snoop set must hold every expected agent exactly once and nobody else, in
+ascending agent order for group and broadcast jobs. After an invalidation
+the test checks that the former holders hold no copy, and most cases then
+show the new entry with a read: one forwarded by the new owner, or E from
+memory with no snoop for a free line. The snoop-set check of the
+environment runs under every test as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Cases
+   * - ``top_coarse_overflow``
+     - In each mode, an overflow and one more reader, then a ReadUnique from
+       a non-holder of a set group, which must snoop every caching agent in
+       mode 0 and the agents of the set groups in mode 1, less the
+       requester, and leave the requester as owner. An overflow in the
+       highest groups, invalidated from outside them. An overflow with
+       group 0 set, whose bit sits next to the count, taken down by Evicts
+       to one holder, a reader that must get S from memory with no snoop,
+       and the last two Evicts, after which the line must be free.
+   * - ``top_coarse_invalidate``
+     - Every invalidating request on a coarse entry: ReadUnique from a
+       non-holder of a set group and of a clear group, Upgrade from a holder
+       (E with memory data, the holder left out), WritePartial (nobody left
+       out, the line free afterwards), WriteStash to a holder (accepted,
+       partial mask), to a non-holder of a set group (declined, partial
+       mask) and to an agent of a clear group (accepted and declined, full
+       mask), and an AtomicAlu from a caching agent of a set group and an
+       AtomicCas from an I/O agent, which leave nobody out. A WriteStash is
+       checked by the shared check of Cache stashing tests, and its snoops
+       must be the SnpInv of the set groups and the one SnpStash.
+   * - ``top_coarse_nonmember_read``
+     - Review finding CV-1 in four rounds. A non-holder of a set group
+       (rounds 0 and 2) or of a clear group (rounds 1 and 3) reads the
+       coarse line and must get S from memory with no snoop. The first
+       holders then evict, so the reader holds the line alone, and a
+       ReadUnique or WritePartial must snoop the set groups, the reader's
+       group included, and take the reader's copy.
+   * - ``top_coarse_victim_sharer``
+     - Review finding CV-2 in three rounds. The coarse line, with group 0
+       set, takes way 0 of an empty set and every other way is allocated
+       after it, so the replacement bits name it. A holder then misses in
+       that set with ReadShared, ReadUnique or AtomicAlu. The coarse line
+       must be the one replaced. It must be back-invalidated by one victim
+       tracker with SnpInv to every agent of its set groups, the missing
+       holder included, and a later ReadUnique must get E with no snoop.
+   * - ``top_coarse_mode_chain``
+     - Review finding CV-3, from mode 0 to 1 and from 1 to 0. An overflowing
+       ReadShared waits in its line's chain behind a read that memory holds
+       for 600 cycles, and the mode is written while it waits. A second
+       line's overflowing ReadShared is queued in the write's ``PREADY``
+       cycle and must be on the request port in the next cycle. A line that
+       overflowed before the write must keep the old kind and the second
+       line must take the new one. The held line must be invalidated as the
+       old kind if its add had an answer at the ports before the write's
+       setup cycle, and as either kind otherwise, and the test prints which
+       kind matched.
+   * - ``top_coarse_fifth_sharer``
+     - Two ReadUniques from a non-holder of a set group and an Upgrade from
+       a holder, each on a coarse entry with SnpInv answers 300 cycles
+       late. Readers arrive during the invalidation: an
+       agent of a clear group after the first snoop, a holder once its copy
+       is invalidated, and a non-holder of a set group once every snoop has
+       left. The first reader must be sent no later than the last snoop and
+       every reader before the invalidation ends. The readers must get S,
+       the first by a forward, and a last ReadUnique must snoop the new
+       owner and the readers, by their groups when they overflow.
+   * - ``top_coarse_evict_cross``
+     - A clean Evict of a holder crossing a coarse ReadUnique, in three
+       orders: the snoop reaches the holder while its Evict is outstanding,
+       the Evict's Comp comes first, or the Evict is sent two cycles ahead
+       of the ReadUnique. The requester is in a set group for three rounds
+       and in a clear group for three. The holder must be snooped in every
+       order, because a remove leaves the group bits alone, and the Evict
+       must get its Comp.
+   * - ``top_coarse_victim_amo``
+     - An atomic on a coarse line while a miss victimizes it. In two rounds
+       the victim's answers are 200 cycles late and the atomic is sent after
+       the first victim snoop, so it must end after the victim's last snoop.
+       In four more the miss and the atomic are sent 0 or 1 cycle apart in
+       either order. The line must be invalidated by a single tracker (the
+       victim tracker in the first two rounds) with SnpInv to every agent
+       of the set groups, the atomic must get its result, and a later read
+       must get E with no snoop.
+   * - ``top_coarse_stash``
+     - Six WriteStashes to coarse entries, three accepted and three
+       declined, to a holder, a non-holder of a set group and an agent of a
+       clear group, with partial and full masks. The shared stash check
+       applies, the SnpInv must reach the set groups and exactly one
+       SnpStash must go to the target.
+   * - ``top_coarse_flush_scrub``
+     - A counted entry, three coarse entries and a pointer or owner entry. A
+       single-bit error is written into a group bit of one coarse entry by
+       the Evict of a holder, and one scrub pass must correct it and count
+       it. A ReadUnique of another coarse entry after the scrub must snoop
+       its set groups. The flush must then send SnpInv to every agent of
+       the set groups of each coarse entry, to every caching agent of the
+       counted one and to the listed agents, and SnpInvData to each owner,
+       and leave every line free.
+   * - ``top_coarse_ecc``
+     - Five rounds on a coarse entry in way 0 of an empty set, written by a
+       holder's Evict with an error injection armed: single flips in a set
+       group bit, a clear group bit and a count bit, and double flips. A
+       single flip must be corrected, and the next ReadUnique must snoop the
+       set groups. A double flip must make the entry invalid, and the next
+       ReadUnique must get E with no snoop. The ECC counts and the CE or UE
+       log must match each round. The snoop-set check is off from the first
+       double flip.
+   * - ``top_coarse_mode_toggle_directed``
+     - A counted entry and two coarse entries made in the two modes, with
+       adds in both modes between four mode writes, beside random traffic on
+       other sets. Each entry must keep its kind through the writes. The
+       invalidated coarse line must overflow as counted in mode 0, and the
+       other coarse line, freed by Evicts, must overflow again in mode 1
+       with the groups of its new readers only.
+   * - ``top_coarse_reset``
+     - A coarse ReadUnique with answers 200 cycles late and a WritePartial
+       to another coarse line in flight under traffic when reset comes. The
+       first request after reset (a ReadUnique of the line that was coarse,
+       or a WritePartial of the other) is sent on the first request credit
+       and must leave within ``NUM_SETS+9`` cycles and snoop nobody. In the first round ``OVERFLOW_MODE`` is set to 1 by a write
+       whose setup phase is cycle 0, in the second ``FEATURE_CTRL`` read in
+       cycle 0 must give its reset value. The next overflow must take mode 1
+       or mode 0 accordingly.
+   * - ``top_coarse_snoop_cost``
+     - ReadUniques from agent ``NUM_CA-1`` on fresh entries, whose
+       ``NUM_PTRS+1`` holders sit one per group from group 0 up, and on
+       churned ones, which keep agent 0, lose the other holders and gain
+       readers of group 0, four of each in each mode. The snoop set is
+       checked, and the snoops must leave one per cycle, so clear groups
+       cost no cycle. The test prints a table of the mean snoops, the
+       agents of the holders' groups, the snoop cycles and the cycles from
+       the ReadUnique to its data, and the snoops and cycles again as
+       ``PERF_INFO`` lines without a target.
+
+Every test runs at the three parameter sets.
+
+The directory unit bench has four coarse tests, run at the three sets. Its
+model holds coarse entries and takes the overflow mode input of each op in
+its D3 cycle. Each op's snoop job (opcode, mode, list or set groups and
+exclusion), memory read, result, victim and ECC report are compared with the
+model, and after a drain every way of a set in the RAM must hold the model's
+entry. ``dir_random`` draws the mode
+of each op at random and issues flush ops.
+
+- ``dir_coarse_ops`` makes an overflow, adds a reader of a set group that
+  holds nothing (a new sharer, granted S), changes the mode under the entry
+  with no conversion, and runs ReadUnique (back to an owner entry),
+  Upgrade (served with data), WritePartial, atomic and WriteStash (nobody
+  left out) and ReadOnce (no snoop, no change). Evicts and removals count
+  down with the groups kept, and the entry frees at zero. Adds from agents
+  already counted, which the top level never sends, saturate the count at
+  ``NUM_CA`` with every group set. A counted entry stays counted in mode 1,
+  a set full of coarse lines gives a coarse victim, a single error in the
+  group field is corrected and a double error loses the entry.
+- ``dir_coarse_same_set`` finishes ops on two coarse lines of one set in
+  consecutive cycles, 0 to 5 cycles apart: interleaved overflows, adds and
+  removes back to back, an add and a remove on one line followed by an
+  invalidation, and 16 random ops with a random mode each.
+- ``dir_coarse_alloc_free_race`` puts the Evict that frees a coarse entry 0
+  to 5 cycles ahead of a new reader, which must get E, puts a reader ahead
+  of the last Evict, and puts a WritePartial that frees a coarse entry
+  right ahead of an allocating ReadUnique, which must send no snoop.
+- ``dir_coarse_flush`` runs four flush walks over sets of coarse and owned
+  lines with some ways held by trackers. A held way makes the walk ask
+  again and is flushed once the tracker lets go, and every other way must be
+  left invalid. The bench feeds the directory's victims to the victim
+  engine, and every back-invalidation job must match the model's victim
+  (the owner, the pointers, every caching agent or the agents of the set
+  groups, nobody left out).
+
+The snoop engine unit bench (``dv/unit/snoop``) drives ``mkh_snoop_eng``
+alone, with its checker bound. The driver sends list, broadcast and coarse
+jobs from D3 and from the trackers, stash offers, random answers with and
+without data, and credit stalls. A coarse job's list field carries random
+bits above its group vector, which the engine must ignore. The monitor keeps
+each job's expected snoops: the valid slots of a list, caching agents 0 to
+``NUM_CA-1`` for a broadcast, and the caching agents of the set groups for a
+coarse job, each less the excluded agent, the last two in ascending order.
+It checks every snoop's target, opcode, line and forward fields, the
+answers owed, the done and the answer summary, and the bound of a job of the
+broadcast group (two channel cycles per snoop in each round of the group,
+plus one round to start). The random tests issue 100 to 1,500 jobs, enough
+for some tens of thousands of snoops at each set, and each must reach the
+cases named below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Jobs and required cases
+   * - ``snoop_list``
+     - 2,000 list jobs. A list job with a listed agent left out, and a stash
+       offer.
+   * - ``snoop_broadcast``
+     - Broadcasts and list jobs. A broadcast with an exclusion.
+   * - ``snoop_coarse``
+     - Coarse and list jobs. Coarse jobs from both inputs, an exclusion in a
+       set group, in a clear group and of an I/O agent, a job without
+       exclusion, a snoop of agent ``NUM_CA-1`` and a jump over a clear
+       group below a set one.
+   * - ``snoop_coarse_edges``
+     - One coarse job at a time: every single set group with every exclusion
+       in and around it, each job from D3 followed by a single snoop passed
+       through on the same tracker, then the first and last groups together,
+       every group, and an empty vector, from both inputs, then 200 random
+       coarse jobs. The cases of ``snoop_coarse``, a job without snoops and
+       a pass after a coarse job.
+   * - ``snoop_mixed``
+     - All three kinds. A coarse snoop next to a broadcast snoop, a cycle
+       with both issuing, and a stalled snoop.
+   * - ``snoop_backpressure``
+     - All three kinds with the channel ready half the time, stalls of up to
+       ``4*NUM_CA`` cycles and answers up to 60 cycles late. The cases of
+       ``snoop_mixed``.
+   * - ``snoop_group_turns``
+     - Broadcast and coarse streams with list jobs beside, so that every job
+       of the broadcast group waits its longest. The cases of
+       ``snoop_mixed``.
+
+Every snoop test runs at the three sets with seed 1, ``snoop_mixed`` also
+with seed 2 at the default set and ``snoop_group_turns`` with seed 2 at the
+maximum set.
+
+The coarse cover points are listed under Cover points.
 
 Performance tests
 -----------------
