@@ -2059,6 +2059,19 @@ Cover points
    * - ``cg_atomic``
      - Operation, size, kind of agent and result status, crossed operation
        by size and by kind of agent
+   * - ``cg_invalidation``
+     - The request of each invalidation that the snoop-set check explained
+       (ReadUnique, Upgrade, WritePartial, WriteStash, atomic, victim)
+       crossed with the entry kind that served it (pointer, counted, coarse,
+       owner)
+   * - ``cg_coarse_entry``
+     - Set groups of a coarse or either-kind entry at its invalidation (one,
+       several), and whether it was of either kind
+   * - ``cg_overflow``
+     - Overflows by the kind made (counted, coarse, either)
+   * - ``cg_overflow_free``
+     - Overflowed entries that Evicts freed, counted (either-kind entries
+       included) and coarse
 
 Cross bins that the protocol cannot produce are excluded in
 ``dv/coverage_exclusions.tsv``, each with its reason. They are:
@@ -2079,6 +2092,20 @@ of release 1.0 (see Sign-off) counted the bins of ``cg_atomic`` with the
 others.
 The stash covergroups ``cg_stash_offer`` and ``cg_stash_fallback`` are
 described under Cache stashing tests.
+
+The four coarse covergroups are sampled by the snoop-set check, so they
+count only what it explained, and they do not count while it is off. Release
+1.2 added no exclusion. Some of their bins cannot be hit in every run:
+
+- A ReadUnique or an Upgrade on an owner entry gets a forward or no snoop,
+  never an invalidation of the owner, so ``read_unique_x_owner`` and
+  ``upgrade_x_owner`` of ``cg_invalidation`` are not reached.
+- The bin ``one`` of the set groups arises only at the minimum set (see
+  Parameter sets), and ``dv/coverage_run.sh`` runs the default set only.
+- Either-kind entries arise only near a mode write, which
+  ``top_coarse_mode_chain`` and ``top_random_mode_toggle`` make.
+
+We have not measured how many of the coarse bins the tests reach.
 
 Running
 =======
