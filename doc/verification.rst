@@ -2028,6 +2028,47 @@ set runs 256 caching agents, so broadcasts are long, and 128 trackers.
      - 16
      - 126
 
+The coarse groups follow from these sizes by the rule of "Manukau-HN
+interface" (section Directory entry):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``G``
+     - ``GROUP_SHIFT``
+     - Agents per group
+     - Holders at an overflow
+     - Set groups after an overflow
+   * - default
+     - 16
+     - 2
+     - 4
+     - 5
+     - 2 to 5
+   * - min
+     - 2
+     - 2
+     - 4
+     - 2
+     - 1 or 2
+   * - max
+     - 32
+     - 3
+     - 8
+     - 9
+     - 2 to 9
+
+Group bits are cleared only when an entry is rewritten, so a coarse entry
+with a single set group arises only at the minimum set. There the two
+holders of an overflow can share a group, and only there does an owner
+entry overflow on a ReadShared that its owner forwards. ``NUM_CA`` is a
+power of two at every set, so every group is full and in use, and no set
+has group bits at or above ``GROUPS_USED`` or a last group with fewer
+agents than ``GROUP_SIZE``. A count of a counted or coarse entry cannot
+saturate in the top-level tests, because an add comes only from an agent
+that holds no copy, so it never exceeds ``NUM_CA``.
+
 Cover points
 ============
 
