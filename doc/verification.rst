@@ -3849,3 +3849,29 @@ Not covered yet
   scratch copy whose sender search skipped the agents below its drawn start,
   ``top_smoke`` and ``top_random`` still passed at the minimum set, so a
   bias of that kind in the stimulus would go unnoticed.
+- The directory proof issues no flush op and leaves out the victim engine,
+  so that the coarse jobs of victims and flushes leave nobody out is
+  checked in simulation only.
+- The snoop engine's walk of a coarse job (agent order, clear groups
+  skipped, the ack count) is not proved, and rests on the snoop engine unit
+  bench and its checker.
+- The proofs take the overflow mode that an op sees in D3, and no model
+  contains the mode write, so the timing of a mode write at the ports
+  (review finding CV-3) is checked only by ``top_coarse_mode_chain`` and
+  ``top_random_mode_toggle``.
+- The snoop budget of coarse invalidations (review finding CV-5) is in no
+  model, and ``top_coarse_snoop_cost`` prints its figures without a
+  target.
+- The saturation of a count at ``NUM_CA`` cannot be reached with legal
+  agents and is driven only by ``dir_coarse_ops``.
+- A ``NUM_CA`` that is not a power of two, with a last group partly in use
+  and group bits above ``GROUPS_USED``, is not run at any set. The snoop
+  engine unit bench at 45 and 48 caching agents was run by hand only and is
+  not in ``dv/regress.list``.
+- The directory proof runs only at sizes where every group is used, and not
+  with groups of 4 or 8 agents as at the three sets.
+- A coarse entry with one set group is reached only at the minimum set,
+  which the coverage run leaves out.
+- The snoop sets after an uncorrectable directory error are not checked,
+  because the snoop-set check switches itself off once a double-bit error
+  is armed.
