@@ -171,10 +171,13 @@ Directory outcomes
 ------------------
 
 For the directed flows the model predicts the snoops, the reply and the
-granted state from the holders it tracks and from the entry mode. An entry is
-counted once more agents are listed than ``NUM_PTRS`` (a SnpFwdShared lists
+granted state from the holders it tracks and from the entry mode. An entry
+overflows once more agents are listed than ``NUM_PTRS`` (a SnpFwdShared lists
 the old owner and the requester, also when the owner evicts or declines), and
-returns to pointer mode with a single owner or no holder.
+returns to pointer mode with a single owner or no holder. The snoop count of
+an invalidation of an overflowed entry is that of its set groups when the
+entry set of Snoop sets below holds only coarse entries, and that of every
+caching agent otherwise.
 
 Snoop sets
 ----------
