@@ -322,7 +322,6 @@ module mkh_setq_fv #(
       .bw_trk           (stage_trk[1]),
       .bw_held          (bw_held),
       .bw_own_wait      (bw_own_wait),
-      .cfg_overflow_mode(1'b0),
       .eop_want         (eop_want),
       .vic_free         (vic_free),
       .vic_resv_valid   (vic_resv_valid),
