@@ -1754,7 +1754,8 @@ is 1 before the first overflow.
      - In either mode the victim sends SnpInv to A. A holds it until the
        Comp of its Evict and answers I, not forwarded, and the victim
        completes. B and C lose their copies, and a later read of X returns
-       the latest data from memory.
+       the latest data from memory. Covered by
+       ``top_coarse_evicting_e_victim``.
    * - SnpInv to an agent whose write-back buffer was snooped (one pointer)
      - A reads X on a miss, gets E and stores. With every tracker taken, A
        sends WriteBack of X and gets RetryAck. B's ReadShared of X is then
@@ -1764,7 +1765,8 @@ is 1 before the first overflow.
        the data goes to memory and the fix-up pass leaves a count of 1. In
        either mode the victim sends SnpInv to A, which answers I with the
        evicting flag set and no data. A's resent WriteBack then finds no
-       entry and gets Comp, and no data is taken.
+       entry and gets Comp, and no data is taken. Covered by
+       ``top_coarse_writeback_snooped_victim``.
    * - Add to a coarse entry whose group bit is set (CV-1)
      - A reads X on a miss and gets E. C reads X, which A forwards, and the
        entry overflows to coarse with A's and C's groups and a count of 2. B
@@ -1773,7 +1775,7 @@ is 1 before the first overflow.
        and C then evict, and a ReadUnique of X from C snoops A and B, so B
        loses its copy. With the rule removed the count stays at 2, the two
        Evicts free the entry, and C's ReadUnique misses and gets E while B
-       still reads the old line.
+       still reads the old line. Covered by ``top_coarse_nonmember_read``.
    * - Coarse victim of a line that the miss's requester holds (CV-2)
      - A reads X on a miss and gets E. B reads X, which A forwards, and the
        entry overflows to coarse with one group set and C's group clear. A
@@ -1782,7 +1784,7 @@ is 1 before the first overflow.
        and X leaves the directory with no copy left. With the rule removed
        the victim leaves out A, and A still holds X in S after X has left
        the directory, so a later ReadUnique of X from C gets E from memory
-       beside A's copy.
+       beside A's copy. Covered by ``top_coarse_victim_sharer``.
    * - Clean Evict crossing a coarse Upgrade
      - A reads X on a miss and gets E. C reads X, which A forwards, and the
        entry overflows to coarse with both groups set. A sends Upgrade and B
@@ -1794,7 +1796,8 @@ is 1 before the first overflow.
        I. A gets CompData. B's ReadShared is forwarded by A and overflows
        to coarse with A's group alone and a count of 2. With the snoop set
        taken from the agents in S, C is not snooped, and its Evict can reach
-       the new entry and leave a count of 1 with two holders.
+       the new entry and leave a count of 1 with two holders. Covered by
+       ``top_coarse_evict_cross_upgrade``.
 
 The coarse cases below replay the traces of the pipeline model's coarse
 fault copies. Agents A and B share a group and agent C is in another, as

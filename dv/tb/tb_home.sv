@@ -224,6 +224,7 @@ module tb_home #(
   `include "tb_tests_wp_order.svh"
   `include "tb_tests_capacity.svh"
   `include "tb_tests_coarse.svh"
+  `include "tb_tests_coarse_model.svh"
   `include "tb_tests.svh"
 
   // CYCLE LOOP

@@ -1518,6 +1518,9 @@ task automatic run_test();
     "top_coarse_mode_toggle_directed": test_coarse_mode_toggle_directed();
     "top_coarse_reset": test_coarse_reset();
     "top_coarse_snoop_cost": test_coarse_snoop_cost();
+    "top_coarse_evicting_e_victim": test_coarse_evicting_e_victim();
+    "top_coarse_writeback_snooped_victim": test_coarse_writeback_snooped_victim();
+    "top_coarse_evict_cross_upgrade": test_coarse_evict_cross_upgrade();
     default: begin
       bit found;
       run_test_amo(test_name, found);
