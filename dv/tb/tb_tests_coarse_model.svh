@@ -271,6 +271,7 @@ task automatic evict_upgrade_round(bit mode, int gap);
   int seen[$];
   int more[$];
   int sharers[$];
+  int others[$];
   bit [63:0] groups;
   int a, b, c, key, key_c, key_upgrade, key_b, key_evict, kinds;
   string label;
@@ -334,7 +335,9 @@ task automatic evict_upgrade_round(bit mode, int gap);
   if (!reqs[key_upgrade].got_data) fail($sformatf("%s: the Upgrade was answered without data", label));
   expect_data(key_b, LST_S, 1, {label, ", B forwarded by A"});
   if (!reqs[key_evict].got_comp) fail($sformatf("%s: C's Evict got no Comp", label));
-  expect_invalid(line, sharers[1:$], label);
+  others = sharers;
+  remove_agent(others, a);
+  expect_invalid(line, others, label);
 
   // A leaves, and a ReadUnique from C must still find B
   evict_expect(a, line, label);
