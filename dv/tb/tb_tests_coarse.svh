@@ -522,8 +522,9 @@ task automatic test_coarse_nonmember_read();
   longint line;
   int sharers[$];
   int expected[$];
+  int extra[$];
   bit [63:0] groups;
-  int reader, writer, key;
+  int reader, writer, key, owner, other;
   string label;
   coarse_start();
   write_overflow_mode(1);
@@ -558,6 +559,33 @@ task automatic test_coarse_nonmember_read();
       expect_free(line, {reader}, label);
     end
   end
+
+  // A owns, C of another group is forwarded, B of A's group adds, A and C evict, and C's
+  // ReadUnique must still find B
+  line = fresh_line();
+  label = "owner, forwarded reader of another group, add in the owner's group";
+  owner = pick_in_group(0, no_agents);
+  reader = pick_in_group(0, {owner});
+  other = pick_clear(groups_of({owner}), {owner, reader});
+  if (reader < 0 || other < 0) begin
+    fail($sformatf("%s: groups of %0d agents cannot hold it", label, 1 << group_shift));
+    return;
+  end
+  share_in_order(line, {owner, other}, label);
+  sharers = {owner, other};
+  if (NUM_PTRS > 1) begin
+    pick_clustered(NUM_PTRS - 1, {owner, reader, other}, extra, group_of(other));
+    foreach (extra[i]) read_expect(extra[i], line, LST_S, 0, 0, {label, ", reader to the overflow"});
+    sharers = {sharers, extra};
+  end
+  groups = groups_of(sharers);
+  read_expect(reader, line, LST_S, 0, 0, {label, ", B's read"});
+  foreach (sharers[i]) evict_expect(sharers[i], line, label);
+  group_members(groups, other, expected);
+  invalidate(other, REQ_READ_UNIQUE, line, expected, label, key);
+  expect_data(key, LST_E, 0, label);
+  expect_invalid(line, {reader}, label);
+  expect_owner(line, other, label);
 endtask
 
 // CV-2: A HOLDER'S MISS VICTIMIZES THE COARSE LINE
