@@ -9,13 +9,14 @@ endfunction
 // Fills the other ways of the line's set, then misses once more in it, so the line is
 // victimized. Unlike fill_after it does not wait for the mesh to empty, because a held Comp
 // must stay held. Returns the first cycle of the miss.
-task automatic victimize(longint line, int requester, output longint from, output longint filled[$]);
+task automatic victimize(longint line, int requester, output longint from, output longint filled[$],
+                         input int left_out = -1);
   /*verilator no_inline_task*/
   int key;
   filled.delete();
   for (int w = 1; w < NUM_WAYS; w++) begin
     filled.push_back(line_in_set(line_set(line)));
-    run(other_agent(requester), REQ_READ_UNIQUE, filled[w-1], key);
+    run(other_agent(requester, left_out), REQ_READ_UNIQUE, filled[w-1], key);
   end
   wait_cycles(20);
   from = now;
@@ -166,6 +167,7 @@ task automatic writeback_snooped_round(bit mode, longint line, longint kept[$]);
   int burst[$];
   int sharers[$];
   int more[$];
+  int expected[$];
   bit [63:0] groups;
   int a, b, c, key, key_wb, agent, seen_a, kinds;
   int seen[$];
@@ -220,13 +222,13 @@ task automatic writeback_snooped_round(bit mode, longint line, longint kept[$]);
 
   // victim while A still holds its grant
   snoop_trace.delete();
-  victimize(line, agent_outside({a, sharers}), from, filled);
+  victimize(line, agent_outside({a, sharers}), from, filled, a);
   settle_snoops(line);
   if (mode) check_victim(label, line, from, filled, groups);
   else begin
     snoops_since(line, from, seen, kinds);
-    victim_set(0, groups, more);
-    check_snoop_set({label, ", broadcast victim"}, seen, more);
+    victim_set(0, groups, expected);
+    check_snoop_set({label, ", broadcast victim"}, seen, expected);
     check_kinds(label, seen, kinds, 1 << SNP_INV);
   end
   seen_a = first_snoop_to(line, a, from) >= 0;
