@@ -1840,6 +1840,29 @@ environment runs under every test as well.
        agents of the holders' groups, the snoop cycles and the cycles from
        the ReadUnique to its data, and the snoops and cycles again as
        ``PERF_INFO`` lines without a target.
+   * - ``top_coarse_evicting_e_victim``
+     - A protocol model case (see "Protocol and pipeline models", Directed
+       tests). A reads X to E and sends Evict, with every Comp held for
+       4000 cycles. B's read must miss and snoop nobody, C's read is
+       forwarded by B and overflows the entry (at the default and maximum
+       sets more readers make the overflow), and X is then victimized. The
+       victim's snoop set must be exact, A's SnpInv must reach it before its
+       Comp, and every holder must end in I, with a later read getting E
+       from memory. Both modes.
+   * - ``top_coarse_writeback_snooped_victim``
+     - A protocol model case. A stores, every tracker is taken by a burst of
+       reads against a slow memory, and A's WriteBack gets RetryAck while A
+       holds its CreditGrant. B's read must be forwarded from A's write-back
+       buffer, readers then overflow the entry, and X is victimized while A
+       still holds the grant. The victim must snoop A among the exact set,
+       A's resent WriteBack must get Comp with no DBIDResp, memory must
+       match the model and a later read must get E. Both modes.
+   * - ``top_coarse_evict_cross_upgrade``
+     - A protocol model case. A's Upgrade and B's read wait behind C's read,
+       whose data and Comps are delayed, and C sends Evict 0, 1 or 2 cycles
+       after its CompAck. The Upgrade must get data after an exact SnpInv
+       set, B must be forwarded by A and C's Evict must get Comp. After A
+       evicts, a ReadUnique from C must snoop the expected set. Both modes.
 
 Every test runs at the three parameter sets.
 
