@@ -12,6 +12,7 @@
 #define MAX_FLOATING 64
 #define MAX_BRANCH 10 /* Evicts that may fall on either side of one lookup */
 #define MAX_MODE_WRITES 64
+#define NOT_TAKEN 0x7fffffffffffffffll
 
 /* TYPES */
 /* One directory entry that the ports allow. applied marks the floating Evicts of the line
@@ -40,12 +41,14 @@ typedef struct {
   uint8_t data[LINE_BYTES];
   int done; /* its Comp has arrived */
   long long done_cycle;
+  long long taken; /* cycle of its last request flit at the home, NOT_TAKEN before */
 } pending_write;
 
 typedef struct {
   long long line;
   int used;
   uint8_t base[LINE_BYTES];
+  long long base_taken[LINE_BYTES]; /* taken cycle of the partial write each base byte holds */
   long long seq; /* versions committed so far, the newest is seq */
   uint8_t history[HISTORY][LINE_BYTES];
   uint8_t *state;
@@ -227,6 +230,36 @@ int ref_store(long long line, int agent, const svBitVecVal *mask, const svBitVec
   return bad;
 }
 
+/* PARTIAL WRITE ORDER */
+/* Pending writes of a line are applied in the order the home took their request flits. On
+   the base, a write taken before the one whose byte the base holds is already overwritten. */
+static int ordered_writer(const line_record *rec, const long long *version_taken, unsigned long long subset, int b) {
+  long long last = version_taken ? version_taken[b] : -1;
+  int writer = -1;
+  for (int i = 0; i < rec->pending_count && i < 64; i++) {
+    const pending_write *w = &rec->pending[i];
+    if (!((subset >> i) & 1ull) || !w->mask[b] || w->taken < last) continue;
+    last = w->taken;
+    writer = i;
+  }
+  return writer;
+}
+
+static int ordered_byte(const line_record *rec, const uint8_t *version, const long long *version_taken,
+                        unsigned long long subset, int b) {
+  int writer = ordered_writer(rec, version_taken, subset, b);
+  return writer < 0 ? version[b] : rec->pending[writer].data[b];
+}
+
+/* Any order of calls gives the ordered result, because a byte keeps the latest taken write. */
+static void apply_write(line_record *rec, const pending_write *w) {
+  for (int b = 0; b < LINE_BYTES; b++) {
+    if (!w->mask[b] || w->taken < rec->base_taken[b]) continue;
+    rec->base[b] = w->data[b];
+    if (w->taken != NOT_TAKEN) rec->base_taken[b] = w->taken;
+  }
+}
+
 void ref_wp_request(long long line, int agent, int txn, const svBitVecVal *mask, const svBitVecVal *data) {
   line_record *rec = find_line(line, 1);
   if (rec->pending_count == rec->pending_capacity) {
@@ -237,6 +270,7 @@ void ref_wp_request(long long line, int agent, int txn, const svBitVecVal *mask,
   w->agent = agent;
   w->txn = txn;
   w->done = 0;
+  w->taken = NOT_TAKEN;
   if (verbose) printf("REF   line %llx: partial write of agent %d txn %d pending, %d now\n", line, agent, txn, rec->pending_count);
   unpack_mask(mask, w->mask);
   unpack_line(data, w->data);
@@ -253,9 +287,19 @@ static void remove_pending(line_record *rec, int index) {
   rec->pending_count--;
 }
 
+/* A retried request is taken again with its resend, so the last flit on the port counts. */
+void ref_wp_taken(long long line, int agent, int txn, long long cycle) {
+  line_record *rec = find_line(line, 0);
+  int index = rec ? find_pending(rec, agent, txn) : -1;
+  if (index < 0) return;
+  rec->pending[index].taken = cycle;
+  if (verbose)
+    printf("REF   line %llx: partial write of agent %d txn %d taken in cycle %lld\n", line, agent, txn, cycle);
+}
+
 /* A write that no read has shown yet commits at its Comp at the latest. When another pending
-   write overlaps it, their order is not known, so it stays pending until a read shows the
-   order or the test ends. */
+   write overlaps it, it stays pending until a read shows how far the line has got or the test
+   ends, because the Comp of a write taken earlier may still be on its way. */
 int ref_wp_comp(long long line, int agent, int txn, long long cycle) {
   line_record *rec = find_line(line, 1);
   int index = find_pending(rec, agent, txn);
@@ -269,8 +313,7 @@ int ref_wp_comp(long long line, int agent, int txn, long long cycle) {
     for (int b = 0; b < LINE_BYTES; b++)
       if (w->mask[b] && rec->pending[i].mask[b]) return 0;
   }
-  for (int i = 0; i < LINE_BYTES; i++)
-    if (w->mask[i]) rec->base[i] = w->data[i];
+  apply_write(rec, w);
   commit_version(rec);
   remove_pending(rec, index);
   return 1;
@@ -281,8 +324,7 @@ int ref_wp_commit(long long line, int agent, int txn) {
   line_record *rec = find_line(line, 1);
   int index = find_pending(rec, agent, txn);
   if (index < 0) return 0;
-  for (int i = 0; i < LINE_BYTES; i++)
-    if (rec->pending[index].mask[i]) rec->base[i] = rec->pending[index].data[i];
+  apply_write(rec, &rec->pending[index]);
   commit_version(rec);
   remove_pending(rec, index);
   return 1;
@@ -301,20 +343,12 @@ int ref_pending_writes(long long line) {
 
 long long ref_once_start(long long line) { return find_line(line, 1)->seq; }
 
-/* Byte b of a read agrees with version plus the pending writes in subset when it equals the
-   version's byte where no write of the subset covers b, or else the byte of a covering write.
-   Covering writes are accepted in any order because retries can reorder their serialization. */
-static int subset_matches(line_record *rec, const uint8_t *version, unsigned long long subset, const uint8_t *seen) {
-  for (int b = 0; b < LINE_BYTES; b++) {
-    int covered = 0, match = 0;
-    for (int i = 0; i < rec->pending_count && i < 64; i++) {
-      if (!((subset >> i) & 1ull) || !rec->pending[i].mask[b]) continue;
-      covered = 1;
-      if (rec->pending[i].data[b] == seen[b]) match = 1;
-    }
-    if (!covered) match = version[b] == seen[b];
-    if (!match) return 0;
-  }
+/* A read agrees with version plus the pending writes in subset when each byte equals that of
+   the last write of the subset taken that covers it, or the version's byte where none does. */
+static int subset_matches(line_record *rec, const uint8_t *version, const long long *version_taken,
+                          unsigned long long subset, const uint8_t *seen) {
+  for (int b = 0; b < LINE_BYTES; b++)
+    if (ordered_byte(rec, version, version_taken, subset, b) != seen[b]) return 0;
   return 1;
 }
 
@@ -330,7 +364,8 @@ static int popcount64(unsigned long long v) {
 /* Returns the smallest matching subset that holds every write in forced, or -1 when none
    matches. A write whose bytes a later write of the subset covers is not shown by the read,
    so it stays pending unless it is forced. */
-static long long best_subset(line_record *rec, const uint8_t *version, const uint8_t *seen, unsigned long long forced) {
+static long long best_subset(line_record *rec, const uint8_t *version, const long long *version_taken,
+                             const uint8_t *seen, unsigned long long forced) {
   int n = rec->pending_count;
   int optional[64];
   int count = 0;
@@ -343,7 +378,7 @@ static long long best_subset(line_record *rec, const uint8_t *version, const uin
     for (int j = 0; j < count; j++)
       if ((s >> j) & 1ull) subset |= 1ull << optional[j];
     if ((best < 0 || popcount64(subset) < popcount64((unsigned long long)best)) &&
-        subset_matches(rec, version, subset, seen))
+        subset_matches(rec, version, version_taken, subset, seen))
       best = (long long)subset;
   }
   return best;
@@ -368,18 +403,21 @@ static int check_line_data(line_record *rec, const char *kind, int agent, long l
   /* a write whose Comp came before the read was issued is serialized before the read */
   for (int i = 0; i < rec->pending_count && i < 64; i++)
     if (rec->pending[i].done && rec->pending[i].done_cycle < issued) forced |= 1ull << i;
-  long long subset = best_subset(rec, rec->base, seen, forced);
+  long long subset = best_subset(rec, rec->base, rec->base_taken, seen, forced);
   if (subset < 0) {
     report_read(kind, rec, agent, seen);
     return 1;
   }
   if (subset == 0) return 0;
   if (verbose) printf("REF   line %llx: %s by agent %d shows writes %llx\n", rec->line, kind, agent, subset);
+  for (int b = 0; b < LINE_BYTES; b++) {
+    int writer = ordered_writer(rec, rec->base_taken, (unsigned long long)subset, b);
+    if (writer >= 0 && rec->pending[writer].taken != NOT_TAKEN) rec->base_taken[b] = rec->pending[writer].taken;
+  }
   memcpy(rec->base, seen, LINE_BYTES);
 
-  /* A completed write whose bytes the writes shown here all cover, and that completed before
-     them, is overwritten for good. Comps of writes to one line leave in serialization order,
-     which retries can make differ from the request order. */
+  /* A completed write whose bytes the writes shown here all cover, and that the home took
+     before them, is overwritten for good. */
   unsigned long long covered_old = 0;
   for (int i = 0; i < rec->pending_count && i < 64; i++) {
     pending_write *p = &rec->pending[i];
@@ -390,7 +428,7 @@ static int check_line_data(line_record *rec, const char *kind, int agent, long l
       covered = 0;
       for (int j = 0; j < rec->pending_count && j < 64; j++) {
         pending_write *q = &rec->pending[j];
-        if (((subset >> j) & 1ull) && q->mask[b] && (!q->done || p->done_cycle < q->done_cycle)) covered = 1;
+        if (((subset >> j) & 1ull) && q->mask[b] && p->taken < q->taken) covered = 1;
       }
     }
     if (covered) covered_old |= 1ull << i;
@@ -471,7 +509,8 @@ int ref_stash_state(long long line, int *target) {
   return rec ? rec->stash_state : REF_STASH_NONE;
 }
 
-/* A ReadOnce may return any version committed since its request, with any pending writes. */
+/* A ReadOnce may return any version committed since its request, with any pending writes
+   applied over it in taken order. */
 int ref_check_once(long long line, int agent, long long start, const svBitVecVal *data) {
   line_record *rec = find_line(line, 1);
   uint8_t seen[LINE_BYTES];
@@ -480,17 +519,9 @@ int ref_check_once(long long line, int agent, long long start, const svBitVecVal
   long long first = start;
   if (first < rec->seq - HISTORY + 1) first = rec->seq - HISTORY + 1;
   if (first < 0) first = 0;
-  unsigned long long all = rec->pending_count >= 64 ? ~0ull : ((1ull << rec->pending_count) - 1);
   for (long long v = first; v <= rec->seq; v++) {
-    const uint8_t *version = rec->history[v % HISTORY];
-    int ok = 1;
-    for (int b = 0; b < LINE_BYTES && ok; b++) {
-      int match = version[b] == seen[b];
-      for (int i = 0; i < rec->pending_count && !match; i++)
-        if (((all >> i) & 1ull) && rec->pending[i].mask[b] && rec->pending[i].data[b] == seen[b]) match = 1;
-      ok = match;
-    }
-    if (ok) return 0;
+    if (v == rec->seq && best_subset(rec, rec->base, rec->base_taken, seen, 0) >= 0) return 0;
+    if (v < rec->seq && best_subset(rec, rec->history[v % HISTORY], NULL, seen, 0) >= 0) return 0;
   }
   report_read("ReadOnce", rec, agent, seen);
   return 1;
@@ -529,8 +560,9 @@ int ref_check_memory(long long line, const svBitVecVal *data) {
         printf("REF   line %llx still has a partial write without Comp at the end\n", line);
         return 1;
       }
-    if (subset_matches(rec, rec->base, (1ull << (rec->pending_count < 63 ? rec->pending_count : 63)) - 1, seen) ||
-        best_subset(rec, rec->base, seen, 0) >= 0)
+    unsigned long long all = (1ull << (rec->pending_count < 63 ? rec->pending_count : 63)) - 1;
+    if (subset_matches(rec, rec->base, rec->base_taken, all, seen) ||
+        best_subset(rec, rec->base, rec->base_taken, seen, 0) >= 0)
       return 0;
   }
   if (memcmp(seen, rec->base, LINE_BYTES) == 0) return 0;
@@ -612,6 +644,7 @@ void ref_drop_all_holders(void) {
     table[i].writers = 0;
     table[i].counted = 0;
     table[i].pending_count = 0;
+    memset(table[i].base_taken, 0, sizeof(table[i].base_taken));
     table[i].home_owned = 0;
     table[i].stash_state = REF_STASH_NONE;
   }
@@ -854,25 +887,11 @@ int ref_atomic(long long line, int offset, int op, int size, int is_cas, const s
   return bad;
 }
 
-/* Partial writes in subset explain the lane when every lane byte that one of them covers
-   equals a covering write's byte and every other lane byte equals the line. */
+/* Partial writes in subset, applied in taken order, explain the lane. */
 static int lane_matches(line_record *rec, unsigned long long subset, int offset, int n, const uint8_t *seen) {
-  for (int b = offset; b < offset + n; b++) {
-    int covered = 0, match = 0;
-    for (int i = 0; i < rec->pending_count && i < 64; i++) {
-      if (!((subset >> i) & 1ull) || !rec->pending[i].mask[b]) continue;
-      covered = 1;
-      if (rec->pending[i].data[b] == seen[b - offset]) match = 1;
-    }
-    if (!covered) match = rec->base[b] == seen[b - offset];
-    if (!match) return 0;
-  }
+  for (int b = offset; b < offset + n; b++)
+    if (ordered_byte(rec, rec->base, rec->base_taken, subset, b) != seen[b - offset]) return 0;
   return 1;
-}
-
-static int pending_later(const pending_write *a, const pending_write *b) {
-  if (a->done != b->done) return !a->done;
-  return a->done && a->done_cycle > b->done_cycle;
 }
 
 /* Checks the old value an atomic returned and performs it. Partial writes still pending on
@@ -912,20 +931,8 @@ int ref_atomic_check(long long line, int offset, int op, int size, int is_cas, c
       for (int i = n - 1; i >= 0; i--) printf("%02x", s[i]);
       printf("\n");
     } else if (best) {
-      /* writes with a Comp go first, in Comp order, then the others in request order */
-      int order[64];
-      int chosen = 0;
       for (int i = 0; i < count; i++)
-        if ((best >> i) & 1ull) order[chosen++] = i;
-      for (int i = 1; i < chosen; i++)
-        for (int j = i; j > 0 && pending_later(&rec->pending[order[j - 1]], &rec->pending[order[j]]); j--) {
-          int t = order[j];
-          order[j] = order[j - 1];
-          order[j - 1] = t;
-        }
-      for (int k = 0; k < chosen; k++)
-        for (int b = 0; b < LINE_BYTES; b++)
-          if (rec->pending[order[k]].mask[b]) rec->base[b] = rec->pending[order[k]].data[b];
+        if ((best >> i) & 1ull) apply_write(rec, &rec->pending[i]);
       for (int i = count - 1; i >= 0; i--)
         if ((best >> i) & 1ull) remove_pending(rec, i);
       commit_version(rec);

@@ -103,6 +103,7 @@ void ref_wp_request(long long line, int agent, int txn, const svBitVecVal *mask,
 int ref_wp_comp(long long line, int agent, int txn, long long cycle);
 int ref_wp_commit(long long line, int agent, int txn);
 void ref_wp_drop(long long line, int agent, int txn);
+void ref_wp_taken(long long line, int agent, int txn, long long cycle);
 long long ref_once_start(long long line);
 int ref_check_read(long long line, int agent, long long issued, const svBitVecVal *data);
 int ref_check_once(long long line, int agent, long long start, const svBitVecVal *data);

@@ -356,6 +356,7 @@ function automatic void request_sent(msg_t m);
   if (!reqs.exists(key)) return;
   reqs[key].send_cycle = m.stamp;
   if (reqs[key].first_send == 0) reqs[key].first_send = m.stamp;
+  if (m.op == REQ_WRITE_PARTIAL || m.op == REQ_WRITE_STASH) ref_wp_taken(m.line, m.src, m.txn, m.stamp);
   reqs[key].phase = RQ_SENT;
   if (reqs[key].retries == 0) reqs[key].snoop_base = snoops_of(reqs[key].line);
   if (m.op == REQ_WRITE_STASH) begin

@@ -10,6 +10,7 @@ import "DPI-C" function void ref_wp_request(input longint line, input int agent,
 import "DPI-C" function int ref_wp_comp(input longint line, input int agent, input int txn, input longint cycle);
 import "DPI-C" function int ref_wp_commit(input longint line, input int agent, input int txn);
 import "DPI-C" function void ref_wp_drop(input longint line, input int agent, input int txn);
+import "DPI-C" function void ref_wp_taken(input longint line, input int agent, input int txn, input longint cycle);
 import "DPI-C" function int ref_pending_writes(input longint line);
 import "DPI-C" function longint ref_once_start(input longint line);
 import "DPI-C" function int ref_check_read(input longint line, input int agent, input longint issued,
