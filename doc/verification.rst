@@ -83,22 +83,32 @@ in E or M commits at once. A WritePartial commits somewhere between its
 request and its Comp, so until a read shows it, it is held as pending. The
 checks are:
 
-- CompData to a caching agent must equal the newest value, with any subset
-  of the pending partial writes applied. A subset that matches is committed
-  then.
+- CompData to a caching agent must equal the newest value, with some subset
+  of the pending partial writes applied in the order described below. A
+  subset that matches is committed then.
 - CompData for a ReadOnce may equal any version committed since its request,
-  with any pending partial write byte.
+  with some subset of the pending partial writes applied over it in that
+  order.
 - A load from a copy in S, E or M must equal the newest value.
 - At the end of a test every line that no agent holds in M must equal the
   model in memory. Lines written with a memory write error are left out,
   because the specification leaves their contents undefined.
 
-Two partial writes that overlap stay pending after their Comps, because their
-order is not seen at the ports. The first read that follows fixes it. A write
-whose Comp came before a read was issued must be shown by that read, unless a
-write shown by the same read covers all its bytes and completed after it.
-Comps of writes to one line leave in serialization order, which retries can
-make differ from the request order.
+Partial writes (WritePartial and WriteStash) of one line are applied in the
+order in which the home took their requests. The testbench dates each write
+by the cycle of its request flit on the request port, and a retried request
+by its resend, because the RetryAck means the first flit took no tracker.
+Every byte therefore holds the last write taken that covers it, and a write
+taken ahead of one the model has already committed stays overwritten where
+the two overlap. The order applies to reads, ReadOnce data, stash fills, the
+old values of atomics and the final memory image, in every test. The
+interface leaves no order of two such writes free.
+
+Two partial writes that overlap still stay pending after their Comps, because
+the Comp of the one taken first can still be on its way. The first read that
+follows shows which of them are done. A write whose Comp came before a read
+was issued must be shown by that read, unless a write shown by the same read
+covers all its bytes and was taken after it.
 
 Far atomics
 -----------

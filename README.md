@@ -278,14 +278,19 @@ None of these is a data corruption, a hang or a missing feature.
   ahead of the new read, never after waiting for the reply. At the minimum
   set, with one I/O agent, the random mix makes some 25 stash offers per
   run (`top_random`, seed 1).
-- The reference model takes overlapping partial writes of one line that
-  are pending together in either order, so a home that serialized two of
-  them in reverse, with both Comps ahead of a read, would pass its check.
-  Only `top_partial_dbid_order` checks that order explicitly (reads, Comps
-  and the final memory image against request order), with DBIDResps forced
-  out of request order behind the response output's four-flit queue. At the
-  minimum set, with one I/O agent, it can only reorder writes to different
-  lines, because agent rule 1 keeps one agent's writes of a line apart.
+- The reference model applies the partial writes of a line in the order in
+  which the home took their requests on the request port, a retried request
+  counting from its resend. Which pending writes a read shows is still found
+  from its data, as the smallest set that matches, and not from the read's
+  own place in that order. A home that swapped two writes where the second
+  covers only bytes of the first therefore shows the first alone, and is
+  caught only by a read issued after the second's Comp, because the memory
+  check at the end accepts a pending write left out. `top_partial_dbid_order`
+  also checks reads, Comps and the final memory image against request order
+  itself, with DBIDResps forced out of request order behind the response
+  output's four-flit queue. At the minimum set, with one I/O agent, it can
+  only reorder writes to different lines, because agent rule 1 keeps one
+  agent's writes of a line apart.
 - A declined stash's tracker keeps its busy-way claim until its memory
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
