@@ -26,7 +26,7 @@ define step
 	  tail -n 20 $(BUILD)/logs/$(1).log; exit 1; fi
 endef
 
-.PHONY: all ci lint test elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-dir-one formal-slots formal-fill formal-setq formal-return formal-sva \
+.PHONY: all ci lint test coarse-info elab model formal formal-enc formal-dir formal-dir-prove formal-dir-covers formal-dir-one formal-slots formal-fill formal-setq formal-return formal-sva \
   coverage coverage-build coverage-start coverage-wait coverage-runs formal-start formal-wait synth synth-unit synth-pnr \
   pnr pnr-summary mutants clean
 
@@ -49,6 +49,18 @@ lint-%:
 test:
 	@SIM="$(SIM) $(SIM_THREADS)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
 	  BUILD=$(BUILD) dv/regress.sh dv/regress.list
+
+# COARSE-VECTOR SNOOP COST
+# Snoops and cycles per invalidation of overflowed entries in each overflow mode, at the
+# default set. The run has a folder of its own, so it leaves the results of make test alone.
+coarse-info:
+	@mkdir -p $(BUILD)/coarse-info
+	@echo "top top_coarse_snoop_cost default $(SEED)" >$(BUILD)/coarse-info/run.list
+	@SIM="$(SIM) $(SIM_THREADS)" SIM_CACHE="$(SIM_CACHE)" SIM_RANDOM_STATE="$(SIM_RANDOM_STATE_FMT)" \
+	  BUILD=$(BUILD)/coarse-info JOBS=1 dv/regress.sh $(BUILD)/coarse-info/run.list >$(BUILD)/coarse-info/run.txt; \
+	  rc=$$?; grep '^PASS\|^FAIL\|^  ' $(BUILD)/coarse-info/run.txt | grep -v '^  *[0-9]'; \
+	  sed -n '/^coarse snoop cost/,/^$$/p' $(BUILD)/coarse-info/regress/top.top_coarse_snoop_cost.default.$(SEED).log; \
+	  exit $$rc
 
 # ELAB
 elab: $(addprefix elab-,$(CONFIGS))
@@ -148,7 +160,7 @@ mutants:
 	  BUILD=$(BUILD) dv/mutants/run.sh dv/mutants/table.tsv dv/mutants/units.txt
 
 # MODELS (outside CI)
-MODELS := protocol protocol-stash pipeline pipeline-live pipeline-stash pipeline-coarse pipeline-coarse-live setq
+MODELS := protocol protocol-stash protocol-coarse protocol-clear-group pipeline pipeline-live pipeline-stash pipeline-coarse pipeline-coarse-live setq
 
 model: $(addprefix model-,$(MODELS))
 
@@ -161,17 +173,23 @@ RUMUR_FLAGS := --threads $(MODEL_THREADS) --pack-state off --scalarset-schedules
 # The liveness pass runs in one thread, so the pipeline model runs at three
 # lines with its drain property off and again at a smaller size with it on.
 # Cache stashing and the coarse entries get runs of their own, cut elsewhere
-# to fit the time limit. The release 1.1 runs have two agents, no ReadUnique
-# and counted overflow only. The coarse runs have three agents in two groups.
+# to fit the time limit. The release 1.1 pipeline runs have two agents, no
+# ReadUnique and counted overflow only, and the coarse pipeline runs have three
+# agents in two groups. The protocol model's coarse runs are at two pointers and
+# at one pointer with a clear group.
 # A size edit is a sed script, and a run fails if it changes no line.
 MODEL_SOURCE_protocol-stash := protocol
+MODEL_SOURCE_protocol-coarse := protocol
+MODEL_SOURCE_protocol-clear-group := protocol
 MODEL_SOURCE_pipeline-live := pipeline
 MODEL_SOURCE_pipeline-stash := pipeline
 MODEL_SOURCE_pipeline-coarse := pipeline
 MODEL_SOURCE_pipeline-coarse-live := pipeline
 PIPELINE_COUNTED := s/^\(  COARSE:\).*/\1 false;/;s/^\(  UNIQUE:\).*/\1 false;/
-MODEL_EDIT_protocol := s/^\(  WRITE_STASH:\).*/\1 false;/
-MODEL_EDIT_protocol-stash := s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/;s/^\(  STASH_FULL:\).*/\1 false;/
+MODEL_EDIT_protocol := s/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  COARSE:\).*/\1 false;/
+MODEL_EDIT_protocol-stash := s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/;s/^\(  STASH_FULL:\).*/\1 false;/;s/^\(  COARSE:\).*/\1 false;/
+MODEL_EDIT_protocol-coarse := s/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  GROUP_COUNT:\).*/\1 1;/;s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/
+MODEL_EDIT_protocol-clear-group := s/^\(  WRITE_STASH:\).*/\1 false;/;s/^\(  PTR_COUNT:\).*/\1 1;/;s/^\(  CA_ATOMICS:\).*/\1 false;/;s/^\(  READ_ONCE:\).*/\1 false;/;s/^\(  WRITE_PARTIAL:\).*/\1 false;/
 MODEL_EDIT_pipeline := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 2;/;s/^\(  DRAIN_CHECK:\).*/\1 false;/;s/^\(  STASH:\).*/\1 false;/
 MODEL_EDIT_pipeline-live := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 2;/;s/^\(  LINE_COUNT:\).*/\1 2;/
 MODEL_EDIT_pipeline-stash := $(PIPELINE_COUNTED);s/^\(  AGENT_COUNT:\).*/\1 1;/;s/^\(  ATOMICS:\).*/\1 false;/
