@@ -110,6 +110,12 @@ follows shows which of them are done. A write whose Comp came before a read
 was issued must be shown by that read, unless a write shown by the same read
 covers all its bytes and was taken after it.
 
+The order was checked once by hand with a testbench memory that lands two
+overlapping partial writes of a line in reverse when they reach it within 40
+cycles. ``top_random`` and ``top_random_contention`` (default set, seed 1)
+then fail on a line where both writes were pending together, a case that a
+model taking the writes in either order lets through.
+
 Far atomics
 -----------
 
