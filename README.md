@@ -60,10 +60,11 @@ reads its ECC events, admission's refusals and the memory port's errors.
 - Directory pipeline of five stages on the RAM wrapper with same-set
   forwarding, busy-way claims, tree PLRU, SECDED on every entry with in-line
   correction, victim creation and the stated bounces (`mkh_dir`), and the
-  sharer encoder with pointer overflow to counted broadcast and return to
-  pointer mode (`mkh_sharer_enc`).
+  sharer encoder with pointer overflow to counted broadcast or to a coarse
+  vector and return to pointer mode (`mkh_sharer_enc`).
 - Snoop engine with pointer fan-out, broadcast over every caching agent but
-  one, list and broadcast turns, and ack counting (`mkh_snoop_eng`).
+  one, coarse jobs over the agents of set groups, list and broadcast-group
+  turns, and ack counting (`mkh_snoop_eng`).
 - Far-atomic engine: 32-line home buffer held in M, resident-line CAM probed
   by admission, per-line in-order queue on the tracker chain, operand rows,
   an ALU pipeline for SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32
@@ -86,6 +87,15 @@ reads its ECC events, admission's refusals and the memory port's errors.
   data under the writer's bytes, and `FEATURE_CTRL.STASH_EN` turns the
   feature off, when a WriteStash is served as a WritePartial
   (`mkh_trk_stash`, `mkh_trk`, `mkh_dir_resolve`, `mkh_admit`).
+- Coarse-vector overflow beside counted broadcast: with
+  `FEATURE_CTRL.OVERFLOW_MODE` set, a pointer entry that overflows becomes
+  coarse S, which keeps the holder count and one bit per group of agents
+  (16 groups of 4 at the default size). An invalidation then snoops only
+  the caching agents of set groups, in ascending order, instead of every
+  caching agent. Counted and coarse entries coexist, a mode write converts
+  no entry, and `PARAM0` gives the group count and shift
+  (`mkh_sharer_enc`, `mkh_dir_resolve`, `mkh_victim_eng`, `mkh_snoop_eng`,
+  `mkh_ras`).
 
 The documents are in `doc/`: the specification "Manukau-HN interface",
 "Manukau-HN architecture", "Manukau-HN registers", "Manukau-HN design
