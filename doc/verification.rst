@@ -67,11 +67,13 @@ assignments. Tests run in one initial block and act on falling edges.
      - ``dv/model/mkh_ref.c``. The memory image, every committed version of a
        line, the state of every agent per line, partial writes in flight,
        memory errors per line, whether the last atomic left the line home
-       owned, the directory outcome a request must have, and the atomic
-       operations.
+       owned, the directory outcome a request must have, the directory
+       entries that the ports still allow for each line, the writes of
+       ``OVERFLOW_MODE``, and the atomic operations.
    * - Checkers
-     - Port assertions, the agent-side protocol checks, the grant order
-       mirror, the completion bounds and the watchdogs.
+     - Port assertions, the agent-side protocol checks, the snoop-set check
+       of every invalidation, the grant order mirror, the completion bounds
+       and the watchdogs.
    * - Cover points
      - Covergroups with plain crosses (``dv/tb/tb_cover.svh``).
 
@@ -83,22 +85,38 @@ in E or M commits at once. A WritePartial commits somewhere between its
 request and its Comp, so until a read shows it, it is held as pending. The
 checks are:
 
-- CompData to a caching agent must equal the newest value, with any subset
-  of the pending partial writes applied. A subset that matches is committed
-  then.
+- CompData to a caching agent must equal the newest value, with some subset
+  of the pending partial writes applied in the order described below. A
+  subset that matches is committed then.
 - CompData for a ReadOnce may equal any version committed since its request,
-  with any pending partial write byte.
+  with some subset of the pending partial writes applied over it in that
+  order.
 - A load from a copy in S, E or M must equal the newest value.
 - At the end of a test every line that no agent holds in M must equal the
   model in memory. Lines written with a memory write error are left out,
   because the specification leaves their contents undefined.
 
-Two partial writes that overlap stay pending after their Comps, because their
-order is not seen at the ports. The first read that follows fixes it. A write
-whose Comp came before a read was issued must be shown by that read, unless a
-write shown by the same read covers all its bytes and completed after it.
-Comps of writes to one line leave in serialization order, which retries can
-make differ from the request order.
+Partial writes (WritePartial and WriteStash) of one line are applied in the
+order in which the home took their requests. The testbench dates each write
+by the cycle of its request flit on the request port, and a retried request
+by its resend, because the RetryAck means the first flit took no tracker.
+Every byte therefore holds the last write taken that covers it, and a write
+taken ahead of one the model has already committed stays overwritten where
+the two overlap. The order applies to reads, ReadOnce data, stash fills, the
+old values of atomics and the final memory image, in every test. The
+interface leaves no order of two such writes free.
+
+Two partial writes that overlap still stay pending after their Comps, because
+the Comp of the one taken first can still be on its way. The first read that
+follows shows which of them are done. A write whose Comp came before a read
+was issued must be shown by that read, unless a write shown by the same read
+covers all its bytes and was taken after it.
+
+The order was checked once by hand with a testbench memory that lands two
+overlapping partial writes of a line in reverse when they reach it within 40
+cycles. ``top_random`` and ``top_random_contention`` (default set, seed 1)
+then fail on a line where both writes were pending together, a case that a
+model taking the writes in either order lets through.
 
 Far atomics
 -----------
@@ -169,10 +187,81 @@ Directory outcomes
 ------------------
 
 For the directed flows the model predicts the snoops, the reply and the
-granted state from the holders it tracks and from the entry mode. An entry is
-counted once more agents are listed than ``NUM_PTRS`` (a SnpFwdShared lists
+granted state from the holders it tracks and from the entry mode. An entry
+overflows once more agents are listed than ``NUM_PTRS`` (a SnpFwdShared lists
 the old owner and the requester, also when the owner evicts or declines), and
-returns to pointer mode with a single owner or no holder.
+returns to pointer mode with a single owner or no holder. The snoop count of
+an invalidation of an overflowed entry is that of its set groups when the
+entry set of Snoop sets below holds only coarse entries, and that of every
+caching agent otherwise.
+
+Snoop sets
+----------
+
+Every invalidation in every top-level test is checked for its exact snoop
+set (``dv/tb/tb_coarse_check.svh`` with the directory entries of the
+reference model). The model follows the entry of each line as the set of
+entries that the ports still allow: none, pointer S with its list, counted S
+with its count, coarse S with its count and set groups, owner, home owned
+and stash offered. Each lookup keeps the entries that explain what the ports
+showed and then applies the request to them. The expected snoops are those
+that "Manukau-HN interface" (section Overflow modes) gives:
+
+- a pointer entry snoops its listed agents, a counted entry every caching
+  agent, and a coarse entry every caching agent of its set groups, each
+  less the agent that the request leaves out,
+- an owner entry gets one SnpInvData to its owner,
+- the snoops of a counted or coarse entry leave in ascending agent order.
+
+A test fails when no allowed entry explains an invalidation, when the
+snoops of an overflowed entry are out of order, and when snoops of a
+tracker are claimed by no request and no victim.
+
+The checker sees only the ports. It gathers the SnpInv and SnpInvData of one
+``htxn`` for one line into a job, which ends at the reply of its request, at
+another job of the line or at the tracker's next line. A job is tied to its
+request by the forward snoop that names the request, the DBIDResp that names
+the tracker, the reply, or an AR whose ID is the tracker. A job of one of the
+two highest trackers that no reply claims is a victim. The lookup of a
+request falls after its request flit and after the lookup of the line before
+it, and before its first answer at the ports (a forward snoop, an AR of the
+line or a reply). A WritePartial or WriteStash that sent no snoop may have
+its Comp leave after the next lookup of its line, so that next lookup is
+bounded by the write's request instead. The reply prunes the entries as
+well. A ReadShared granted E from memory found no entry, one granted S from
+memory found a shared entry, an Upgrade answered with Comp was listed in a
+pointer entry and one answered with CompData was not, and a WriteBack given
+CompDBIDResp was still the owner. The stash answer and the fix-up after a
+SnpFwdShared answered from the write-back buffer are applied as passes.
+
+An Evict acts on the entry somewhere between its request flit and its Comp.
+An Evict whose Comp left before a lookup's window has acted before the
+lookup. One that was sent before the window closes and has not completed
+may have acted on either side, so the set of entries splits into both
+cases. The model splits on at most ten such Evicts per lookup and keeps at
+most 256 entries per line, and the summary of each test prints how often
+either limit cut a set short.
+
+A write of ``OVERFLOW_MODE`` is judged against each overflowing add alone,
+as the interface specification lays down. A write whose ``PREADY`` cycle
+came before the add's request flit has taken effect, one whose setup cycle
+came after the add's first answer has not, and any other write may or may
+not have. When both modes are possible, the entry made by the overflow is
+kept as either kind, with its count and set groups. Its first invalidation
+may then snoop every caching agent or the agents of the set groups, and the
+invalidation rewrites the entry, so the choice ends there.
+
+An uncorrectable ECC error makes an entry read as invalid, which the ports
+do not show. The check therefore switches itself off for the rest of the
+test at the first request flit sent while ``ERR_INJECT`` holds an armed
+double-bit error, and prints the cycle. An armed single-bit error leaves it
+on. ``+dir_check_off`` switches the check off for a whole run.
+
+At the end of every test the checker prints the lookups checked and failed,
+the invalidations served by each entry kind and by either kind, the lookups
+that left several entries allowed, the overflows to counted, coarse and
+either kind, the mode writes, the coarse invalidations with one and with
+several set groups, and the overflowed entries that Evicts freed.
 
 Protocol checks
 ---------------
@@ -406,6 +495,17 @@ These checks allow for the pipeline between a port and the register block:
        ``INTERVAL`` times 256 cycles plus this much, less one set, and at
        most one set per ``INTERVAL`` times 256 cycles, plus two sets because
        an op can follow ``ENABLE`` at once.
+
+The overflow mode monitor, beside the snoop-set check, takes every APB
+write of ``FEATURE_CTRL`` without ``PSLVERR`` and keeps ``OVERFLOW_MODE`` as
+last written, with the setup cycle and the ``PREADY`` cycle of the write, for
+the rule of Snoop sets above. A reset sets it back to 0. Inside the RAS
+unit, the bound checker ``mkh_ras_sva`` asserts that the mode register
+resets to its reset value, takes bit 1 of a ``FEATURE_CTRL`` write in the
+next cycle, holds otherwise, and reads back in ``FEATURE_CTRL``. The
+register tests expect the group fields of ``PARAM0`` and write
+``OVERFLOW_MODE`` under traffic, which is the one field of ``FEATURE_CTRL``
+they may change there.
 
 Expected ECC syndromes are computed from the entry layout and the extended
 Hamming code of the interface specification (``ENTRY_W`` and ``ECC_W`` from
@@ -1107,6 +1207,17 @@ Random tests
        each, one I/O request in four a WriteStash, 20,000 cycles. The run
        fails if an agent ever holds more than three lines, or if it saw no
        Evict, no WriteBack or no stash decline for want of room
+   * - ``top_random_coarse``
+     - The traffic of ``top_random`` with ``OVERFLOW_MODE`` set to 1 first
+   * - ``top_random_overflow_coarse``
+     - The traffic of ``top_random_overflow`` with ``OVERFLOW_MODE`` set to
+       1 first. The run fails if no entry overflowed to coarse S.
+   * - ``top_random_mode_toggle``
+     - The traffic of ``top_random_overflow`` for 30,000 cycles, with a
+       write of ``OVERFLOW_MODE`` every 20 to 1,200 cycles that flips the bit
+       three times in four and writes it again otherwise, so that some
+       writes fall while overflowing adds wait in their chains. The run
+       fails unless entries overflowed to both kinds.
 
 Atomics take part in every random test above. One atomic in eight is
 malformed and must be refused.
@@ -1595,6 +1706,272 @@ reason a WriteStash was served without an offer (merge read error,
 ``STASH_EN`` clear, home-owned line) and its mask. We have not measured how many of their bins
 these tests reach.
 
+Coarse-vector overflow tests
+----------------------------
+
+These tests build overflowed entries from the ports and check each
+invalidation against the group rule of "Manukau-HN interface" (section
+Overflow modes). The test computes ``G`` and ``GROUP_SHIFT`` from the sizes
+by the rule of the specification, checks them against the group fields of
+``PARAM0``, and checks that ``FEATURE_CTRL`` reads its reset value. An entry
+is built by readers in turn: the first gets E, the second is forwarded by it,
+and every later one gets S from memory with no snoop. The ``NUM_PTRS+1``
+readers of an overflow are packed into as few groups as the size allows,
+from a random group or one the test names. Each request runs alone on its
+line, and the line counts as settled once it has seen no snoop for 64
+cycles, so every snoop of the line in that time is the request's own. A
+snoop set must hold every expected agent exactly once and nobody else, in
+ascending agent order for group and broadcast jobs. After an invalidation
+the test checks that the former holders hold no copy, and most cases then
+show the new entry with a read: one forwarded by the new owner, or E from
+memory with no snoop for a free line. The snoop-set check of the
+environment runs under every test as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Cases
+   * - ``top_coarse_overflow``
+     - In each mode, an overflow and one more reader, then a ReadUnique from
+       a non-holder of a set group, which must snoop every caching agent in
+       mode 0 and the agents of the set groups in mode 1, less the
+       requester, and leave the requester as owner. An overflow in the
+       highest groups, invalidated from outside them. An overflow with
+       group 0 set, whose bit sits next to the count, taken down by Evicts
+       to one holder, a reader that must get S from memory with no snoop,
+       and the last two Evicts, after which the line must be free.
+   * - ``top_coarse_invalidate``
+     - Every invalidating request on a coarse entry: ReadUnique from a
+       non-holder of a set group and of a clear group, Upgrade from a holder
+       (E with memory data, the holder left out), WritePartial (nobody left
+       out, the line free afterwards), WriteStash to a holder (accepted,
+       partial mask), to a non-holder of a set group (declined, partial
+       mask) and to an agent of a clear group (accepted and declined, full
+       mask), and an AtomicAlu from a caching agent of a set group and an
+       AtomicCas from an I/O agent, which leave nobody out. A WriteStash is
+       checked by the shared check of Cache stashing tests, and its snoops
+       must be the SnpInv of the set groups and the one SnpStash.
+   * - ``top_coarse_nonmember_read``
+     - Review finding CV-1 in four rounds. A non-holder of a set group
+       (rounds 0 and 2) or of a clear group (rounds 1 and 3) reads the
+       coarse line and must get S from memory with no snoop. The first
+       holders then evict, so the reader holds the line alone, and a
+       ReadUnique or WritePartial must snoop the set groups, the reader's
+       group included, and take the reader's copy.
+   * - ``top_coarse_victim_sharer``
+     - Review finding CV-2 in three rounds. The coarse line, with group 0
+       set, takes way 0 of an empty set and every other way is allocated
+       after it, so the replacement bits name it. A holder then misses in
+       that set with ReadShared, ReadUnique or AtomicAlu. The coarse line
+       must be the one replaced. It must be back-invalidated by one victim
+       tracker with SnpInv to every agent of its set groups, the missing
+       holder included, and a later ReadUnique must get E with no snoop.
+   * - ``top_coarse_mode_chain``
+     - Review finding CV-3, from mode 0 to 1 and from 1 to 0. An overflowing
+       ReadShared waits in its line's chain behind a read that memory holds
+       for 600 cycles, and the mode is written while it waits. A second
+       line's overflowing ReadShared is queued in the write's ``PREADY``
+       cycle and must be on the request port in the next cycle. A line that
+       overflowed before the write must keep the old kind and the second
+       line must take the new one. The held line must be invalidated as the
+       old kind if its add had an answer at the ports before the write's
+       setup cycle, and as either kind otherwise, and the test prints which
+       kind matched.
+   * - ``top_coarse_fifth_sharer``
+     - Two ReadUniques from a non-holder of a set group and an Upgrade from
+       a holder, each on a coarse entry with SnpInv answers 300 cycles
+       late. Readers arrive during the invalidation: an
+       agent of a clear group after the first snoop, a holder once its copy
+       is invalidated, and a non-holder of a set group once every snoop has
+       left. The first reader must be sent no later than the last snoop and
+       every reader before the invalidation ends. The readers must get S,
+       the first by a forward, and a last ReadUnique must snoop the new
+       owner and the readers, by their groups when they overflow.
+   * - ``top_coarse_evict_cross``
+     - A clean Evict of a holder crossing a coarse ReadUnique, in three
+       orders: the snoop reaches the holder while its Evict is outstanding,
+       the Evict's Comp comes first, or the Evict is sent two cycles ahead
+       of the ReadUnique. The requester is in a set group for three rounds
+       and in a clear group for three. The holder must be snooped in every
+       order, because a remove leaves the group bits alone, and the Evict
+       must get its Comp.
+   * - ``top_coarse_victim_amo``
+     - An atomic on a coarse line while a miss victimizes it. In two rounds
+       the victim's answers are 200 cycles late and the atomic is sent after
+       the first victim snoop, so it must end after the victim's last snoop.
+       In four more the miss and the atomic are sent 0 or 1 cycle apart in
+       either order. The line must be invalidated by a single tracker (the
+       victim tracker in the first two rounds) with SnpInv to every agent
+       of the set groups, the atomic must get its result, and a later read
+       must get E with no snoop.
+   * - ``top_coarse_stash``
+     - Six WriteStashes to coarse entries, three accepted and three
+       declined, to a holder, a non-holder of a set group and an agent of a
+       clear group, with partial and full masks. The shared stash check
+       applies, the SnpInv must reach the set groups and exactly one
+       SnpStash must go to the target.
+   * - ``top_coarse_flush_scrub``
+     - A counted entry, three coarse entries and a pointer or owner entry. A
+       single-bit error is written into a group bit of one coarse entry by
+       the Evict of a holder, and one scrub pass must correct it and count
+       it. A ReadUnique of another coarse entry after the scrub must snoop
+       its set groups. The flush must then send SnpInv to every agent of
+       the set groups of each coarse entry, to every caching agent of the
+       counted one and to the listed agents, and SnpInvData to each owner,
+       and leave every line free.
+   * - ``top_coarse_ecc``
+     - Five rounds on a coarse entry in way 0 of an empty set, written by a
+       holder's Evict with an error injection armed: single flips in a set
+       group bit, a clear group bit and a count bit, and double flips. A
+       single flip must be corrected, and the next ReadUnique must snoop the
+       set groups. A double flip must make the entry invalid, and the next
+       ReadUnique must get E with no snoop. The ECC counts and the CE or UE
+       log must match each round. The snoop-set check is off from the first
+       double flip.
+   * - ``top_coarse_mode_toggle_directed``
+     - A counted entry and two coarse entries made in the two modes, with
+       adds in both modes between four mode writes, beside random traffic on
+       other sets. Each entry must keep its kind through the writes. The
+       invalidated coarse line must overflow as counted in mode 0, and the
+       other coarse line, freed by Evicts, must overflow again in mode 1
+       with the groups of its new readers only.
+   * - ``top_coarse_reset``
+     - A coarse ReadUnique with answers 200 cycles late and a WritePartial
+       to another coarse line in flight under traffic when reset comes. The
+       first request after reset (a ReadUnique of the line that was coarse,
+       or a WritePartial of the other) is sent on the first request credit
+       and must leave within ``NUM_SETS+9`` cycles and snoop nobody. In the first round ``OVERFLOW_MODE`` is set to 1 by a write
+       whose setup phase is cycle 0, in the second ``FEATURE_CTRL`` read in
+       cycle 0 must give its reset value. The next overflow must take mode 1
+       or mode 0 accordingly.
+   * - ``top_coarse_snoop_cost``
+     - ReadUniques from agent ``NUM_CA-1`` on fresh entries, whose
+       ``NUM_PTRS+1`` holders sit one per group from group 0 up, and on
+       churned ones, which keep agent 0, lose the other holders and gain
+       readers of group 0, four of each in each mode. The snoop set is
+       checked, and the snoops must leave one per cycle, so clear groups
+       cost no cycle. The test prints a table of the mean snoops, the
+       agents of the holders' groups, the snoop cycles and the cycles from
+       the ReadUnique to its data, and the snoops and cycles again as
+       ``PERF_INFO`` lines without a target.
+   * - ``top_coarse_evicting_e_victim``
+     - A protocol model case (see "Protocol and pipeline models", Directed
+       tests). A reads X to E and sends Evict, with every Comp held for
+       4000 cycles. B's read must miss and snoop nobody, C's read is
+       forwarded by B and overflows the entry (at the default and maximum
+       sets more readers make the overflow), and X is then victimized. The
+       victim's snoop set must be exact, A's SnpInv must reach it before its
+       Comp, and every holder must end in I, with a later read getting E
+       from memory. Both modes.
+   * - ``top_coarse_writeback_snooped_victim``
+     - A protocol model case. A stores, every tracker is taken by a burst of
+       reads against a slow memory, and A's WriteBack gets RetryAck while A
+       holds its CreditGrant. B's read must be forwarded from A's write-back
+       buffer, readers then overflow the entry, and X is victimized while A
+       still holds the grant. The victim must snoop A among the exact set,
+       A's resent WriteBack must get Comp with no DBIDResp, memory must
+       match the model and a later read must get E. Both modes.
+   * - ``top_coarse_evict_cross_upgrade``
+     - A protocol model case. A's Upgrade and B's read wait behind C's read,
+       whose data and Comps are delayed, and C sends Evict 0, 1 or 2 cycles
+       after its CompAck. The Upgrade must get data after an exact SnpInv
+       set, B must be forwarded by A and C's Evict must get Comp. After A
+       evicts, a ReadUnique from C must snoop the expected set. Both modes.
+
+Every test runs at the three parameter sets.
+
+The directory unit bench has four coarse tests, run at the three sets. Its
+model holds coarse entries and takes the overflow mode input of each op in
+its D3 cycle. Each op's snoop job (opcode, mode, list or set groups and
+exclusion), memory read, result, victim and ECC report are compared with the
+model, and after a drain every way of a set in the RAM must hold the model's
+entry. ``dir_random`` draws the mode
+of each op at random and issues flush ops.
+
+- ``dir_coarse_ops`` makes an overflow, adds a reader of a set group that
+  holds nothing (a new sharer, granted S), changes the mode under the entry
+  with no conversion, and runs ReadUnique (back to an owner entry),
+  Upgrade (served with data), WritePartial, atomic and WriteStash (nobody
+  left out) and ReadOnce (no snoop, no change). Evicts and removals count
+  down with the groups kept, and the entry frees at zero. Adds from agents
+  already counted, which the top level never sends, saturate the count at
+  ``NUM_CA`` with every group set. A counted entry stays counted in mode 1,
+  a set full of coarse lines gives a coarse victim, a single error in the
+  group field is corrected and a double error loses the entry.
+- ``dir_coarse_same_set`` finishes ops on two coarse lines of one set in
+  consecutive cycles, 0 to 5 cycles apart: interleaved overflows, adds and
+  removes back to back, an add and a remove on one line followed by an
+  invalidation, and 16 random ops with a random mode each.
+- ``dir_coarse_alloc_free_race`` puts the Evict that frees a coarse entry 0
+  to 5 cycles ahead of a new reader, which must get E, puts a reader ahead
+  of the last Evict, and puts a WritePartial that frees a coarse entry
+  right ahead of an allocating ReadUnique, which must send no snoop.
+- ``dir_coarse_flush`` runs four flush walks over sets of coarse and owned
+  lines with some ways held by trackers. A held way makes the walk ask
+  again and is flushed once the tracker lets go, and every other way must be
+  left invalid. The bench feeds the directory's victims to the victim
+  engine, and every back-invalidation job must match the model's victim
+  (the owner, the pointers, every caching agent or the agents of the set
+  groups, nobody left out).
+
+The snoop engine unit bench (``dv/unit/snoop``) drives ``mkh_snoop_eng``
+alone, with its checker bound. The driver sends list, broadcast and coarse
+jobs from D3 and from the trackers, stash offers, random answers with and
+without data, and credit stalls. A coarse job's list field carries random
+bits above its group vector, which the engine must ignore. The monitor keeps
+each job's expected snoops: the valid slots of a list, caching agents 0 to
+``NUM_CA-1`` for a broadcast, and the caching agents of the set groups for a
+coarse job, each less the excluded agent, the last two in ascending order.
+It checks every snoop's target, opcode, line and forward fields, the
+answers owed, the done and the answer summary, and the bound of a job of the
+broadcast group (two channel cycles per snoop in each round of the group,
+plus one round to start). The random tests issue 100 to 1,500 jobs, enough
+for some tens of thousands of snoops at each set, and each must reach the
+cases named below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Jobs and required cases
+   * - ``snoop_list``
+     - 2,000 list jobs. A list job with a listed agent left out, and a stash
+       offer.
+   * - ``snoop_broadcast``
+     - Broadcasts and list jobs. A broadcast with an exclusion.
+   * - ``snoop_coarse``
+     - Coarse and list jobs. Coarse jobs from both inputs, an exclusion in a
+       set group, in a clear group and of an I/O agent, a job without
+       exclusion, a snoop of agent ``NUM_CA-1`` and a jump over a clear
+       group below a set one.
+   * - ``snoop_coarse_edges``
+     - One coarse job at a time: every single set group with every exclusion
+       in and around it, each job from D3 followed by a single snoop passed
+       through on the same tracker, then the first and last groups together,
+       every group, and an empty vector, from both inputs, then 200 random
+       coarse jobs. The cases of ``snoop_coarse``, a job without snoops and
+       a pass after a coarse job.
+   * - ``snoop_mixed``
+     - All three kinds. A coarse snoop next to a broadcast snoop, a cycle
+       with both issuing, and a stalled snoop.
+   * - ``snoop_backpressure``
+     - All three kinds with the channel ready half the time, stalls of up to
+       ``4*NUM_CA`` cycles and answers up to 60 cycles late. The cases of
+       ``snoop_mixed``.
+   * - ``snoop_group_turns``
+     - Broadcast and coarse streams with list jobs beside, so that every job
+       of the broadcast group waits its longest. The cases of
+       ``snoop_mixed``.
+
+Every snoop test runs at the three sets with seed 1, ``snoop_mixed`` also
+with seed 2 at the default set and ``snoop_group_turns`` with seed 2 at the
+maximum set.
+
+The coarse cover points are listed under Cover points.
+
 Performance tests
 -----------------
 
@@ -1693,6 +2070,47 @@ set runs 256 caching agents, so broadcasts are long, and 128 trackers.
      - 16
      - 126
 
+The coarse groups follow from these sizes by the rule of "Manukau-HN
+interface" (section Directory entry):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ``G``
+     - ``GROUP_SHIFT``
+     - Agents per group
+     - Holders at an overflow
+     - Set groups after an overflow
+   * - default
+     - 16
+     - 2
+     - 4
+     - 5
+     - 2 to 5
+   * - min
+     - 2
+     - 2
+     - 4
+     - 2
+     - 1 or 2
+   * - max
+     - 32
+     - 3
+     - 8
+     - 9
+     - 2 to 9
+
+Group bits are cleared only when an entry is rewritten, so a coarse entry
+with a single set group arises only at the minimum set. There the two
+holders of an overflow can share a group, and only there does an owner
+entry overflow on a ReadShared that its owner forwards. ``NUM_CA`` is a
+power of two at every set, so every group is full and in use, and no set
+has group bits at or above ``GROUPS_USED`` or a last group with fewer
+agents than ``GROUP_SIZE``. A count of a counted or coarse entry cannot
+saturate in the top-level tests, because an add comes only from an agent
+that holds no copy, so it never exceeds ``NUM_CA``.
+
 Cover points
 ============
 
@@ -1724,6 +2142,19 @@ Cover points
    * - ``cg_atomic``
      - Operation, size, kind of agent and result status, crossed operation
        by size and by kind of agent
+   * - ``cg_invalidation``
+     - The request of each invalidation that the snoop-set check explained
+       (ReadUnique, Upgrade, WritePartial, WriteStash, atomic, victim)
+       crossed with the entry kind that served it (pointer, counted, coarse,
+       owner)
+   * - ``cg_coarse_entry``
+     - Set groups of a coarse or either-kind entry at its invalidation (one,
+       several), and whether it was of either kind
+   * - ``cg_overflow``
+     - Overflows by the kind made (counted, coarse, either)
+   * - ``cg_overflow_free``
+     - Overflowed entries that Evicts freed, counted (either-kind entries
+       included) and coarse
 
 Cross bins that the protocol cannot produce are excluded in
 ``dv/coverage_exclusions.tsv``, each with its reason. They are:
@@ -1744,6 +2175,20 @@ of release 1.0 (see Sign-off) counted the bins of ``cg_atomic`` with the
 others.
 The stash covergroups ``cg_stash_offer`` and ``cg_stash_fallback`` are
 described under Cache stashing tests.
+
+The four coarse covergroups are sampled by the snoop-set check, so they
+count only what it explained, and they do not count while it is off. Release
+1.2 added no exclusion. Some of their bins cannot be hit in every run:
+
+- A ReadUnique or an Upgrade on an owner entry gets a forward or no snoop,
+  never an invalidation of the owner, so ``read_unique_x_owner`` and
+  ``upgrade_x_owner`` of ``cg_invalidation`` are not reached.
+- The bin ``one`` of the set groups arises only at the minimum set (see
+  Parameter sets), and ``dv/coverage_run.sh`` runs the default set only.
+- Either-kind entries arise only near a mode write, which
+  ``top_coarse_mode_chain`` and ``top_random_mode_toggle`` make.
+
+We have not measured how many of the coarse bins the tests reach.
 
 Running
 =======
@@ -2007,6 +2452,48 @@ save time.
   shares them by thread. In the runs of Measured time below, the test
   step's runs got a fifth to a third of a core each and the other
   simulations about one core each.
+- Every simulation also runs with one build thread (``SIM_THREADS``). The
+  simulator compiles the design on its build threads while the run goes
+  on, by default one per core, and a build thread can take as much
+  processor time as the simulation thread. At the maximum set that
+  compilation costs more than most tests. With one build thread a short
+  run ends before its compilation does, and a long one runs slower code
+  for longer. The table gives processor seconds of the same commit, run
+  side by side or one after the other at the same load. With no build
+  thread at all ``top_dir_accept`` took 105 s, and with two 103 s.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 50 25 25
+
+     * - Line, seed 1
+       - Default (s)
+       - One build thread (s)
+     * - ``top_flows`` max
+       - 41.8
+       - 15.6
+     * - ``top_dir_accept`` max
+       - 99.1 and 148.4
+       - 52.5 to 58.3
+     * - ``top_random`` max
+       - 128.7
+       - 53.3
+     * - ``top_err_count_saturate`` max
+       - 131.0
+       - 184.7
+     * - ``top_flows`` min
+       - 3.2
+       - 3.1
+
+  The two count saturation tests at the maximum set are therefore the only
+  lines we know of that take longer with one build thread.
+- The testbench keeps the keys of its open requests (``open_reqs``) beside
+  the request table, which holds every request ever issued under its
+  agent and transaction number. The bound check every 1,024 cycles, the
+  count of open requests and the search for an open atomic at each
+  WriteStash walk those keys alone. ``top_random`` at the maximum set took
+  46.7 s instead of 55.8 s, side by side with one build thread each, and
+  printed the same log.
 - The directory's cover job is split into three tasks, and ``make formal``
   runs them beside the directory's induction (see "Manukau-HN formal
   proofs", Directory pipeline). The single job had been stopped at its
@@ -2032,6 +2519,51 @@ save time.
   checks to act only on lookup and load cycles made no measurable
   difference, and neither did removing every check of the tracker checker
   while keeping its bind. No cheaper form that keeps every check was found.
+
+  We looked again with one build thread, taking checker files out of a copy
+  of ``dv/tb/tb.f`` for ``top_dir_accept`` at the maximum set (the atomic
+  job checker stays, because a test reads one of its signals). Nearly all
+  of the cost is the FIFO checker, which is bound to each of the 21 FIFOs
+  of the maximum set. Runs side by side are paired in the table.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 70 30
+
+     * - Checkers, ``top_dir_accept`` max, one build thread
+       - Processor time (s)
+     * - All
+       - 52.5 to 58.3
+     * - None
+       - 38.0
+     * - All but the tracker checker
+       - 53.7
+     * - All but the other atomic, fill queue and fill ready checkers
+       - 59.2
+     * - All but the FIFO, RAM, count and response turn checkers
+       - 38.3
+     * - All but the mesh port checker (beside the row above)
+       - 65.1
+     * - All but the directory, sharer, snoop, RAS, admission, data buffer,
+         memory port and set queue checkers
+       - 55.6
+     * - All but the FIFO checker
+       - 40.8
+     * - All but the RAM checker (beside the row above)
+       - 65.4
+     * - FIFO checker bound with an empty body
+       - 40.3
+     * - FIFO checker as one clocked block of immediate checks (beside the
+         row above)
+       - 63.3
+
+  A FIFO checker reduced to its count checks, with or without its data
+  ports, or reporting through ``$error`` instead of assertions, took 54 to
+  67 s at the same loads. One form without parameters for all 21 FIFOs,
+  with data ports of 1,024 bits and the depth as an input, took 62.5 s
+  beside 63.8 s for the checker as it is. The cost thus comes with any
+  clocked work in the 21 FIFO checkers and not with the form of their
+  checks, so the checkers were left as they are.
 - The mesh model once visited only agents with flits in flight instead of
   all 272 agents of the maximum set, which saved some 2 % of a maximum-set
   run. Merged with the coverage build's out-of-line helpers, it made nine
@@ -2050,7 +2582,11 @@ save time.
   the whole testbench in under 2 s (1.7 s with ``--lint-only`` at the
   default and minimum sets), and the folder named as its cache stayed empty
   in our runs, so there is no saved work to share. A row's time is its
-  test's simulation.
+  test's simulation. The cache stays empty because the testbench calls the
+  reference model through DPI. A small design with one DPI import was not
+  cached, and the same design without it was, as the directory unit bench
+  is. Every top-level run therefore compiles the design anew on its build
+  threads (see one build thread above).
 - The coverage runs of the two count saturation tests preload the counts
   (see Count saturation). ``make test`` still counts from zero.
 - ``dv/regress.sh`` starts the longest lines first, by the wall times of the
@@ -2072,6 +2608,135 @@ save time.
 
 Measured time
 -------------
+
+``.ci/run`` prints the wall time of ``make ci``, its processor time (user
+and system, of every process that make started, the coverage build and
+the proofs that run in the background included) and the number of cores.
+The test step prints the processor time of its runs.
+
+The ``.ci/run`` of ``1336b96`` on a clean checkout of 8 cores, with an
+empty home folder, passed all 526 steps in 83 minutes 54 seconds of ``make
+ci`` and took 552 minutes of user and 25 of system time (one-minute load
+average 1.2 to 61.7). The test step took about 74 minutes and 494
+processor-minutes: 343 for the 124 lines of the maximum set, 120 for the
+default set and 31 for the minimum set. The longest runs were the count
+saturation tests (423 and 509 s of processor time), ``top_dir_accept`` and
+``top_mem_line_order`` (about 470 and 510 s) and the random tests (340 to
+410 s each), all at the maximum set. The coverage runs took 45
+processor-minutes, and the proofs ran up to 1,844 s of wall time each
+beside the tests. On 2 cores that work cannot end within the two hours of
+CI.
+
+One build thread per simulation and the keys of open requests (see Cuts)
+were measured line by line, each line of ``1336b96`` with the default
+build threads side by side with the same line with both cuts, at a
+one-minute load average of 25 to 45. The figures are processor seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Line, seed 1
+     - Before (s)
+     - After (s)
+   * - ``top_dir_accept`` max
+     - 118.1
+     - 61.1
+   * - ``top_mem_line_order`` max
+     - 142.2
+     - 75.5
+   * - ``top_qos_weights`` max
+     - 128.0
+     - 80.6
+   * - ``top_amo_replace_pass`` max
+     - 109.2
+     - 66.5
+   * - ``top_amo_random`` max
+     - 112.7
+     - 53.0
+   * - ``top_random_init`` max
+     - 57.0
+     - 20.6
+   * - ``top_ecc_count_saturate`` max
+     - 191.8
+     - 212.6
+   * - ``top_err_count_saturate`` max
+     - 259.3
+     - 186.3
+   * - ``top_random`` default
+     - 33.7
+     - 24.2
+   * - ``top_stash_stream`` default
+     - 29.9
+     - 13.3
+   * - ``top_random_backpressure`` default
+     - 29.2
+     - 18.5
+   * - ``top_flows`` default
+     - 12.8
+     - 6.9
+   * - ``top_err_count_saturate`` default
+     - 80.6
+     - 79.9
+   * - ``top_random`` min
+     - 11.0
+     - 7.6
+   * - ``top_reset_mid_traffic`` min
+     - 6.6
+     - 6.6
+   * - ``top_smoke`` min
+     - 3.2
+     - 3.7
+
+Every pair printed the same log. The processor time of a run with the
+default build threads depends on the load: ``top_err_count_saturate`` at
+the maximum set took 131.0 s in an earlier pair, against 184.7 s with one
+build thread, while one build thread gave 184.7 and 186.3 s in the two
+pairs. The lines of the maximum set other than the count saturation tests
+took half their former processor time (418 s against 838 s), the two
+count saturation tests 0.9 to 1.2 times it, the default set 0.6 of it
+without its count saturation tests (which we take as unchanged) and the
+minimum set 0.9. Taken over the figures of ``1336b96``, the test step
+would take about 280 to 285 processor-minutes instead of 494, and ``make
+ci`` about 365 instead of 577 (63 %), since the coverage runs, the coverage
+build and the proofs do not change. This is an extrapolation from the
+lines above, and the ``.ci/run`` of the release commit gives the measured
+figure. It is short of half, and 365 processor-minutes would take about
+three hours on 2 cores.
+
+To fit 2 cores, a run must stay near 200 processor-minutes. Of the work
+that remains, the maximum set's lines are the one part large enough to
+make the difference alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part of ``make ci``
+     - ``1336b96`` (min)
+     - With the cuts (min, estimated)
+   * - Maximum-set lines other than the count saturation tests (122)
+     - 328
+     - 163
+   * - Count saturation tests at the maximum set (2)
+     - 15.5
+     - 14 to 19
+   * - Default-set lines (136)
+     - 120
+     - 76
+   * - Minimum-set lines (130)
+     - 31
+     - 27
+   * - Coverage runs
+     - 45
+     - 45
+   * - Coverage build, proofs, mutants, lint and elaboration
+     - 38
+     - 38 or less
+
+Without the lines of the maximum set, a run would take about 185 to 190
+processor-minutes, which 2 cores can take within the limit only with
+nothing else on the machine. No line has been moved out of ``make ci``.
 
 The ``.ci/run`` of the release 1.1 commit ``46f7f0a`` on a clean checkout
 of 8 cores, with nothing else on the machine, passed all 526 steps in 30
@@ -2199,9 +2864,13 @@ three branches not reached cannot be reached at the default set:
   that is not a power of two, which the default set's counts are not.
 - ``mkh_ras_seq``, the default arm of the flush sequencer's state decode.
 
-``top_random_init`` runs with a random DUT state in the simulator only.
-``dv/coverage_run.sh`` does not pass its ``random-state`` flag on, so
-under Verilator the DUT starts from zeros in that run.
+``dv/coverage_run.sh`` passes the ``random-state`` flag of
+``top_random_init`` on as ``+verilator+rand+reset+2``, so that Verilator
+draws the start values from the line's seed (``+verilator+seed``). It draws
+every four-state variable without an initial value, those of the testbench
+included, where the simulator draws those of ``mkh_home`` alone. Against a
+start from zeros, the run reached 260 of its 2,455 coverage points a
+different number of times, and it passes.
 
 Line and branch coverage is counted on ``rtl/`` only (``dv/coverage.vlt``).
 The bin not hit in the first run is a SnpInv to an agent with a WriteBack
@@ -2214,9 +2883,9 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 115 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 135 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 85 more
+which one of its operators applies, half from control lines, and 105 more
 were added for the units that joined later and for the lines that release
 1.1 changed, each set committed before any run:
 
@@ -2239,7 +2908,9 @@ were added for the units that joined later and for the lines that release
 - two each for the memory port and the RAS unit (M92 to M95, seed words
   ``gone-line-<unit>``), whose rows M05 and M32 had lost their lines,
 - twenty over the lines that release 1.1 added or rewrote (M96 to M115,
-  seed word ``release-1.1-changed``, see Release 1.1 below).
+  seed word ``release-1.1-changed``, see Release 1.1 below),
+- twenty over the lines that release 1.2 added or rewrote (M116 to M135,
+  seed word ``release-1.2-changed``, see Release 1.2 below).
 
 Before the ALU draws the script skipped every declaration line. It now also
 takes a net declared with its assignment (``wire x = ...``) and mutates only
@@ -2465,7 +3136,7 @@ Five of them survived their first tests, and two did not build:
   boxes and proves that both copies drive every register file pin alike,
   apart from write data under a clear mask bit. It runs at every padded
   geometry of the three sets and the layout set: the data buffer at the
-  minimum set (32 by 256), the directory (64 by 187, 4096 by 1039, 4096 by
+  minimum set (32 by 256), the directory (64 by 195, 4096 by 1039, 4096 by
   1759 and 512 by 1103) and the snoop job RAM (64 by 88 and 128 by 134). The
   proof rests on the write mask of the register files as the models in
   ``dv/macros`` implement it.
@@ -2593,11 +3264,83 @@ over the whole table then gave 93 rows killed, 10 proved equivalent, 2
 waived, 10 gone and none open, in the ``.ci/run`` of the release commit
 (see Sign-off).
 
+Release 1.2
+-----------
+
+Release 1.2 added the coarse-vector overflow mode (coarse entries in the
+directory pipeline and the sharer encoder, and coarse jobs in the snoop
+engine). The draw with the seed word ``release-1.2-changed`` took ten
+control and ten data lines from the lines that the release added or
+rewrote, and the rows were committed before any of them ran. Seventeen fell
+in the snoop engine, two in the sharer encoder and one in the directory
+resolve stage. For this draw ``dv/mutants/tests.map`` sends the snoop
+engine to the four coarse tests of the snoop unit bench, ``top_random_coarse``,
+the twelve stash tests and ``top_random``, and the directory units to the
+coarse tests of the directory unit bench ahead of their earlier tests, all
+at the minimum set.
+
+The rows ran through ``dv/mutants/run.sh`` on a table holding only M116 to
+M135, two rows at a time, with the same lists and proofs as ``make
+mutants``, on a testbench that already held the coarse random and
+directed tests. The results were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Row
+     - Unit
+     - Result
+   * - M116
+     - ``mkh_dir_resolve.v``
+     - killed by ``dir_coarse_ops`` (minimum set)
+   * - M118, M126
+     - ``mkh_sharer_enc.v``
+     - killed by ``dir_coarse_ops`` (minimum set)
+   * - M117, M120, M123, M125, M127 to M131, M134, M135
+     - ``mkh_snoop_eng.v``
+     - killed by ``snoop_coarse`` (minimum set)
+   * - M119, M121, M122, M124
+     - ``mkh_snoop_eng.v``
+     - killed by ``snoop_mixed`` (minimum set)
+   * - M132, M133
+     - ``mkh_snoop_eng.v``
+     - proved equivalent (``snoop_idle.sby``)
+
+Every control row was killed by the first coarse test of its unit bench, or
+by ``snoop_mixed`` for the broadcast start and jump lines, which only a
+broadcast with an excluded agent reaches. Eight data rows were killed the
+same way. Two data rows survived all 18 of their tests:
+
+- M132 resets the issue stage's new-snoop flag to one. In the first cycle
+  after a reset a coarse snoop may then count into the tracker named by the
+  unreset issue registers. Every tracker is idle in that cycle, and an idle
+  tracker's ack count is not read and is loaded again when its next job
+  starts.
+- M133 resets a tracker's coarse flag to one. The flag is read only
+  together with the busy flag, which reset clears, and every job start loads
+  both.
+
+Neither fault reaches a port, so no test can kill them.
+``formal/mutants/snoop_idle.sby`` proves the snoop engine's outputs equal
+to each mutant's by 2-step induction at the miter size and the default set.
+Its invariants hold every register and RAM row equal, except the new-snoop
+flag in the cycle after a reset and a tracker's ack count and coarse flag
+while the tracker is idle. As a check of the check, its ``count_fault``
+task fails on M129's fault, a coarse job that starts with a full ack count.
+Both rows are listed in ``dv/mutants/proved.tsv`` with these jobs, and a
+second run of ``dv/mutants/run.sh`` on a table of M132 and M133 alone
+passed all 18 tests of each row and then all three proof tasks of each, so
+both came out proved equivalent. Each default-set task took about three
+minutes. So the twenty rows stand at 18 killed and 2 proved equivalent, with
+no new waiver and no row gone.
+
 Results
 -------
 
 The table now stands as below, from the ``make mutants`` run of release
-1.1 and the runs of M84, M99, M103 and M113 that followed it.
+1.1, the runs of M84, M99, M103 and M113 that followed it, and the run of
+M116 to M135 (see Release 1.2).
 ``mkh_secded_syn.v`` and ``mkh_home.v`` have no candidate line and no
 rows.
 
@@ -2697,8 +3440,8 @@ rows.
      - 0
      - 0
    * - ``mkh_dir_resolve.v``
-     - 2
-     - 2
+     - 3
+     - 3
      - 0
      - 0
      - 0
@@ -2802,16 +3545,16 @@ rows.
      - 0
      - 0
    * - ``mkh_sharer_enc.v``
-     - 2
-     - 2
+     - 4
+     - 4
      - 0
      - 0
      - 0
      - 0
    * - ``mkh_snoop_eng.v``
-     - 7
-     - 5
-     - 1
+     - 24
+     - 20
+     - 3
      - 1
      - 0
      - 0
@@ -2851,9 +3594,9 @@ rows.
      - 0
      - 0
    * - All units
-     - 115
-     - 93
-     - 10
+     - 135
+     - 111
+     - 12
      - 2
      - 0
      - 10
@@ -2870,16 +3613,16 @@ rows.
      - Open
      - Gone
    * - Control
-     - 56
-     - 48
+     - 66
+     - 58
      - 1
      - 1
      - 0
      - 6
    * - Data
-     - 59
-     - 45
-     - 9
+     - 69
+     - 53
+     - 11
      - 1
      - 0
      - 4
@@ -3148,3 +3891,29 @@ Not covered yet
   scratch copy whose sender search skipped the agents below its drawn start,
   ``top_smoke`` and ``top_random`` still passed at the minimum set, so a
   bias of that kind in the stimulus would go unnoticed.
+- The directory proof issues no flush op and leaves out the victim engine,
+  so that the coarse jobs of victims and flushes leave nobody out is
+  checked in simulation only.
+- The snoop engine's walk of a coarse job (agent order, clear groups
+  skipped, the ack count) is not proved, and rests on the snoop engine unit
+  bench and its checker.
+- The proofs take the overflow mode that an op sees in D3, and no model
+  contains the mode write, so the timing of a mode write at the ports
+  (review finding CV-3) is checked only by ``top_coarse_mode_chain`` and
+  ``top_random_mode_toggle``.
+- The snoop budget of coarse invalidations (review finding CV-5) is in no
+  model, and ``top_coarse_snoop_cost`` prints its figures without a
+  target.
+- The saturation of a count at ``NUM_CA`` cannot be reached with legal
+  agents and is driven only by ``dir_coarse_ops``.
+- A ``NUM_CA`` that is not a power of two, with a last group partly in use
+  and group bits above ``GROUPS_USED``, is not run at any set. The snoop
+  engine unit bench at 45 and 48 caching agents was run by hand only and is
+  not in ``dv/regress.list``.
+- The directory proof runs only at sizes where every group is used, and not
+  with groups of 4 or 8 agents as at the three sets.
+- A coarse entry with one set group is reached only at the minimum set,
+  which the coverage run leaves out.
+- The snoop sets after an uncorrectable directory error are not checked,
+  because the snoop-set check switches itself off once a double-bit error
+  is armed.

@@ -60,10 +60,11 @@ reads its ECC events, admission's refusals and the memory port's errors.
 - Directory pipeline of five stages on the RAM wrapper with same-set
   forwarding, busy-way claims, tree PLRU, SECDED on every entry with in-line
   correction, victim creation and the stated bounces (`mkh_dir`), and the
-  sharer encoder with pointer overflow to counted broadcast and return to
-  pointer mode (`mkh_sharer_enc`).
+  sharer encoder with pointer overflow to counted broadcast or to a coarse
+  vector and return to pointer mode (`mkh_sharer_enc`).
 - Snoop engine with pointer fan-out, broadcast over every caching agent but
-  one, list and broadcast turns, and ack counting (`mkh_snoop_eng`).
+  one, coarse jobs over the agents of set groups, list and broadcast-group
+  turns, and ack counting (`mkh_snoop_eng`).
 - Far-atomic engine: 32-line home buffer held in M, resident-line CAM probed
   by admission, per-line in-order queue on the tracker chain, operand rows,
   an ALU pipeline for SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU and MAXU on 32
@@ -86,6 +87,15 @@ reads its ECC events, admission's refusals and the memory port's errors.
   data under the writer's bytes, and `FEATURE_CTRL.STASH_EN` turns the
   feature off, when a WriteStash is served as a WritePartial
   (`mkh_trk_stash`, `mkh_trk`, `mkh_dir_resolve`, `mkh_admit`).
+- Coarse-vector overflow beside counted broadcast: with
+  `FEATURE_CTRL.OVERFLOW_MODE` set, a pointer entry that overflows becomes
+  coarse S, which keeps the holder count and one bit per group of agents
+  (16 groups of 4 at the default size). An invalidation then snoops only
+  the caching agents of set groups, in ascending order, instead of every
+  caching agent. Counted and coarse entries coexist, a mode write converts
+  no entry, and `PARAM0` gives the group count and shift
+  (`mkh_sharer_enc`, `mkh_dir_resolve`, `mkh_victim_eng`, `mkh_snoop_eng`,
+  `mkh_ras`).
 
 The documents are in `doc/`: the specification "Manukau-HN interface",
 "Manukau-HN architecture", "Manukau-HN registers", "Manukau-HN design
@@ -278,14 +288,19 @@ None of these is a data corruption, a hang or a missing feature.
   ahead of the new read, never after waiting for the reply. At the minimum
   set, with one I/O agent, the random mix makes some 25 stash offers per
   run (`top_random`, seed 1).
-- The reference model takes overlapping partial writes of one line that
-  are pending together in either order, so a home that serialized two of
-  them in reverse, with both Comps ahead of a read, would pass its check.
-  Only `top_partial_dbid_order` checks that order explicitly (reads, Comps
-  and the final memory image against request order), with DBIDResps forced
-  out of request order behind the response output's four-flit queue. At the
-  minimum set, with one I/O agent, it can only reorder writes to different
-  lines, because agent rule 1 keeps one agent's writes of a line apart.
+- The reference model applies the partial writes of a line in the order in
+  which the home took their requests on the request port, a retried request
+  counting from its resend. Which pending writes a read shows is still found
+  from its data, as the smallest set that matches, and not from the read's
+  own place in that order. A home that swapped two writes where the second
+  covers only bytes of the first therefore shows the first alone, and is
+  caught only by a read issued after the second's Comp, because the memory
+  check at the end accepts a pending write left out. `top_partial_dbid_order`
+  also checks reads, Comps and the final memory image against request order
+  itself, with DBIDResps forced out of request order behind the response
+  output's four-flit queue. At the minimum set, with one I/O agent, it can
+  only reorder writes to different lines, because agent rule 1 keeps one
+  agent's writes of a line apart.
 - A declined stash's tracker keeps its busy-way claim until its memory
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
