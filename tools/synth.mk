@@ -43,20 +43,26 @@ synth-pnr:
 # The flow takes the netlist of synth-pnr as it stands. Its synthesis step only
 # copies the file, so -o keeps make from running that step again.
 # The port delays are on a virtual clock, which laypnr aligns with the built
-# tree from the floorplan on. The hook is written here because it holds a
-# command of laypnr's own.
+# tree from the floorplan on. That clock has one latency at both corners, so
+# an output's hold at the fast corner is judged against a tree some 200 ps
+# later than its own, and detailed routing left one such port 20 ps short
+# after the hold repair of global routing. The router therefore repairs
+# timing once more on extracted parasitics after detailed routing. The hooks
+# are written here because they hold commands of laypnr's own.
 PNR_WORK = $(abspath $(SYN_DIR)/pnr/flow)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/mkh_home/base
 PNR_ALIGN_HOOK = $(abspath $(SYN_DIR)/pnr/align_virtual_clocks.tcl)
+PNR_ROUTE_HOOK = $(abspath $(SYN_DIR)/pnr/repair_routed_timing.tcl)
 PNR_MAKE = $(MAKE) -C $(SYN_DIR)/pnr -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(SYN_THREADS) \
   SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/pnr/synth/mkh_home.v) \
-  POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK)
+  POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) POST_DETAIL_ROUTE_TCL=$(PNR_ROUTE_HOOK)
 
 pnr: synth-pnr
 	@mkdir -p $(SYN_DIR)/pnr
 	@echo 'align_virtual_clocks -follow' >$(PNR_ALIGN_HOOK)
+	@echo 'repair_routed_timing -hold_margin 10 -extract_args [list -ext_model_file $$::env(RCX_RULES)]' >$(PNR_ROUTE_HOOK)
 	$(PNR_MAKE) synth
 	$(PNR_MAKE) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 	@$(MAKE) --no-print-directory pnr-summary
