@@ -104,7 +104,7 @@ GATES_CELLS = $(foreach lib,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_2010
   SEQ_RVT_TT_220101 SIMPLE_RVT_TT_201020,$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_$(lib).v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_NETLIST ?= $(SYN_DIR)/pnr/synth/mkh_home.v
-GATES_SIM = $(SIM) $(SIM_CACHE) -f dv/tb/tb_gates.f $(GATES_NETLIST) $(GATES_CELLS) -nospecify \
+GATES_SIM = $(SIM) $(SIM_THREADS) $(SIM_CACHE) -f dv/tb/tb_gates.f $(GATES_NETLIST) $(GATES_CELLS) -nospecify \
   dv/model/mkh_ref.c $(SIM_TOP) tb_home $(addprefix $(SIM_PARAM),$(CFG_pnr)) $(SIM_SEED) 1 +seed=1
 
 gates-pnr:
