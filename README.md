@@ -325,17 +325,19 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang at the default, minimum and
 maximum parameter sets), `make test` (every line of `dv/regress.list`: the
-directory, far-atomic exec and saturating count unit tests and the
-top-level tests, nearly all at the three sets because the corners change
-widths, pointer overflow and counted mode, and a few random tests at more
-seeds), `make elab` (latches,
-loops, undriven and multiply driven nets at the three sets), `make mutants`
+directory, snoop engine, far-atomic exec and saturating count unit tests
+and the top-level tests, nearly all at the three sets because the corners
+change widths, pointer overflow, the coarse groups and counted mode, and a
+few random tests at more seeds), `make elab` (latches, loops, undriven and
+multiply driven nets at the three sets), `make mutants`
 (the deliberate one-line faults of `dv/mutants/table.tsv` against their
 tests), `make coverage` and `make formal` (the SymbiYosys proofs and their
 simulation bench). Outside CI, `make model` runs the three Murphi models
-(Debian package `rumur`) in six checks, `make synth` the full-size synthesis and `make pnr`
-the layout at the reduced size, with `make equiv-pnr`, `make gates-pnr` and
-`make gates-pnr-reset` after it. The simulator, synthesis and elaboration
+(Debian package `rumur`) in ten checks, `make coarse-info` prints the
+snoops and cycles per invalidation of an overflowed entry in each overflow
+mode, `make synth` runs the full-size synthesis and `make pnr` the layout
+at the reduced size, with `make equiv-pnr`, `make gates-pnr` and `make
+gates-pnr-reset` after it. The simulator, synthesis and elaboration
 commands are in `tools/`.
 
 | Parameter | Default | Minimum set | Maximum set |
