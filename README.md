@@ -198,14 +198,15 @@ gates-pnr` runs `top_flows`, `top_amo_apb_gates` and
 
 None of these is a data corruption, a hang or a missing feature.
 
-- Full-size synthesis meets the clock by +95.3 ps (`make synth`), with the
-  worst path in the snoop engine. A refactor of the tracker's stash unit
-  that kept its logic moved this figure from +38.3 ps, and paths of the
-  far-atomic engine have come out between -21.0 and +164 ps in runs of
-  versions of the RTL that differed only in other units, so an unrelated
-  change can still cost tens of picoseconds. The commit lane adder is no
-  longer near the edge: its block carries are chained after a register, and
-  `make synth-unit UNIT=mkh_amo_exec` gives it +782.0 ps.
+- Full-size synthesis meets the clock by +31.7 ps (`make synth`), with the
+  worst path in the far-atomic engine's line table, whose RTL did not change
+  in release 1.2 (release 1.1 gave +95.3 ps with the worst path in the snoop
+  engine). Paths of the far-atomic engine have come out between -21.0 and
+  +164 ps in runs of versions of the RTL that differed only in other units,
+  so an unrelated change can still cost tens of picoseconds. The snoop
+  engine's worst path is now +193.8 ps and the directory's D3 +197.9 ps. The
+  commit lane adder is not near the edge: `make synth-unit
+  UNIT=mkh_amo_exec` gives it +782.0 ps.
 - The far-atomic job unit is pipelined, but a stream of atomic misses is
   paced by the engine's single replacement in flight (about 19 cycles per
   line, of which the job unit takes some 12 for the victim's copy and the
@@ -215,6 +216,26 @@ None of these is a data corruption, a hang or a missing feature.
   in its job table entry while fills of other lines pass it, but no test
   makes a copy wait for a line with atomics still in flight, so that wait
   is a guard that the tests do not reach.
+- `top_ecc_inject` fails at the minimum set with seeds 2 and 5, which run
+  as lines marked `known` beside the passing seed 1. It fails the same way
+  on release 1.1. After an Evict with an armed injection, the next reader
+  of the line ends in S where the test expects E. The cause is not found
+  (the test may draw an agent that already holds the line).
+- The coarse-vector runs of the models and proofs are cut. The protocol
+  model's coarse checks leave out stashing, the caching agents' atomics and
+  ReadOnce (and WritePartial at one pointer), with stashing and coarse
+  overflow run together only by hand (156 s and 780 s), and model only one
+  line in full. The pipeline model has no Upgrade and no snoop sets, frees
+  the mode bit only at one line, and never victimizes a coarse entry. The
+  directory proof leaves out the coarse jobs of victims and of the flush
+  walk, the snoop engine's walk of a coarse job is checked by its unit
+  bench and assertions only, and no model or proof contains the timing of a
+  mode write at the ports. The snoop engine bench ran at 45 and 48 caching
+  agents (a partial last group) by hand, not in the regression list.
+- The exact snoop-set check of the testbench stops for the rest of a test
+  once traffic runs with a double-bit error armed, because the directory
+  then loses the entry's sharers by design. Seven RAS tests run part of
+  their traffic without it, and their logs say so.
 - At the minimum parameter set the directory acceptance (0.292 per cycle) and
   AXI R busy (24.6 %) figures are below the targets, which are met at the
   default and maximum sets. The minimum set has 16 trackers and 14 reads in
