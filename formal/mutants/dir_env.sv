@@ -73,11 +73,12 @@ module dir_env #(
   wire [TRK_W-1:0] bw_trk;
   wire bw_held = 1'b0;
   wire bw_own_wait = 1'b0;
+  wire cfg_overflow_mode = 1'b0;  // the proof covers counted overflow only
   wire m_djob_valid;
   wire [TRK_W-1:0] m_djob_trk;
   wire [SNP_OP_W-1:0] m_djob_opcode;
   wire [LINE_W-1:0] m_djob_line;
-  wire m_djob_mode;
+  wire [SJOB_MODE_W-1:0] m_djob_mode;
   wire [SHR_W-1:0] m_djob_list;
   wire m_djob_excl_valid;
   wire [AGENT_W-1:0] m_djob_excl;
