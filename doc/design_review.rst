@@ -535,7 +535,10 @@ modes, Bounds and Directory entry of "Manukau-HN interface", in the section
 Features of "Manukau-HN registers", and in the sections Sharer encoder and
 Snoop engine of "Manukau-HN architecture".
 
-Each row names the tests and runs that cover its fix.
+Each row names the tests and runs that cover its fix. All of them passed
+on the release RTL: the tests and proofs in the ``.ci/run`` of commit
+``ef5740d`` and the models in ``make model`` (see "Manukau-HN top-level
+verification", section Sign-off).
 
 .. list-table::
    :header-rows: 1

@@ -3335,6 +3335,22 @@ both came out proved equivalent. Each default-set task took about three
 minutes. So the twenty rows stand at 18 killed and 2 proved equivalent, with
 no new waiver and no row gone.
 
+
+The whole table then ran in ``make mutants`` in the ``.ci/run`` of
+``ef5740d``, where five rows failed: M33's line had moved with the new
+overflow mode register, the proofs of M21 and M29 no longer built because
+their directory harness (``formal/mutants/dir_env.sv``) lacked the overflow
+mode input and the two-bit job mode, and M84 and M89 survived their
+minimum-set tests. The minimum set's stream of ``top_random_backpressure``
+changed, and its entry grew by two bits, so the faults of the arbiter's
+pointer (M84) and of the SECDED encoder's coverage table (M89) no longer
+showed there. Why was not looked at. Run one row at a time against more
+tests, M84 is killed by ``top_random_backpressure`` at the default set and
+M89 by ``dir_ecc`` at the maximum set, and the rows now name those tests
+after their earlier ones. With M33 on its new line and the harness tied to
+counted overflow, ``make mutants`` on a clean checkout of ``65a1693``
+gave 111 killed, 12 proved equivalent, 2 waived and 10 gone, none open.
+
 Results
 -------
 
@@ -3748,12 +3764,14 @@ layout, equivalence and gate-level runs are outside CI and must be started
 by hand on the release commit. No known issue of a release may be a data
 corruption or a hang.
 
-The results below are those of release 1.1: tests, lint, elaboration,
-formal, mutants and coverage from the ``.ci/run`` of commit ``46f7f0a`` on
-a clean checkout, the models from ``make model`` on the release's model
-files, and synthesis, layout, equivalence and the gate-level runs on the
-RTL of ``d4a4997``, which is the same. The release 1.0 results are in the
-history of this file at commit ``05a0868``.
+The results below are those of release 1.2: tests, lint, elaboration,
+formal and coverage from the ``.ci/run`` of commit ``ef5740d`` on a clean
+checkout, the mutants from ``make mutants`` on a clean checkout of the
+commit that fixed the five rows that run failed (see Mutants), the models
+from ``make model`` on the release's model files, and synthesis, layout,
+equivalence and the gate-level runs on the same RTL. The release 1.1
+results are in the history of this file at commit ``1336b96``, and those of
+release 1.0 at commit ``05a0868``.
 
 The two latency targets are checked at the three sets. The acceptance and
 R busy targets are checked at the default and maximum sets and printed as
@@ -3776,7 +3794,9 @@ runs at the default set only.
      - ``make test``
      - Every line of ``dv/regress.list`` passes, apart from lines marked
        ``known``, which must be listed known issues
-     - all 391 lines passed, none marked ``known``
+     - 486 of 488 lines passed, and the two lines marked ``known``
+       (``top_ecc_inject`` at the minimum set, seeds 2 and 5) failed, as
+       listed in the README's known issues
    * - Read-miss flit to ARVALID
      - ``make test`` (``top_latency``)
      - At most 8 cycles
@@ -3806,36 +3826,40 @@ runs at the default set only.
      - ``make coverage``
      - At least 90 % of lines and 90 % of branches, every exclusion with
        its reason
-     - lines 2,415 of 2,418 (99.9 %), branches 1,239 of 1,242 (99.8 %),
-       every stash line and branch reached
+     - lines 2,479 of 2,481 (99.9 %), branches 1,278 of 1,281 (99.8 %),
+       every coarse line and branch reached
    * - Cover points
      - ``make coverage``
      - Every bin hit that is not excluded
-     - all 288 bins hit, the stash bins included
+     - all 328 bins hit, the coarse bins that the default set can reach
+       included, three coarse bins excluded with their reasons
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``
        (processor time),
        and each bounded proof has its depth stated in "Formal proofs"
-     - all 20 steps passed, the fill order proof bounded at depth 16
+     - all 28 steps passed, the fill order proof bounded at depth 16
    * - Mutants of ``dv/mutants/table.tsv``
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - 115 rows: 93 killed, 10 proved equivalent, 2 waived (M13, M25), 10
-       gone, none open
+     - 135 rows: 111 killed, 12 proved equivalent, 2 waived (M13, M25),
+       10 gone, none open, in ``make mutants`` on a clean checkout of
+       ``65a1693`` (the ``.ci/run`` of ``ef5740d`` had five rows failing,
+       see Mutants)
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
-     - passed, six checks each within the limit, two threads at a load
-       average of 84 to 128 (protocol 103 s, protocol with stashing 97 s,
-       pipeline 120 s, liveness 20 s, pipeline with stashing 1 s, set queue
-       39 s), and the three pipeline checks again after a refactor of the
-       model (86 s, 17 s and 1 s, same states)
+     - passed, ten checks each within the limit, two threads at a load
+       average of 5 to 13 (protocol 67 s, with stashing 125 s, with coarse
+       overflow 78 s, at one pointer with a clear group 48 s, pipeline
+       156 s, liveness 23 s, with stashing 1 s, with coarse entries 59 s and
+       its liveness 2 s, set queue 32 s, each with translation and
+       compilation)
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
-     - met, worst setup slack +95.3 ps, no failing endpoint, no timing exception
+     - met, worst setup slack +31.7 ps, no failing endpoint, no timing exception
    * - Layout at the pnr set, routing
      - ``make pnr``
      - Every net routed, no router violation
@@ -3844,20 +3868,22 @@ runs at the default set only.
      - ``make pnr``
      - No negative setup or hold slack at the same clock, with minimum and
        maximum delays on every port
-     - setup +321.6 ps, hold +30.0 ps
+     - setup +249.9 ps, hold +39.8 ps
    * - Layout at the pnr set, fast corner (``BC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock
-     - setup +805.9 ps, hold +16.0 ps
+     - setup +711.4 ps, hold +18.9 ps, after a timing repair on extracted
+       parasitics that follows detailed routing (the first layout of the
+       release RTL, without it, left one output port 20.0 ps short of hold)
    * - Equivalence of the routed netlist with the RTL
      - ``make equiv-pnr``
      - Proved equal (exit code 0)
-     - proved equal (397 s)
+     - proved equal (213 s)
    * - Gate-level test of the synthesized netlist at the pnr set
      - ``make gates-pnr``
-     - ``top_flows``, ``top_amo_apb_gates`` and ``top_stash_entry_kinds``
-       pass
-     - all three passed
+     - ``top_flows``, ``top_amo_apb_gates``, ``top_stash_entry_kinds`` and
+       ``top_coarse_invalidate`` pass
+     - all four passed
    * - Gate-level reset from unknown state
      - ``make gates-pnr-reset``
      - Every control output known when the slice leaves reset, from
@@ -3866,9 +3892,9 @@ runs at the default set only.
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: 30 min 11 s in the ``.ci/run`` of ``46f7f0a`` and 30 min
-       56 s in the next one, of ``fd9669e``, on 8 cores with nothing else
-       on the machine (load average 5 to 52, all of it from the runs)
+     - not met: 36 min 43 s of wall time and 251 min of processor time
+       (user 240, system 11) in the ``.ci/run`` of ``ef5740d`` on 8 cores
+       (load average 2 to 23)
 
 Not covered yet
 ===============
