@@ -109,9 +109,11 @@ Release 1.2 adds the coarse-vector overflow mode to release 1.1 (commit
 `1336b96`), at the three parameter sets, with every figure of releases 1.0
 and 1.1 still holding. The ID register reads 0x4D48_0102 (version 1.2), as
 the register map and `sw/mkh_home_regs.h` give it. The mode is off after
-reset, so a slice that never writes `OVERFLOW_MODE` behaves as release 1.1
-did, apart from the minimum set's directory entry, whose sharer field grows
-from 4 to 6 bits so that two groups fit (one more register-file column).
+reset, so a slice that never writes `OVERFLOW_MODE` behaves at its ports as
+release 1.1 did, apart from the ID register and the new fields of `PARAM0`.
+Inside, the minimum set's directory entry grows from 39 to 41 bits, because
+its sharer field needs room for two groups, and its row takes one more
+register-file column.
 The figures below were measured on the release RTL: the tests, lint,
 elaboration, formal proofs and coverage in the `.ci/run` of commit
 `ef5740d` on a clean checkout, the mutants in `make mutants` after the
