@@ -3892,9 +3892,10 @@ runs at the default set only.
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: 36 min 43 s of wall time and 251 min of processor time
-       (user 240, system 11) in the ``.ci/run`` of ``ef5740d`` on 8 cores
-       (load average 2 to 23)
+     - not met: 34 min 24 s of wall time and 231 min of processor time
+       (user 220, system 11) in the ``.ci/run`` of ``e0da7cf`` on 8 cores
+       (load average 2 to 22, 649 steps passed, none failed), and 36 min
+       43 s and 251 min in that of ``ef5740d``
 
 Not covered yet
 ===============

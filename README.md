@@ -221,9 +221,12 @@ A churned entry keeps the group bits of every holder since its overflow, so
 it costs as many snoops as a fresh one, though its present holders sit in
 one group.
 
-Measured by `.ci/run` on a clean checkout of `ef5740d`: `make ci` took
-36 minutes 43 seconds of wall time and 251 minutes of processor time (user
-240, system 11) on 8 cores, one-minute load average 2 to 23, against 552
+Measured by `.ci/run` on a clean checkout of `e0da7cf` (the mutant fixes
+and documents after `ef5740d`): 649 steps passed and none failed, with the
+same test, coverage and mutant figures as above. `make ci` took 34 minutes
+24 seconds of wall time and 231 minutes of processor time (user 220, system
+11) on 8 cores, one-minute load average 2 to 22. The run of `ef5740d` took
+36 minutes 43 seconds and 251 processor-minutes. Both compare with 552
 minutes of user and 25 of system time for release 1.1's suite in an
 earlier run on a machine of the same kind. The test step took 165.6
 processor-minutes for 488 lines, against 494 for the 391 lines of release
@@ -362,8 +365,8 @@ None of these is a data corruption, a hang or a missing feature.
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
-- `.ci/run` took 36 minutes 43 seconds of wall time on 8 cores for commit
-  `ef5740d`, over its aim of half an hour, and 251 minutes of processor
+- `.ci/run` took 34 minutes 24 seconds of wall time on 8 cores for commit
+  `e0da7cf`, over its aim of half an hour, and 231 minutes of processor
   time. The longest lines are the two count saturation tests at the
   maximum set (286 and 277 s of processor time) and the directory
   induction of `make formal` (497 s). On a machine of 2 cores the run
@@ -377,7 +380,8 @@ None of these is a data corruption, a hang or a missing feature.
   minimum set, because the random stream and the minimum set's entry width
   changed. The rows now follow their lines and name the tests that kill
   them at the default and maximum sets (`top_random_backpressure` default,
-  `dir_ecc` max), and `make mutants` passed on the fixed table. Why the
+  `dir_ecc` max), and `make mutants` passed on the fixed table, alone and
+  in the `.ci/run` of `e0da7cf`. Why the
   minimum-set runs no longer kill M84 and M89 was not looked at.
 
 ## Running
