@@ -622,7 +622,8 @@ that is not queued looks the line up like any other request:
   job copies the tracker's buffer line into a free home buffer line and adds
   the line to the CAM, then the atomic issues.
 - A read error sends the error reply once the operand is in, and a
-  ``DOP_CLEAR`` pass. Nothing is filled.
+  ``DOP_CLEAR`` pass. Nothing is filled, and the line stays held until
+  every snoop of the lookup has been answered.
 
 ``mkh_amo_issue`` picks one ready tracker per cycle round robin and reads its
 operand row and request fields. The issue goes to ``mkh_amo_exec`` in the next

@@ -1150,7 +1150,9 @@ held line. A transaction completes, and its successor may look up, when:
   arrived.
 - WriteBack, WritePartial, an atomic fill: the memory write has been taken by
   the memory port in order (the memory port guarantees that a later read of
-  the line sees it), or no write is needed and the reply has left.
+  the line sees it), or no write is needed and the reply has left. An atomic
+  fill also waits until every snoop of its lookup has been answered, whether
+  or not its read fails.
 - WriteStash: after an accept, the target's CompAck has arrived and the
   confirm pass is done. After a decline or a read error, the free pass is
   done and the memory write has been taken in order. A WriteStash served as

@@ -132,7 +132,10 @@ module mkh_amo_flow #(
   assign res_mode = res_reg;
   assign copy_done = copy_reg;
   assign merge_done = merge_reg;
-  assign lock_done = fill_fail ? (issued_reg && fix_err_done) : (issued_reg || iss_grant);
+  // A failed fill still holds the line until its lookup's snoops are answered, so the
+  // next lookup of the line cannot find a copy that is still to be invalidated.
+  assign lock_done = snp_ok
+      && (fill_fail ? (issued_reg && fix_err_done) : (issued_reg || iss_grant));
   assign pending = is_amo && busy && !sent_reg;
 
   always @(posedge clk) begin
