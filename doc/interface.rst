@@ -1059,7 +1059,7 @@ stash is the exception to the first rule: it carries the ``txn`` that the
 target chose in its accept.
 
 A tracker can take a new request before the CompData of its last ReadOnce
-has left the home, so that CompData can leave after a message of the
+has reached the port, so that CompData can leave after a message of the
 tracker's next transaction with the same ``htxn``. Agents match replies
 by ``txn``, never by ``htxn``.
 
@@ -1137,8 +1137,8 @@ directory once it is the oldest tracker on its line. Trackers on one line form
 a chain in arrival order, and each one holds the line from its accepted
 lookup until it completes.
 While a line is held no other request looks it up and no snoop is sent for it
-by another tracker, so every snoop and every reply on a line belongs to the
-one transaction in progress.
+by another tracker, so every snoop, and every reply not yet queued, belongs
+to the one transaction in progress.
 
 A tracker writes the final directory entry at its lookup. The Evict, the
 only request without a tracker, acts on the entry as it stands, including on a
@@ -1153,6 +1153,10 @@ held line. A transaction completes, and its successor may look up, when:
   the line sees it), or no write is needed and the reply has left. An atomic
   fill also waits until every snoop of its lookup has been answered, whether
   or not its read fails.
+
+A reply has left once its tracker has queued it for the output, so under
+backpressure it can reach the port after messages of the line's next
+transaction.
 - WriteStash: after an accept, the target's CompAck has arrived and the
   confirm pass is done. After a decline or a read error, the free pass is
   done and the memory write has been taken in order. A WriteStash served as
@@ -1417,7 +1421,8 @@ request to a counted entry leaves out:
 
 Only agents below ``NUM_CA`` are snooped, so when ``NUM_CA`` is not a power
 of two the last group in use has fewer agents than ``GROUP_SIZE``. The
-snoops of one job leave in ascending agent ID, as those of a broadcast do.
+snoops of one coarse or broadcast job leave in ascending agent ID. Those of
+a pointer-list job leave in any order.
 An agent in a set group that holds nothing answers SnpResp with state I, as
 for any SnpInv. An agent whose group bit is clear holds no copy and gets no
 snoop.
@@ -1438,8 +1443,8 @@ that it finds. Transactions in flight are not disturbed.
 
 The home decides the kind when it applies the add, which the ports do not
 show, and an add can wait in its line's chain for any time. At the ports a
-write of the bit therefore acts as follows. The register takes the write in
-the APB access cycle in which ``PREADY`` is high.
+write of the bit therefore acts as follows. The register holds the new value
+from the APB access cycle in which ``PREADY`` is high.
 
 - Every request flit presented at the request input in a later cycle sees
   the new mode if its add overflows an entry.
@@ -1653,7 +1658,8 @@ home buffer, by directory victimization (written to memory) or by flush.
 
 Every atomic receives DBIDResp as soon as it has a tracker, whatever the entry
 holds, and its result or error reply comes only after its operand beat has
-arrived. The error reply of a failed fill is one CompData beat on ``beat`` =
+arrived. The error reply of a failed fill need not wait for the snoop
+answers of its lookup. The error reply of a failed fill is one CompData beat on ``beat`` =
 addr[5] with status ``STS_DATA_ERR``, state I, ``be`` on the *n* bytes at
 addr[4:0] and zero data.
 
@@ -2172,7 +2178,8 @@ QoS classes
 Snoop channel
   Pointer-list jobs and the broadcast group, which holds the broadcast and
   coarse jobs, alternate when both wait. The jobs of the broadcast group
-  take turns round robin.
+  take turns round robin. Owner snoops and SnpStash offers count as
+  pointer-list jobs.
 
 Overflow mode write crossing an overflow
   See Overflow modes. An overflow decided near a write of
@@ -2231,9 +2238,11 @@ and are never retried.
   since the last low grant, in which case it grants the low class. A low
   grant, like a new low request, needs more than ``HIGH_RESERVE`` free
   trackers. With ``QOS_LOW_WEIGHT`` = 0 a pending low retry always wins, and
-  ``HIGH_RESERVE`` must be below ``NUM_TRK-2`` or the low class stops.
+  ``HIGH_RESERVE`` must be below ``NUM_TRK-2`` or, once a low-class retry
+  pends, the home accepts and grants no more requests.
 - Within a class, the agent granted is the next agent after the last one
-  granted in that class, in ID order, that has a pending retry.
+  granted in that class, in ID order, that has a pending retry. After reset
+  no high grant is counted, and the search of each class starts at agent 0.
 - A request with ``granted`` 1 is accepted and uses the reserved tracker.
 - While a flush runs (see "Manukau-HN registers", section Flush), every
   request except Evict gets RetryAck and no CreditGrant is sent. A request
@@ -2248,6 +2257,8 @@ Errors
 ======
 
 Admission checks every request in this order and reports the first failure.
+The checks come first, so a malformed request gets its Comp with
+``STS_REQ_ERR`` even while retries pend or a flush runs.
 A failing request gets Comp with ``STS_REQ_ERR`` and its ``txn``, and nothing
 else happens: no tracker, no directory change, no data taken. A granted
 request that fails releases its reserved tracker.
@@ -2917,9 +2928,12 @@ Performance targets
      - Measured on
    * - Directory acceptance
      - ≥ 0.9 per cycle
-     - 20,000 cycles of an equal mix of Evicts and Upgrades that all hit,
-       every Upgrade on a pointer S line with one other sharer, no two
-       requests on one line in flight
+     - 20,000 cycles of Upgrades and Evicts that all hit, one request per
+       cycle. Every Upgrade is on a pointer S line with one other sharer.
+       Once the first Upgrades complete, Upgrades and Evicts alternate, and
+       each Evict drops the copy that a completed Upgrade gave, on a line
+       with no request in flight. Agents answer snoops and send CompAck
+       with no added delay.
    * - AXI R busy
      - ≥ 90 % of cycles
      - A random read-miss stream against memory with a 40-cycle latency
