@@ -828,9 +828,10 @@ task automatic test_latency();
   perf("dirty_read_to_fwd_snoop", real'(latency), "<=", 6.0, latency <= 6);
 endtask
 
-always @(posedge clk)
+// Sampled at the falling edge, so the count does not depend on which edge block runs first.
+always @(negedge clk)
   if (!rst && m_axi_arvalid && watch_ar == 0 && longint'(m_axi_araddr[ADDR_W-1:OFFSET_W]) == watch_line)
-    watch_ar = now - 1;
+    watch_ar = now;
 
 // The throughput targets are stated for the default sizes. At the minimum corner the directory
 // holds too few lines and MAX_RD is too small to reach them, so the figure is printed as
