@@ -961,3 +961,162 @@ bind mkh_trk_entry mkh_trk_stash_sva #(
     .cd_done     (cd_done),
     .release_lock(release_lock)
 );
+
+module mkh_trk_release_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    busy_reg,
+    live_reg,
+    is_amo,
+    release_lock,
+    free_ok,
+    lkp_ok,
+    res_snoop,
+    snp_exp_reg,
+    snp_seen_reg,
+    snp_done_me,
+    offer_sent,
+    offer_answered,
+    amo_iss_err,
+    amo_iss_grant
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire busy_reg;
+  input wire live_reg;
+  input wire is_amo;
+  input wire release_lock;
+  input wire free_ok;
+  input wire lkp_ok;
+  input wire res_snoop;
+  input wire snp_exp_reg;
+  input wire snp_seen_reg;
+  input wire snp_done_me;
+  input wire offer_sent;  // the stash offer's job has been granted
+  input wire offer_answered;
+  input wire amo_iss_err;
+  input wire amo_iss_grant;
+
+  wire answers_out = snp_exp_reg && !snp_seen_reg;
+
+  // LINE LOCK
+  // Whatever the opcode and whatever its read returned, the line stays held until
+  // the lookup's job has closed.
+  a_lock_kept_for_answers :
+  assert property (@(posedge clk) disable iff (rst) release_lock |-> !answers_out);
+
+  // FREEING
+  a_free_after_answers :
+  assert property (@(posedge clk) disable iff (rst)
+      free_ok |-> !answers_out && (!offer_sent || offer_answered));
+
+  // A completion lands only on a tracker with a job out. One left over from a tracker
+  // freed too early would land on the next transaction of the same index.
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (rst)
+      snp_done_me |-> busy_reg && (answers_out || (lkp_ok && res_snoop) || offer_sent));
+
+  c_fill_error_before_answers :
+  cover property (@(posedge clk) disable iff (rst)
+      is_amo && live_reg && amo_iss_err && amo_iss_grant && answers_out);
+
+endmodule
+
+bind mkh_trk_entry mkh_trk_release_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_mkh_trk_release_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .busy_reg      (busy_reg),
+    .live_reg      (live_reg),
+    .is_amo        (is_amo),
+    .release_lock  (release_lock),
+    .free_ok       (free_ok),
+    .lkp_ok        (lkp_ok),
+    .res_snoop     (res_snoop),
+    .snp_exp_reg   (snp_exp_reg),
+    .snp_seen_reg  (snp_seen_reg),
+    .snp_done_me   (snp_done_me),
+    .offer_sent    (st_job_sent),
+    .offer_answered(st_answered),
+    .amo_iss_err   (amo_iss_err),
+    .amo_iss_grant (amo_iss_grant)
+);
+
+module mkh_trk_snoop_sva #(
+    parameter NUM_CA   = 64,
+    parameter NUM_IO   = 16,
+    parameter NUM_PTRS = 4,
+    parameter NUM_TRK  = 64,
+    parameter NUM_SETS = 4096,
+    parameter NUM_WAYS = 16,
+    parameter MAX_RD   = 48
+) (
+    clk,
+    rst,
+    busy,
+    live,
+    counting
+);
+  `include "mkh_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire [NUM_TRK-1:0] busy;  // request and victim trackers
+  input wire [NUM_TRK-1:0] live;
+  input wire [NUM_TRK-1:0] counting;  // the snoop engine still expects answers
+
+  // LOCKS AND ENTRIES AGAINST THE SNOOP ENGINE
+  // The previous cycle is kept in registers, so one check covers every tracker.
+  reg [NUM_TRK-1:0] held_counting;
+  reg [NUM_TRK-1:0] busy_counting;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_counting <= {NUM_TRK{1'b0}};
+      busy_counting <= {NUM_TRK{1'b0}};
+    end else begin
+      held_counting <= live & counting;
+      busy_counting <= busy & counting;
+    end
+  end
+
+  a_lock_kept_while_counting :
+  assert property (@(posedge clk) disable iff (rst) (held_counting & ~live) == {NUM_TRK{1'b0}});
+
+  a_busy_kept_while_counting :
+  assert property (@(posedge clk) disable iff (rst) (busy_counting & ~busy) == {NUM_TRK{1'b0}});
+
+endmodule
+
+bind mkh_home mkh_trk_snoop_sva #(
+    .NUM_CA  (NUM_CA),
+    .NUM_IO  (NUM_IO),
+    .NUM_PTRS(NUM_PTRS),
+    .NUM_TRK (NUM_TRK),
+    .NUM_SETS(NUM_SETS),
+    .NUM_WAYS(NUM_WAYS),
+    .MAX_RD  (MAX_RD)
+) u_mkh_trk_snoop_sva (
+    .clk     (clk),
+    .rst     (rst),
+    .busy    (u_trk.busy),
+    .live    (u_trk.live),
+    .counting(u_snoop_eng.busy)
+);
