@@ -32,3 +32,4 @@ dv/sva/mkh_set_queue_sva.sv
 dv/sva/mkh_sharer_enc_sva.sv
 dv/sva/mkh_snoop_eng_sva.sv
 dv/sva/mkh_trk_sva.sv
+dv/sva/mkh_victim_eng_sva.sv

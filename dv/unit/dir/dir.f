@@ -16,4 +16,5 @@ rtl/mkh_trk_oarb.v
 rtl/mkh_victim_eng.v
 dv/sva/mkh_dir_sva.sv
 dv/sva/mkh_sharer_enc_sva.sv
+dv/sva/mkh_victim_eng_sva.sv
 dv/unit/dir/tb_dir.sv
