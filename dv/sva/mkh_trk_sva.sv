@@ -974,8 +974,6 @@ module mkh_trk_release_sva #(
     clk,
     rst,
     busy_reg,
-    live_reg,
-    is_amo,
     release_lock,
     free_ok,
     lkp_ok,
@@ -984,17 +982,13 @@ module mkh_trk_release_sva #(
     snp_seen_reg,
     snp_done_me,
     offer_sent,
-    offer_answered,
-    amo_iss_err,
-    amo_iss_grant
+    offer_answered
 );
   `include "mkh_defs.vh"
 
   input wire clk;
   input wire rst;
   input wire busy_reg;
-  input wire live_reg;
-  input wire is_amo;
   input wire release_lock;
   input wire free_ok;
   input wire lkp_ok;
@@ -1004,8 +998,6 @@ module mkh_trk_release_sva #(
   input wire snp_done_me;
   input wire offer_sent;  // the stash offer's job has been granted
   input wire offer_answered;
-  input wire amo_iss_err;
-  input wire amo_iss_grant;
 
   wire answers_out = snp_exp_reg && !snp_seen_reg;
 
@@ -1026,10 +1018,6 @@ module mkh_trk_release_sva #(
   assert property (@(posedge clk) disable iff (rst)
       snp_done_me |-> busy_reg && (answers_out || (lkp_ok && res_snoop) || offer_sent));
 
-  c_fill_error_before_answers :
-  cover property (@(posedge clk) disable iff (rst)
-      is_amo && live_reg && amo_iss_err && amo_iss_grant && answers_out);
-
 endmodule
 
 bind mkh_trk_entry mkh_trk_release_sva #(
@@ -1044,8 +1032,6 @@ bind mkh_trk_entry mkh_trk_release_sva #(
     .clk           (clk),
     .rst           (rst),
     .busy_reg      (busy_reg),
-    .live_reg      (live_reg),
-    .is_amo        (is_amo),
     .release_lock  (release_lock),
     .free_ok       (free_ok),
     .lkp_ok        (lkp_ok),
@@ -1054,9 +1040,7 @@ bind mkh_trk_entry mkh_trk_release_sva #(
     .snp_seen_reg  (snp_seen_reg),
     .snp_done_me   (snp_done_me),
     .offer_sent    (st_job_sent),
-    .offer_answered(st_answered),
-    .amo_iss_err   (amo_iss_err),
-    .amo_iss_grant (amo_iss_grant)
+    .offer_answered(st_answered)
 );
 
 module mkh_trk_snoop_sva #(

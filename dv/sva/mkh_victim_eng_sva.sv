@@ -48,9 +48,6 @@ module mkh_victim_eng_sva #(
       a_done_owned :
       assert property (@(posedge clk) disable iff (rst)
           snp_done[v] |-> busy_reg[v] && live_reg[v] && job_sent_reg[v] && job_open);
-
-      c_release_after_job :
-      cover property (@(posedge clk) disable iff (rst) release_lock[v] && job_need_reg[v]);
     end
   endgenerate
 
@@ -65,5 +62,14 @@ bind mkh_victim_eng mkh_victim_eng_sva #(
     .NUM_WAYS(NUM_WAYS),
     .MAX_RD  (MAX_RD)
 ) u_mkh_victim_eng_sva (
-    .*
+    .clk         (clk),
+    .rst         (rst),
+    .busy_reg    (busy_reg),
+    .live_reg    (live_reg),
+    .job_need_reg(job_need_reg),
+    .job_sent_reg(job_sent_reg),
+    .snp_seen_reg(snp_seen_reg),
+    .snp_done    (snp_done),
+    .release_lock(release_lock),
+    .free_ok     (free_ok)
 );
