@@ -83,6 +83,7 @@ module tb_axi_mem #(
   int mixed_error_rate;  // per mille of failing reads whose beat 1 has the other error code
   int hold_reads;  // new reads wait until r_script names them
   longint r_script[$];  // R beats ahead of every other read, one entry a beat: a line, or -1 for an idle cycle
+  int resp_script[longint][$];  // responses of the next reads of a line (0 OKAY, 2 SLVERR, 3 DECERR), over its error flags
 
   // STATE
   bit [511:0] mem[longint];
@@ -229,6 +230,7 @@ module tb_axi_mem #(
     w_strb_queue.delete();
     b_queue.delete();
     r_script.delete();
+    resp_script.delete();
     write_open.delete();
     read_open.delete();
     for (int i = 0; i < NUM_IDS; i++) id_busy[i] = 0;
@@ -317,9 +319,10 @@ module tb_axi_mem #(
         rd.error_beats = 0;
         rd.error_resp = 0;
         rd.mixed = 0;
-        if (ref_error(line) & 3) begin
+        if (resp_script.exists(line) && resp_script[line].size() > 0) rd.error_resp = resp_script[line].pop_front();
+        else if (ref_error(line) & 3) rd.error_resp = (ref_error(line) & 1) ? 2 : 3;
+        if (rd.error_resp >= 2) begin
           rd.error_beats = error_beats_force > 0 ? error_beats_force : $urandom_range(3, 1);
-          rd.error_resp = (ref_error(line) & 1) ? 2 : 3;
           if ($urandom_range(999, 0) < mixed_error_rate) begin
             rd.error_beats = 3;
             rd.mixed = 1;

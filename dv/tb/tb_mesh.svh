@@ -15,6 +15,8 @@ int delay_max[4];  // delivery delay per incoming channel
 int delay_min[4];
 int send_delay_max[3];  // delay before an agent's flit may leave
 int mesh_depth;  // credits the mesh gives for each output channel
+int snoop_depth;  // snoop credits the mesh gives, mesh_depth when 0
+int credit_delay[3];  // cycles from delivery of a flit to the return of its credit
 int withhold_rate;  // per mille of cycles that start a credit hold
 int withhold_max;
 int withhold_mask;  // channels whose credits may be held, bit per channel
@@ -34,6 +36,7 @@ int tb_credits[3];  // credits the home gave to the mesh
 longint tb_credit_pulses[3];
 longint tb_flits_sent[3];
 int owed[3];  // credits the mesh still has to return
+longint credit_due[3][$];  // return cycles of credits held back by credit_delay
 int home_credits[3];  // credits held by the home
 int withhold_left[3];
 int data_busy_run;
@@ -140,6 +143,8 @@ function automatic void mesh_defaults();
   withhold_mask = 7;
   for (int c = 0; c < 3; c++) send_delay_max[c] = 3;
   mesh_depth = 8;
+  snoop_depth = 0;
+  for (int c = 0; c < 3; c++) credit_delay[c] = 0;
   withhold_rate = 5;
   withhold_max = 20;
   send_gap_rate = 100;
@@ -151,7 +156,10 @@ function automatic void mesh_quiet_knobs();
     delay_max[c] = 0;
     delay_min[c] = 0;
   end
-  for (int c = 0; c < 3; c++) send_delay_max[c] = 0;
+  for (int c = 0; c < 3; c++) begin
+    send_delay_max[c] = 0;
+    credit_delay[c] = 0;
+  end
   mesh_depth = 16;
   withhold_rate = 0;
   send_gap_rate = 0;
@@ -160,7 +168,10 @@ endfunction
 
 // credit return bound Tc under the current knobs
 function automatic int mesh_tc();
-  return delay_max[IN_SNP] + delay_max[IN_RSP] + delay_max[IN_DAT] + withhold_max + MESH_MAX_CREDITS + 4;
+  int held;
+  held = 0;
+  for (int c = 0; c < 3; c++) if (credit_delay[c] > held) held = credit_delay[c];
+  return delay_max[IN_SNP] + delay_max[IN_RSP] + delay_max[IN_DAT] + held + withhold_max + MESH_MAX_CREDITS + 4;
 endfunction
 
 // RESET
@@ -179,7 +190,8 @@ function automatic void mesh_reset();
     tb_credits[c] = 0;
     tb_credit_pulses[c] = 0;
     tb_flits_sent[c] = 0;
-    owed[c] = mesh_depth;
+    owed[c] = c == IN_SNP && snoop_depth > 0 ? snoop_depth : mesh_depth;
+    credit_due[c].delete();
     home_credits[c] = 0;
     withhold_left[c] = 0;
     flits_seen[c] = 0;
@@ -289,11 +301,16 @@ function automatic void mesh_deliver();
       while (in_pipe[a*4+kind].size() > 0 && in_pipe[a*4+kind][0].due <= now) begin
         m = in_pipe[a*4+kind].pop_front();
         in_total--;
-        if (kind != IN_FWD) owed[kind]++;
+        if (kind != IN_FWD) credit_back(kind);
         agent_receive(kind, a, m);
       end
     end
   end
+endfunction
+
+function automatic void credit_back(int kind);
+  if (credit_delay[kind] > 0) credit_due[kind].push_back(now + credit_delay[kind]);
+  else owed[kind]++;
 endfunction
 
 // DRIVE THE HOME'S INPUTS
@@ -319,6 +336,10 @@ function automatic void mesh_drive();
 
   // credits back to the home
   for (int c = 0; c < 3; c++) begin
+    while (credit_due[c].size() > 0 && credit_due[c][0] <= now) begin
+      void'(credit_due[c].pop_front());
+      owed[c]++;
+    end
     if (withhold_left[c] > 0) withhold_left[c]--;
     else if (withhold_rate > 0 && ((withhold_mask >> c) & 1) && $urandom_range(999, 0) < withhold_rate)
       withhold_left[c] = $urandom_range(withhold_max, 1);
