@@ -31,6 +31,7 @@ typedef struct {
   int forward;
   int last_target;
   bit out_of_order;  // an invalidation to a lower agent than the one before
+  int error_key;  // atomic whose error reply left while the job was open, or -1
 } dir_job_t;
 
 dir_job_t dir_jobs[NUM_TRK];
@@ -200,7 +201,7 @@ function automatic void dir_close(int htxn, longint stamp);
     dir_commit(dir_jobs[htxn].line, OP_VICTIM, -1, 0, dir_jobs[htxn].first, 0, htxn, "victim");
     return;
   end
-  key = dir_htxn_key[htxn];
+  key = dir_jobs[htxn].error_key >= 0 ? dir_jobs[htxn].error_key : dir_htxn_key[htxn];
   if (key >= 0 && reqs.exists(key) && reqs[key].line == dir_jobs[htxn].line) begin
     dir_commit_request(key, htxn, stamp, 0);
     if (!dir_jobs[htxn].open) return;
@@ -231,6 +232,7 @@ function automatic void dir_snoop(msg_t m);
     dir_jobs[t].line = m.line;
     dir_jobs[t].first = m.stamp;
     dir_jobs[t].forward = -1;
+    dir_jobs[t].error_key = -1;
     dir_line_job[m.line] = t;
     dir_fixup_line[t] = -1;
   end
@@ -294,8 +296,13 @@ function automatic void dir_data(msg_t m);
   if (key < 0) return;
   r = reqs[key];
   if (is_atomic(r.op)) begin
-    // an atomic on a resident line looks nothing up, and its reply can follow a recall
-    if (dir_jobs[m.htxn].open && dir_jobs[m.htxn].line == r.line) dir_commit_request(key, m.htxn, m.stamp, 0);
+    // An atomic on a resident line looks nothing up, and its reply can follow a recall.
+    // The error reply of a failed fill may leave while snoops of its lookup are still to
+    // go, so the job stays open until the line's next job or the tracker's next line.
+    if (dir_jobs[m.htxn].open && dir_jobs[m.htxn].line == r.line) begin
+      if (m.status == STS_DATA_ERR) dir_jobs[m.htxn].error_key = key;
+      else dir_commit_request(key, m.htxn, m.stamp, 0);
+    end
     return;
   end
   if (m.beat != 0 || (r.op != REQ_READ_SHARED && r.op != REQ_READ_UNIQUE && r.op != REQ_UPGRADE)) return;
