@@ -31,7 +31,9 @@ assignments. Tests run in one initial block and act on falling edges.
        channel with random delays that keeps the order of one channel from one
        source to one destination, credit holds of random length, idle gaps on
        the input channels, and the owner-to-requester path for forwarded
-       CompData.
+       CompData. A test can give the snoop channel a credit depth of its own
+       at reset and return each credit a set number of cycles after its flit
+       is delivered.
    * - Caching agents
      - ``NUM_CA`` models, each with its own MESI state and data per line.
        They issue loads, stores, ReadShared, ReadUnique, Upgrade, Evict,
@@ -57,7 +59,8 @@ assignments. Tests run in one initial block and act on falling edges.
        long B delays, EXOKAY, and SLVERR or DECERR on chosen lines. A test
        can fix which beats of a failing read fail and give beat 1 the other
        error code. It can also hold new reads and then send their beats in a
-       scripted order, one beat or one idle cycle per entry.
+       scripted order, one beat or one idle cycle per entry, and answer the
+       next reads of a line with scripted responses whatever its error flags.
    * - APB driver
      - Setup and access phases with the wait-state check. Register offsets,
        reset values and fields come from ``sw/mkh_home_regs.h`` through
@@ -225,7 +228,9 @@ the tracker, the reply, or an AR whose ID is the tracker. A job of one of the
 two highest trackers that no reply claims is a victim. The lookup of a
 request falls after its request flit and after the lookup of the line before
 it, and before its first answer at the ports (a forward snoop, an AR of the
-line or a reply). A WritePartial or WriteStash that sent no snoop may have
+line or a reply). The error reply of a failed atomic fill may leave while
+snoops of its lookup are still to go, so it ties the job to the atomic
+without ending it. A WritePartial or WriteStash that sent no snoop may have
 its Comp leave after the next lookup of its line, so that next lookup is
 bounded by the write's request instead. The reply prunes the entries as
 well. A ReadShared granted E from memory found no entry, one granted S from
@@ -1036,6 +1041,27 @@ Far atomics above, and every line ends with the memory comparison.
        ready within three cycles while a result leaves in every cycle from
        two cycles before to three after. The issue checker asserts that a
        waiting error reply is never replaced.
+   * - ``top_amo_fill_error_snoops``
+     - The mesh holds one snoop credit and returns it 6 or 12 cycles after
+       each snoop, so the invalidations of an atomic's lookup leave one at a
+       time. The atomic's fill read ends in SLVERR or DECERR after 2 or 40
+       cycles, and a ReadShared from a caching agent that holds nothing
+       follows it by 1 to 4 cycles and waits in the line's chain. Three
+       phases of four rounds run on new lines: a counted entry of
+       ``NUM_PTRS`` + 2 sharers with the atomic from an I/O agent, the same
+       with the atomic from a caching agent, and an AtomicCas on a pointer
+       list of 2 to ``NUM_PTRS`` sharers whose snoops reach them 40 cycles
+       late. The highest caching agent with no other part in the round is
+       always a sharer. At one pointer the third phase has a single reader,
+       which owns the line in E. The lookup must snoop every caching agent
+       of a counted entry, or exactly the listed sharers, once each. The
+       ReadShared's AR and CompData must follow the last answer to those
+       snoops, every sharer must be snooped before that CompData, and the
+       ReadShared must get E from the home with no snoop. The atomic must end
+       with ``STS_DATA_ERR`` and zero data, each request must read the line
+       once, and memory must keep the old line. Every phase but the
+       single-reader one must have a round whose failing R beat came before
+       the last snoop answer.
    * - ``top_amo_fill_order``
      - The home buffer is full, and four atomics on new lines have their
        fill data arrive one or two cycles apart, ordered by their trackers
