@@ -76,7 +76,11 @@ assignments. Tests run in one initial block and act on falling edges.
    * - Checkers
      - Port assertions, the agent-side protocol checks, the snoop-set check
        of every invalidation, the grant order mirror, the completion bounds
-       and the watchdogs.
+       and the watchdogs. Among the bound checkers of ``dv/sva``,
+       ``mkh_trk_release_sva``, ``mkh_trk_snoop_sva`` and
+       ``mkh_victim_eng_sva`` assert that no request or victim tracker
+       releases its line or frees while the snoop engine still counts
+       answers for it or a snoop of its lookup or job is unanswered.
    * - Cover points
      - Covergroups with plain crosses (``dv/tb/tb_cover.svh``).
 
