@@ -1266,8 +1266,9 @@ ReadUnique (caching agent in I) and Upgrade (caching agent in S):
      - owner R
      - CompAck
 
-Data or Comp that follows an invalidation is sent only once every SnpInv has
-been answered, and memory data only once both beats are in.
+Apart from the error reply of a failed atomic fill (see Far atomics), data or
+Comp that follows an invalidation is sent only once every SnpInv has been
+answered, and memory data only once both beats are in.
 
 WriteBack (caching agent in M) and Evict (caching agent in S or E):
 
