@@ -443,7 +443,7 @@ task automatic test_flush_bound();
   int met[$];
   longint sent_at[int];
   longint line;
-  int held_agent, agent, key, over, entries, widest;
+  int held_agent, agent, key, over, entries, widest, retries_before;
   longint start, length, spent, limit, worst, worst_limit, stated;
   longint drain, engine, walk, finish, bound_engine, bound_walk, bound_finish, last_free;
   string label;
@@ -479,6 +479,7 @@ task automatic test_flush_bound();
   held_agent = NUM_CA - 1;
   resend_held[held_agent] = 1;
   memory.read_latency = 300;
+  retries_before = retries_seen;
   for (int i = 0; i < 3 * NUM_TRK; i++) begin
     do agent = $urandom_range(NUM_AGENTS_TB - 1, 0);
     while (agent == held_agent || outstanding[agent] >= RETRIES_PER_CLASS);
@@ -486,6 +487,10 @@ task automatic test_flush_bound();
     keys.push_back(issue(agent, agent < NUM_CA ? REQ_READ_SHARED : REQ_READ_ONCE, line, QOS_HIGH));
     if (i % 8 == 7) wait_cycles(1);
   end
+  // The held agent sends once the home has refused a request. Its requests then meet
+  // pending retries and are refused too, whatever the timing of the burst.
+  start = now;
+  while (retries_seen == retries_before && now - start < 20000 && !test_over) @(negedge clk);
   for (int i = 0; i < FLUSH_HELD; i++) keys.push_back(issue(held_agent, REQ_READ_SHARED, fresh_line(), QOS_HIGH));
   start = now;
   while (held_grants.size() < 2 && now - start < 400000 && !test_over) @(negedge clk);
