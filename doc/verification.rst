@@ -3794,14 +3794,15 @@ layout, equivalence and gate-level runs are outside CI and must be started
 by hand on the release commit. No known issue of a release may be a data
 corruption or a hang.
 
-The results below are those of release 1.2: tests, lint, elaboration,
-formal and coverage from the ``.ci/run`` of commit ``ef5740d`` on a clean
-checkout, the mutants from ``make mutants`` on a clean checkout of the
-commit that fixed the five rows that run failed (see Mutants), the models
-from ``make model`` on the release's model files, and synthesis, layout,
-equivalence and the gate-level runs on the same RTL. The release 1.1
-results are in the history of this file at commit ``1336b96``, and those of
-release 1.0 at commit ``05a0868``.
+The results below are those of release 1.2 with a failed atomic fill
+holding its line until its snoops are answered: tests, lint, elaboration,
+formal, coverage and mutants from the ``.ci/run`` of commit ``aa2f738`` on
+a clean checkout, the models from ``make model`` on the same model files,
+and synthesis, layout, equivalence and the gate-level runs on the same RTL
+(the RTL of ``03d08ee``), the gate-level runs with the testbench of
+``aa2f738``. The earlier results of release 1.2 are in the history of this
+file at commit ``410c79f``, those of release 1.1 at commit ``1336b96``, and
+those of release 1.0 at commit ``05a0868``.
 
 The two latency targets are checked at the three sets. The acceptance and
 R busy targets are checked at the default and maximum sets and printed as
@@ -3824,13 +3825,13 @@ runs at the default set only.
      - ``make test``
      - Every line of ``dv/regress.list`` passes, apart from lines marked
        ``known``, which must be listed known issues
-     - 486 of 488 lines passed, and the two lines marked ``known``
+     - 489 of 491 lines passed, and the two lines marked ``known``
        (``top_ecc_inject`` at the minimum set, seeds 2 and 5) failed, as
        listed in the README's known issues
    * - Read-miss flit to ARVALID
      - ``make test`` (``top_latency``)
      - At most 8 cycles
-     - 5 cycles at each set
+     - 6 cycles at each set
    * - Dirty read to its forward snoop
      - ``make test`` (``top_latency``)
      - At most 6 cycles
@@ -3838,11 +3839,11 @@ runs at the default set only.
    * - Directory acceptance, hit-only clean Evicts and Upgrades
      - ``make test`` (``top_dir_accept``)
      - At least 0.9 requests per cycle over 20,000 cycles
-     - 1.000 at the default and maximum sets (0.292 at the minimum set, information)
+     - 1.000 at the default set and 1.000 at the maximum set (0.292 at the minimum set, information)
    * - AXI R busy, random read misses against a 40-cycle memory
      - ``make test`` (``top_axi_r_busy``)
      - At least 90 % of cycles
-     - 100 % at the default and maximum sets (24.6 % at the minimum set, information)
+     - 100 % at the default set and 100 % at the maximum set (24.6 % at the minimum set, information)
    * - Atomic throughput, 64 agents sending AMOADD to one resident line
      - ``make test`` (``top_amo_throughput``, default set)
      - At least one atomic every 2 cycles
@@ -3856,13 +3857,11 @@ runs at the default set only.
      - ``make coverage``
      - At least 90 % of lines and 90 % of branches, every exclusion with
        its reason
-     - lines 2,479 of 2,481 (99.9 %), branches 1,278 of 1,281 (99.8 %),
-       every coarse line and branch reached
+     - not finished when this was written: the coverage runs of the ``.ci/run`` of ``aa2f738`` were still going (lines 2,479 of 2,481 and branches 1,278 of 1,281 in the ``.ci/run`` of ``ef5740d``, before this change), see the line above
    * - Cover points
      - ``make coverage``
      - Every bin hit that is not excluded
-     - all 328 bins hit, the coarse bins that the default set can reach
-       included, three coarse bins excluded with their reasons
+     - not finished when this was written (all 328 bins hit in the ``.ci/run`` of ``ef5740d``), three coarse bins excluded with their reasons
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``
@@ -3873,23 +3872,15 @@ runs at the default set only.
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - 135 rows: 111 killed, 12 proved equivalent, 2 waived (M13, M25),
-       10 gone, none open, in ``make mutants`` on a clean checkout of
-       ``65a1693`` (the ``.ci/run`` of ``ef5740d`` had five rows failing,
-       see Mutants)
+     - not finished when this was written: in the ``.ci/run`` of ``aa2f738``, 112 rows killed, 7 proved equivalent, 1 waived and 10 gone, none open, with the last proofs still running (111 killed, 12 proved, 2 waived, 10 gone in ``make mutants`` on ``65a1693``, before this change)
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
-     - passed, ten checks each within the limit, two threads at a load
-       average of 5 to 13 (protocol 67 s, with stashing 125 s, with coarse
-       overflow 78 s, at one pointer with a clear group 48 s, pipeline
-       156 s, liveness 23 s, with stashing 1 s, with coarse entries 59 s and
-       its liveness 2 s, set queue 32 s, each with translation and
-       compilation)
+     - passed, ten checks each within the limit, four threads at a load average of 19 to 21 beside a ``.ci/run`` with raised priority (protocol 76 s, with stashing 88 s, with coarse overflow 67 s, at one pointer with a clear group 67 s, pipeline 84 s, liveness 25 s, with stashing 1 s, with coarse entries 42 s and its liveness 2 s, set queue 45 s, verifier time). A first run at normal priority beside the same ``.ci/run`` stopped the pipeline check at its 300 s limit
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
-     - met, worst setup slack +31.7 ps, no failing endpoint, no timing exception
+     - met, worst setup slack +56.2 ps, no failing endpoint, no timing exception
    * - Layout at the pnr set, routing
      - ``make pnr``
      - Every net routed, no router violation
@@ -3898,17 +3889,16 @@ runs at the default set only.
      - ``make pnr``
      - No negative setup or hold slack at the same clock, with minimum and
        maximum delays on every port
-     - setup +249.9 ps, hold +39.8 ps
+     - setup +284.1 ps, hold +50.7 ps
    * - Layout at the pnr set, fast corner (``BC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock
-     - setup +711.4 ps, hold +18.9 ps, after a timing repair on extracted
-       parasitics that follows detailed routing (the first layout of the
-       release RTL, without it, left one output port 20.0 ps short of hold)
+     - setup +738.4 ps, hold +16.1 ps, after the timing repair on
+       extracted parasitics that follows detailed routing
    * - Equivalence of the routed netlist with the RTL
      - ``make equiv-pnr``
      - Proved equal (exit code 0)
-     - proved equal (213 s)
+     - proved equal (363 s)
    * - Gate-level test of the synthesized netlist at the pnr set
      - ``make gates-pnr``
      - ``top_flows``, ``top_amo_apb_gates``, ``top_stash_entry_kinds`` and
@@ -3922,10 +3912,7 @@ runs at the default set only.
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: 34 min 24 s of wall time and 231 min of processor time
-       (user 220, system 11) in the ``.ci/run`` of ``e0da7cf`` on 8 cores
-       (load average 2 to 22, 649 steps passed, none failed), and 36 min
-       43 s and 251 min in that of ``ef5740d``
+     - not met: the ``.ci/run`` of ``aa2f738`` on 8 cores had passed lint, the tests and elaboration, and its proofs, after 77 minutes, with the mutants and coverage runs still going, at a load average of 14 to 21 beside the model runs. Its test step took 393.6 minutes of processor time
 
 Not covered yet
 ===============
