@@ -116,9 +116,11 @@ its sharer field needs room for two groups, and its row takes one more
 register-file column.
 The figures below were measured on the release RTL as it stands, in which
 a failed atomic fill holds its line until every snoop of its lookup is
-answered: the tests, lint, elaboration, formal proofs, coverage and mutants
-in the `.ci/run` of commit `aa2f738` on a clean checkout, and synthesis,
-layout, equivalence, the gate-level runs and the models on the same RTL.
+answered: the tests, lint, elaboration and formal proofs in the `.ci/run`
+of commit `aa2f738` on a clean checkout, and synthesis, layout,
+equivalence, the gate-level runs and the models on the same RTL. The
+mutants and coverage runs of that `.ci/run` had not finished when this was
+written, and their figures below are partly from before the change.
 The sign-off table, with each check, its make target and its result, is in
 "Manukau-HN top-level verification", section Sign-off. No known issue is a
 data corruption or a hang in the committed tests. Probes that send atomics
