@@ -3795,9 +3795,9 @@ by hand on the release commit. No known issue of a release may be a data
 corruption or a hang.
 
 The results below are those of release 1.2 with a failed atomic fill
-holding its line until its snoops are answered: tests, lint, elaboration,
-formal, coverage and mutants from the ``.ci/run`` of commit ``aa2f738`` on
-a clean checkout, the models from ``make model`` on the same model files,
+holding its line until its snoops are answered: tests, lint, elaboration
+and formal from the ``.ci/run`` of commit ``aa2f738`` on a clean checkout
+(its mutants and coverage runs had not finished when this was written), the models from ``make model`` on the same model files,
 and synthesis, layout, equivalence and the gate-level runs on the same RTL
 (the RTL of ``03d08ee``), the gate-level runs with the testbench of
 ``aa2f738``. The earlier results of release 1.2 are in the history of this
