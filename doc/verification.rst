@@ -3797,7 +3797,7 @@ corruption or a hang.
 The results below are those of release 1.2 with a failed atomic fill
 holding its line until its snoops are answered: tests, lint, elaboration
 and formal from the ``.ci/run`` of commit ``aa2f738`` on a clean checkout
-(its mutants and coverage runs had not finished when this was written), the models from ``make model`` on the same model files,
+(its coverage runs had not finished when this was written), the models from ``make model`` on the same model files,
 and synthesis, layout, equivalence and the gate-level runs on the same RTL
 (the RTL of ``03d08ee``), the gate-level runs with the testbench of
 ``aa2f738``. The earlier results of release 1.2 are in the history of this
@@ -3872,7 +3872,7 @@ runs at the default set only.
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - not finished when this was written: in the ``.ci/run`` of ``aa2f738``, 112 rows killed, 7 proved equivalent, 1 waived and 10 gone, none open, with the last proofs still running (111 killed, 12 proved, 2 waived, 10 gone in ``make mutants`` on ``65a1693``, before this change)
+     - 135 rows: 112 killed, 12 proved equivalent, 1 waived, 10 gone, none open, in the ``.ci/run`` of ``aa2f738``
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes

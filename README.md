@@ -116,11 +116,11 @@ its sharer field needs room for two groups, and its row takes one more
 register-file column.
 The figures below were measured on the release RTL as it stands, in which
 a failed atomic fill holds its line until every snoop of its lookup is
-answered: the tests, lint, elaboration and formal proofs in the `.ci/run`
+answered: the tests, lint, elaboration, formal proofs and mutants in the `.ci/run`
 of commit `aa2f738` on a clean checkout, and synthesis, layout,
-equivalence, the gate-level runs and the models on the same RTL. The
-mutants and coverage runs of that `.ci/run` had not finished when this was
-written, and their figures below are partly from before the change.
+equivalence, the gate-level runs and the models on the same RTL. Its mutants
+also ran, and its coverage runs had not finished when this was written, so
+the coverage figures below are from before the change.
 The sign-off table, with each check, its make target and its result, is in
 "Manukau-HN top-level verification", section Sign-off. No known issue is a
 data corruption or a hang in the committed tests. Probes that send atomics
@@ -170,9 +170,8 @@ Measured by `make mutants` (`dv/mutants/table.tsv`, 135 rows, 20 of them
 drawn over the lines that release 1.2 changed) on a clean checkout of
 `65a1693`, before the atomic fill change: 111 killed by their tests, 12
 proved equivalent, 2 waived with their reasons, 10 with a lost line, none
-open. In the `.ci/run` of `aa2f738` the rows that had ended when this was
-written gave 112 killed, 7 proved equivalent, 1 waived and 10 gone, none
-open, with the last proofs still running.
+open. In the `.ci/run` of `aa2f738`: 112 killed, 12 proved equivalent, 1
+waived, 10 gone, none open.
 
 Measured by `make coverage` in the `.ci/run` of `ef5740d`, before the
 atomic fill change (134 runs at the default set): lines 2,479 of 2,481
@@ -233,8 +232,8 @@ one group.
 
 Measured by `.ci/run` on a clean checkout of `aa2f738`: lint, the 491
 lines of `make test` (489 passed, the two `known` lines failed as listed),
-elaboration and the 28 formal steps passed. The mutants and coverage runs
-were still going after 77 minutes, when this was written. The test step
+elaboration, the 28 formal steps and the mutants passed. The coverage runs
+were still going after 81 minutes, when this was written. The test step
 took 393.6 minutes of processor time, against 165.6 in the release 1.2 run
 of `ef5740d`, on a machine that also ran the model checks and, for part of
 the time, probe simulations.
