@@ -220,9 +220,9 @@ module mkh_amo_issue #(
   assign m_iss_trk = stage_trk_reg;
 
   // The pipeline raises busy only from the cycle after an issue, so the issue
-  // stage and the cycle after it count as busy here.
+  // stage and the cycle after it count as busy here. An error reply holds no line.
   assign slot_busy = exec_busy
-      | (stage_valid_reg ? ({{(AMO_LINES - 1) {1'b0}}, 1'b1} << stage_slot_reg) : {AMO_LINES{1'b0}})
+      | (stage_issue ? ({{(AMO_LINES - 1) {1'b0}}, 1'b1} << stage_slot_reg) : {AMO_LINES{1'b0}})
       | (last_valid_reg ? ({{(AMO_LINES - 1) {1'b0}}, 1'b1} << last_slot_reg) : {AMO_LINES{1'b0}});
 
   // REQUESTER OF EACH ISSUED ATOMIC
