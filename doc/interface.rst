@@ -1153,14 +1153,14 @@ held line. A transaction completes, and its successor may look up, when:
   the line sees it), or no write is needed and the reply has left. An atomic
   fill also waits until every snoop of its lookup has been answered, whether
   or not its read fails.
-
-A reply has left once its tracker has queued it for the output, so under
-backpressure it can reach the port after messages of the line's next
-transaction.
 - WriteStash: after an accept, the target's CompAck has arrived and the
   confirm pass is done. After a decline or a read error, the free pass is
   done and the memory write has been taken in order. A WriteStash served as
   a WritePartial completes as one.
+
+A reply has left once its tracker has queued it for the output, so under
+backpressure it can reach the port after messages of the line's next
+transaction.
 
 Directory outcomes
 ------------------
@@ -2238,9 +2238,10 @@ and are never retried.
   retry is pending or at least ``QOS_LOW_WEIGHT`` high grants have been given
   since the last low grant, in which case it grants the low class. A low
   grant, like a new low request, needs more than ``HIGH_RESERVE`` free
-  trackers. With ``QOS_LOW_WEIGHT`` = 0 a pending low retry always wins, and
-  ``HIGH_RESERVE`` must be below ``NUM_TRK-2`` or, once a low-class retry
-  pends, the home accepts and grants no more requests.
+  trackers. With ``QOS_LOW_WEIGHT`` = 0 a pending low retry always wins.
+  ``HIGH_RESERVE`` must be below ``NUM_TRK-2``. At ``NUM_TRK-2``, once a
+  low-class retry pends, the home takes no new request but Evicts, and after
+  at most ``QOS_LOW_WEIGHT`` more high grants it grants none.
 - Within a class, the agent granted is the next agent after the last one
   granted in that class, in ID order, that has a pending retry. After reset
   no high grant is counted, and the search of each class starts at agent 0.
