@@ -1066,6 +1066,31 @@ Far atomics above, and every line ends with the memory comparison.
        once, and memory must keep the old line. Every phase but the
        single-reader one must have a round whose failing R beat came before
        the last snoop answer.
+   * - ``top_amo_error_reply_slot``
+     - An atomic whose fill read ends in SLVERR or DECERR beside an atomic
+       that fills another line, with ARREADY always high and every operand
+       sent as soon as its DBIDResp arrives. In the first phase one tracker
+       serves only the failing atomics from reset on, so it never binds a
+       home buffer line, and the failing atomic follows the fill by 1 to 12
+       cycles. In the second phase an atomic fills a line L1, two more run on
+       it and a ReadUnique recalls it. An atomic on a new line L3 then fills,
+       and one on a new line L2, whose read fails, follows it by 0 to 16
+       cycles, with read latencies of 2 and 2, 9 and 9, 12 and 4, and 4 and 10
+       cycles for L3 and L2 (68 rounds). Only one line is resident at a time,
+       so all fills take the same home buffer line. The DBIDResp ``htxn``
+       values must show the failing atomic on a tracker that has served no
+       other request (first phase) or that ran an atomic on L1 (second phase)
+       in at least three quarters of the rounds, and those rounds must put
+       the error reply at every distance from 12 to 3 cycles ahead of the
+       fill's result. At 7 cycles it stands in the issue stage in the cycle of
+       the fill's first home buffer write. The failing atomic must get one
+       CompData beat with ``STS_DATA_ERR``, state I, ``be`` on its operand
+       bytes and zero data, and must read its line once and write nothing.
+       Every other atomic must return the old value of the model, and later
+       hits and the fills of the failed lines must complete. Before the issue
+       stage was mended, such an error reply marked busy the line that its
+       tracker had last bound, or an unknown line, and ``a_write_idle``
+       failed in both phases at the three sets.
    * - ``top_amo_fill_order``
      - The home buffer is full, and four atomics on new lines have their
        fill data arrive one or two cycles apart, ordered by their trackers

@@ -214,6 +214,7 @@ module tb_home #(
   `include "tb_tests_amo3.svh"
   `include "tb_tests_amo4.svh"
   `include "tb_tests_amo_fill_err.svh"
+  `include "tb_tests_amo_err_slot.svh"
   `include "tb_tests_ras.svh"
   `include "tb_tests_ras2.svh"
   `include "tb_tests_corner.svh"

@@ -1529,6 +1529,7 @@ task automatic run_test();
       if (!found) run_test_amo3(test_name, found);
       if (!found) run_test_amo4(test_name, found);
       if (!found) run_test_amo_fill_err(test_name, found);
+      if (!found) run_test_amo_err_slot(test_name, found);
       if (!found) run_test_ras(test_name, found);
       if (!found) run_test_ras2(test_name, found);
       if (!found) run_test_corner(test_name, found);
