@@ -2938,9 +2938,9 @@ no longer marked ``known`` in the exclusions file.
 Mutants
 =======
 
-``dv/mutants/table.tsv`` holds 135 deliberate one-line faults. The first 30
+``dv/mutants/table.tsv`` holds 136 deliberate one-line faults. The first 30
 were drawn once by ``dv/mutants/draw.py`` with shuf from the RTL lines on
-which one of its operators applies, half from control lines, and 105 more
+which one of its operators applies, half from control lines, and 106 more
 were added for the units that joined later and for the lines that release
 1.1 changed, each set committed before any run:
 
@@ -2965,7 +2965,9 @@ were added for the units that joined later and for the lines that release
 - twenty over the lines that release 1.1 added or rewrote (M96 to M115,
   seed word ``release-1.1-changed``, see Release 1.1 below),
 - twenty over the lines that release 1.2 added or rewrote (M116 to M135,
-  seed word ``release-1.2-changed``, see Release 1.2 below).
+  seed word ``release-1.2-changed``, see Release 1.2 below),
+- one written by hand for the mend of the far-atomic issue stage (M136,
+  see Release 1.2 below).
 
 Before the ALU draws the script skipped every declaration line. It now also
 takes a net declared with its assignment (``wire x = ...``) and mutates only
@@ -3406,12 +3408,20 @@ after their earlier ones. With M33 on its new line and the harness tied to
 counted overflow, ``make mutants`` on a clean checkout of ``65a1693``
 gave 111 killed, 12 proved equivalent, 2 waived and 10 gone, none open.
 
+M136 came with the mend of the far-atomic issue stage, whose error reply
+of a failed fill marked busy the home buffer line that its tracker had last
+bound. It puts the old condition back on line 225 of ``mkh_amo_issue.v``
+(``stage_valid_reg`` in place of ``stage_issue``) and names
+``top_amo_error_reply_slot`` at the minimum and default sets. Run alone
+through ``dv/mutants/run.sh``, it was killed by the minimum-set run, in
+which ``a_write_idle`` failed eleven times.
+
 Results
 -------
 
 The table now stands as below, from the ``make mutants`` run of release
 1.1, the runs of M84, M99, M103 and M113 that followed it, and the run of
-M116 to M135 (see Release 1.2).
+M116 to M135 and of M136 (see Release 1.2).
 ``mkh_secded_syn.v`` and ``mkh_home.v`` have no candidate line and no
 rows.
 
@@ -3462,8 +3472,8 @@ rows.
      - 0
      - 0
    * - ``mkh_amo_issue.v``
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
      - 0
@@ -3665,8 +3675,8 @@ rows.
      - 0
      - 0
    * - All units
-     - 135
-     - 111
+     - 136
+     - 112
      - 12
      - 2
      - 0
@@ -3684,8 +3694,8 @@ rows.
      - Open
      - Gone
    * - Control
-     - 66
-     - 58
+     - 67
+     - 59
      - 1
      - 1
      - 0
