@@ -1087,10 +1087,8 @@ Far atomics above, and every line ends with the memory comparison.
        CompData beat with ``STS_DATA_ERR``, state I, ``be`` on its operand
        bytes and zero data, and must read its line once and write nothing.
        Every other atomic must return the old value of the model, and later
-       hits and the fills of the failed lines must complete. Before the issue
-       stage was mended, such an error reply marked busy the line that its
-       tracker had last bound, or an unknown line, and ``a_write_idle``
-       failed in both phases at the three sets.
+       hits and the fills of the failed lines must complete, with
+       ``a_write_idle`` and the far-atomic engine's other checkers on.
    * - ``top_amo_fill_order``
      - The home buffer is full, and four atomics on new lines have their
        fill data arrive one or two cycles apart, ordered by their trackers
