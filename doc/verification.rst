@@ -234,14 +234,22 @@ request falls after its request flit and after the lookup of the line before
 it, and before its first answer at the ports (a forward snoop, an AR of the
 line or a reply). The error reply of a failed atomic fill may leave while
 snoops of its lookup are still to go, so it ties the job to the atomic
-without ending it. A WritePartial or WriteStash that sent no snoop may have
-its Comp leave after the next lookup of its line, so that next lookup is
-bounded by the write's request instead. The reply prunes the entries as
-well. A ReadShared granted E from memory found no entry, one granted S from
+without ending it. A WritePartial or WriteStash that sent no snoop, and a
+WriteBack answered with Comp, may have its Comp leave after the next lookup
+of its line, so that next lookup is bounded by the write's request instead.
+The reply prunes the entries as well. A ReadShared granted E from memory
+found no entry, one granted S from
 memory found a shared entry, an Upgrade answered with Comp was listed in a
 pointer entry and one answered with CompData was not, and a WriteBack given
 CompDBIDResp was still the owner. The stash answer and the fix-up after a
 SnpFwdShared answered from the write-back buffer are applied as passes.
+
+Because a reply has left once its tracker queued it, the reply of another
+request of the line ends a job only when a victim tracker, a DBIDResp or a
+failed fill's error reply claims the job. A job that nothing claims belongs
+to a request that cannot have completed, since a ReadUnique or Upgrade
+completes only after its reply and a write or atomic only after its
+DBIDResp. That job comes after the request that replied and stays open.
 
 An Evict acts on the entry somewhere between its request flit and its Comp.
 An Evict whose Comp left before a lookup's window has acted before the

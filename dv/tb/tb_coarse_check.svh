@@ -124,16 +124,21 @@ function automatic void dir_commit(longint line, int op, int agent, longint sent
   string text;
   job = '{default: 0};
   job.forward = -1;
-  // another job of the line has ended, so its own lookup comes first
-  if (dir_line_job.exists(line) && dir_line_job[line] != htxn) dir_close(dir_line_job[line], answer);
+  // A claimed job of the line has ended, so its own lookup comes first. A job that nothing
+  // claims yet belongs to a request that has not completed, and this reply was queued
+  // before its lookup but held back on the port, so the job stays open.
+  if (dir_line_job.exists(line) && dir_line_job[line] != htxn && dir_claimed(dir_line_job[line]))
+    dir_close(dir_line_job[line], answer);
   if (htxn >= 0 && dir_jobs[htxn].open && dir_jobs[htxn].line == line) begin
     job = dir_jobs[htxn];
     dir_jobs[htxn].open = 0;
     if (dir_line_job.exists(line) && dir_line_job[line] == htxn) dir_line_job.delete(line);
     if (job.first < answer) answer = job.first;
   end
-  // The Comp of a write without snoops can leave after the next lookup of its line.
-  next_low = (op == REQ_WRITE_PARTIAL || op == REQ_WRITE_STASH) && job.snoops == 0 ? sent : answer;
+  // The Comp of a write without snoops, or of a stale WriteBack, can leave after the next
+  // lookup of its line.
+  next_low = (op == REQ_WRITE_PARTIAL || op == REQ_WRITE_STASH) && job.snoops == 0 ||
+             op == REQ_WRITE_BACK && !(seen & SEEN_DBID) ? sent : answer;
   result = ref_dir_commit(line, op, agent, sent, answer, next_low, seen, job.forward, job.targets, job.snoops,
                           job.data_snoops);
   dir_checks++;
@@ -194,6 +199,20 @@ endfunction
 
 // A job that ends before its request's reply belongs to a victim or to a write whose
 // DBIDResp named the tracker.
+function automatic int dir_claim_key(int htxn);
+  int key;
+  key = dir_jobs[htxn].error_key >= 0 ? dir_jobs[htxn].error_key : dir_htxn_key[htxn];
+  if (key < 0 || !reqs.exists(key) || reqs[key].line != dir_jobs[htxn].line) return -1;
+  return key;
+endfunction
+
+function automatic bit dir_claimed(int htxn);
+  int key;
+  if (htxn >= NUM_TRK - 2) return 1;
+  key = dir_claim_key(htxn);
+  return key >= 0 && !(dir_committed.exists(key) && dir_committed[key] == reqs[key].issue_cycle);
+endfunction
+
 function automatic void dir_close(int htxn, longint stamp);
   int key;
   if (!dir_jobs[htxn].open) return;
@@ -201,8 +220,8 @@ function automatic void dir_close(int htxn, longint stamp);
     dir_commit(dir_jobs[htxn].line, OP_VICTIM, -1, 0, dir_jobs[htxn].first, 0, htxn, "victim");
     return;
   end
-  key = dir_jobs[htxn].error_key >= 0 ? dir_jobs[htxn].error_key : dir_htxn_key[htxn];
-  if (key >= 0 && reqs.exists(key) && reqs[key].line == dir_jobs[htxn].line) begin
+  key = dir_claim_key(htxn);
+  if (key >= 0) begin
     dir_commit_request(key, htxn, stamp, 0);
     if (!dir_jobs[htxn].open) return;
   end
