@@ -238,11 +238,11 @@ without ending it. A WritePartial or WriteStash that sent no snoop, and a
 WriteBack answered with Comp, may have its Comp leave after the next lookup
 of its line, so that next lookup is bounded by the write's request instead.
 The reply prunes the entries as well. A ReadShared granted E from memory
-found no entry, one granted S from
-memory found a shared entry, an Upgrade answered with Comp was listed in a
-pointer entry and one answered with CompData was not, and a WriteBack given
-CompDBIDResp was still the owner. The stash answer and the fix-up after a
-SnpFwdShared answered from the write-back buffer are applied as passes.
+found no entry, one granted S from memory found a shared entry, an Upgrade
+answered with Comp was listed in a pointer entry and one answered with
+CompData was not, and a WriteBack given CompDBIDResp was still the owner.
+The stash answer and the fix-up after a SnpFwdShared answered from the
+write-back buffer are applied as passes.
 
 Because a reply has left once its tracker queued it, the reply of another
 request of the line ends a job only when a victim tracker, a DBIDResp or a

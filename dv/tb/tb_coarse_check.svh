@@ -197,8 +197,6 @@ function automatic void dir_commit_request(int key, int htxn, longint stamp, int
              $sformatf("%s txn %0d", request_name(r.op), r.txn));
 endfunction
 
-// A job that ends before its request's reply belongs to a victim or to a write whose
-// DBIDResp named the tracker.
 function automatic int dir_claim_key(int htxn);
   int key;
   key = dir_jobs[htxn].error_key >= 0 ? dir_jobs[htxn].error_key : dir_htxn_key[htxn];
@@ -213,6 +211,8 @@ function automatic bit dir_claimed(int htxn);
   return key >= 0 && !(dir_committed.exists(key) && dir_committed[key] == reqs[key].issue_cycle);
 endfunction
 
+// A job that ends before its request's reply belongs to a victim or to a write whose
+// DBIDResp named the tracker.
 function automatic void dir_close(int htxn, longint stamp);
   int key;
   if (!dir_jobs[htxn].open) return;
