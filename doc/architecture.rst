@@ -820,7 +820,7 @@ bytes at the ALU input, two behind merges the commit lane in load, and three
 behind merges the retire lane in load, because its read met the lane write in
 the same cycle. ``busy`` of a line is high from the cycle after an issue
 through its lane write, so the engine counts the issue cycle and the next as
-busy itself.
+busy itself. An error reply holds no line and marks none busy.
 
 Cache stashing
 ==============

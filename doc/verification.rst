@@ -3836,12 +3836,12 @@ by hand on the release commit. No known issue of a release may be a data
 corruption or a hang.
 
 The results below are those of release 1.2 with a failed atomic fill
-holding its line until its snoops are answered: tests, lint, elaboration
-and formal from the ``.ci/run`` of commit ``aa2f738`` on a clean checkout
-(its coverage runs had not finished when this was written), the models from ``make model`` on the same model files,
-and synthesis, layout, equivalence and the gate-level runs on the same RTL
-(the RTL of ``03d08ee``), the gate-level runs with the testbench of
-``aa2f738``. The earlier results of release 1.2 are in the history of this
+holding its line until its snoops are answered and its error reply marking
+no home buffer line busy: every step of ``make ci`` from the ``.ci/run`` of
+commit ``ae44f9f`` on a clean checkout, the models from ``make model`` on
+the same model files, and synthesis, layout, equivalence and the
+gate-level runs on the same RTL (the RTL of ``119fa87``), the gate-level
+runs with the testbench of ``ae44f9f``. The earlier results of release 1.2 are in the history of this
 file at commit ``410c79f``, those of release 1.1 at commit ``1336b96``, and
 those of release 1.0 at commit ``05a0868``.
 
@@ -3866,7 +3866,7 @@ runs at the default set only.
      - ``make test``
      - Every line of ``dv/regress.list`` passes, apart from lines marked
        ``known``, which must be listed known issues
-     - 489 of 491 lines passed, and the two lines marked ``known``
+     - 492 of 494 lines passed, and the two lines marked ``known``
        (``top_ecc_inject`` at the minimum set, seeds 2 and 5) failed, as
        listed in the README's known issues
    * - Read-miss flit to ARVALID
@@ -3898,11 +3898,12 @@ runs at the default set only.
      - ``make coverage``
      - At least 90 % of lines and 90 % of branches, every exclusion with
        its reason
-     - not finished when this was written: the coverage runs of the ``.ci/run`` of ``aa2f738`` were still going (lines 2,479 of 2,481 and branches 1,278 of 1,281 in the ``.ci/run`` of ``ef5740d``, before this change), see the line above
+     - lines 2,478 of 2,480 (99.9 %), branches 1,276 of 1,279 (99.8 %),
+       136 runs at the default set
    * - Cover points
      - ``make coverage``
      - Every bin hit that is not excluded
-     - not finished when this was written (all 328 bins hit in the ``.ci/run`` of ``ef5740d``), three coarse bins excluded with their reasons
+     - all 328 bins hit, three coarse bins excluded with their reasons
    * - Formal proofs and their SVA bench in the simulator
      - ``make formal``
      - Every proof, cover and bench run passes within ``FORMAL_TIMEOUT``
@@ -3913,15 +3914,22 @@ runs at the default set only.
      - ``make mutants``
      - Every row killed or proved equivalent, at most two waived with
        their reasons, none open
-     - 135 rows: 112 killed, 12 proved equivalent, 1 waived, 10 gone, none open, in the ``.ci/run`` of ``aa2f738``
+     - 136 rows: 113 killed, 12 proved equivalent, 1 waived, 10 gone,
+       none open
    * - Murphi models
      - ``make model``
      - Every model passes within five minutes
-     - passed, ten checks each within the limit, four threads at a load average of 19 to 21 beside a ``.ci/run`` with raised priority (protocol 76 s, with stashing 88 s, with coarse overflow 67 s, at one pointer with a clear group 67 s, pipeline 84 s, liveness 25 s, with stashing 1 s, with coarse entries 42 s and its liveness 2 s, set queue 45 s, verifier time). A first run at normal priority beside the same ``.ci/run`` stopped the pipeline check at its 300 s limit
+     - passed, ten checks each within the limit, four threads at a load
+       average of 13 to 15 beside simulations, with raised priority
+       (protocol 66 s, with stashing 69 s, with coarse overflow 57 s, at
+       one pointer with a clear group 48 s, pipeline 110 s, liveness 17 s,
+       with stashing 1 s, with coarse entries 55 s and its liveness 2 s, set
+       queue 31 s, verifier time)
    * - Full-size synthesis, 2.5 ns clock, slow corner
      - ``make synth``
      - No negative setup slack, every timing exception with its reason
-     - met, worst setup slack +56.2 ps, no failing endpoint, no timing exception
+     - met, worst setup slack +76.6 ps, no failing endpoint, no timing
+       exception
    * - Layout at the pnr set, routing
      - ``make pnr``
      - Every net routed, no router violation
@@ -3930,16 +3938,16 @@ runs at the default set only.
      - ``make pnr``
      - No negative setup or hold slack at the same clock, with minimum and
        maximum delays on every port
-     - setup +284.1 ps, hold +50.7 ps
+     - setup +190.3 ps, hold +43.7 ps
    * - Layout at the pnr set, fast corner (``BC``)
      - ``make pnr``
      - No negative setup or hold slack at the same clock
-     - setup +738.4 ps, hold +16.1 ps, after the timing repair on
+     - setup +701.9 ps, hold +16.2 ps, after the timing repair on
        extracted parasitics that follows detailed routing
    * - Equivalence of the routed netlist with the RTL
      - ``make equiv-pnr``
      - Proved equal (exit code 0)
-     - proved equal (363 s)
+     - proved equal (156 s)
    * - Gate-level test of the synthesized netlist at the pnr set
      - ``make gates-pnr``
      - ``top_flows``, ``top_amo_apb_gates``, ``top_stash_entry_kinds`` and
@@ -3953,7 +3961,8 @@ runs at the default set only.
    * - CI time
      - ``.ci/run``
      - At most half an hour for all steps
-     - not met: the ``.ci/run`` of ``aa2f738`` on 8 cores had passed lint, the tests and elaboration, and its proofs, after 77 minutes, with the mutants and coverage runs still going, at a load average of 14 to 21 beside the model runs. Its test step took 393.6 minutes of processor time
+     - not met: 51 minutes 44 seconds on 8 cores beside other
+       simulations, 228 minutes of processor time
 
 Not covered yet
 ===============

@@ -116,17 +116,13 @@ its sharer field needs room for two groups, and its row takes one more
 register-file column.
 The figures below were measured on the release RTL as it stands, in which
 a failed atomic fill holds its line until every snoop of its lookup is
-answered: the tests, lint, elaboration, formal proofs and mutants in the `.ci/run`
-of commit `aa2f738` on a clean checkout, and synthesis, layout,
-equivalence, the gate-level runs and the models on the same RTL. Its mutants
-also ran, and its coverage runs had not finished when this was written, so
-the coverage figures below are from before the change.
+answered and its error reply marks no home buffer line busy: the whole
+`.ci/run` of commit `ae44f9f` on a clean checkout, coverage included, and
+synthesis, layout, equivalence, the gate-level runs and the models on the
+same RTL.
 The sign-off table, with each check, its make target and its result, is in
 "Manukau-HN top-level verification", section Sign-off. No known issue is a
-data corruption or a hang in the committed tests. Probes that send atomics
-to lines whose reads fail found a fault that stops the far-atomic engine in
-four-state simulation, and two errors that are not yet traced (see Known
-issues).
+data corruption or a hang.
 
 Release 1.1 added cache stashing of I/O writes to release 1.0 (commit
 `e690194`), and its figures are in the history of this file at commit
@@ -135,7 +131,7 @@ Release 1.1 added cache stashing of I/O writes to release 1.0 (commit
 ## Measured results
 
 Measured by `make test` (performance tests, seed 1) in the `.ci/run` of
-commit `aa2f738`, in which 489 of the 491 lines of `dv/regress.list` passed
+commit `ae44f9f`, in which 492 of the 494 lines of `dv/regress.list` passed
 and the two lines marked `known` failed as listed (see Known issues).
 
 | Figure | Target | Default | Minimum set | Maximum set |
@@ -166,55 +162,51 @@ state, as are the directory's bounce of a claim on a held set, the home
 buffer line table, the set queues and the buffers' read returns. The fill
 order is proved to depth 16 (see "Formal proofs").
 
-Measured by `make mutants` (`dv/mutants/table.tsv`, 135 rows, 20 of them
-drawn over the lines that release 1.2 changed) on a clean checkout of
-`65a1693`, before the atomic fill change: 111 killed by their tests, 12
-proved equivalent, 2 waived with their reasons, 10 with a lost line, none
-open. In the `.ci/run` of `aa2f738`: 112 killed, 12 proved equivalent, 1
-waived, 10 gone, none open.
+Measured by `make mutants` (`dv/mutants/table.tsv`, 136 rows, 20 of them
+drawn over the lines that release 1.2 changed) in the same `.ci/run`: 113
+killed by their tests, 12 proved equivalent, 1 waived with its reason, 10
+with a lost line, none open.
 
-Measured by `make coverage` in the `.ci/run` of `ef5740d`, before the
-atomic fill change (134 runs at the default set): lines 2,479 of 2,481
-(99.9 %), branches 1,278 of 1,281 (99.8 %), and all 328 cover bins hit.
-Three coarse bins are excluded with their reasons (see "Manukau-HN
-top-level verification", Coverage). The coverage runs of the `.ci/run` of
-`aa2f738` had not finished when this was written.
+Measured by `make coverage` in the same `.ci/run` (136 runs at the
+default set): lines 2,478 of 2,480 (99.9 %), branches 1,276 of 1,279
+(99.8 %), and all 328 cover bins hit. Three coarse bins are excluded with
+their reasons (see "Manukau-HN top-level verification", Coverage).
 
 Measured by `make synth` (full default size, ASAP7 slow corner, RVT, 2.5 ns
 clock, constraints in `syn/mkh_home.sdc`, synthesis aimed at 92 % of the
-period) on the release RTL: 322,497 cells, 51,037 registers and 1,106
-register-file macros in 298,108 square microns. The clock is met with a
-worst setup slack of +56.2 ps and no failing endpoint, and the layout
-estimate is +4.6 ps, on a path from the directory RAM's bank select to the
-D2 syndrome. The worst path runs in the far-atomic engine's line table,
-from a leaving flag to the line information RAM's read data. The next ones
-start at a tracker's line lock and end in the same read data (+64.5 ps) and
-in another tracker's way hold flag (+84.0 ps). The coarse job state adds
-about 1,080 registers to the snoop engine at the default size.
+period) on the release RTL: 322,716 cells, 51,037 registers and 1,106
+register-file macros in 298,114 square microns. The clock is met with a
+worst setup slack of +76.6 ps and no failing endpoint, and the layout
+estimate is +16.6 ps, on a path from the directory RAM's bank select to the
+D2 syndrome. The worst path runs in the far-atomic engine, from a home
+buffer line's valid flag to the job unit's search base. The next ones
+start at a tracker's live flag and end in another tracker's way hold flag
+(+89.6 ps) and in the line information RAM's read data (+93.8 ps). The
+coarse job state adds about 1,080 registers to the snoop engine at the
+default size.
 
 Measured by `make pnr` (32 trackers, 512 sets, 30 reads) on the release
-RTL: the layout routes every net with no router violation, 268,645
-standard cells and 158 register-file macros, 184,524 square microns of die
-at 37.9 % utilization. Worst setup and hold slack are +284.1 and +50.7 ps at
-the slow corner and +738.4 and +16.1 ps at the fast corner. The flow
+RTL: the layout routes every net with no router violation, 264,314
+standard cells and 158 register-file macros, 184,747 square microns of die
+at 37.7 % utilization. Worst setup and hold slack are +190.3 and +43.7 ps at
+the slow corner and +701.9 and +16.2 ps at the fast corner. The flow
 repairs timing once more on extracted parasitics after detailed routing,
 because an output's hold at the fast corner is judged against the virtual
 clock's single latency (see `tools/synth.mk`). The layout is a new run of
 the whole flow, with no ECO. `make equiv-pnr` proves the routed netlist
-equal to the RTL (363 s). `make gates-pnr` runs `top_flows`,
+equal to the RTL (156 s). `make gates-pnr` runs `top_flows`,
 `top_amo_apb_gates`, `top_stash_entry_kinds` and `top_coarse_invalidate` on
 the synthesized netlist of that layout, and `make gates-pnr-reset` runs
-`top_reset_only`, all passing with the testbench of `aa2f738`.
+`top_reset_only`, all passing with the testbench of `ae44f9f`.
 
 Measured by `make model` (ten checks, four verifier threads, at a load
-average of 19 to 21 beside a `.ci/run`, with the run's priority raised):
-every model passes within its five-minute limit. Verifier time per check:
-protocol 76 s, protocol with stashing 88 s, protocol with coarse overflow
-67 s, protocol at one pointer with a clear group 67 s, pipeline 84 s, its
-liveness pass 25 s, pipeline with stashing 1 s, pipeline with coarse
-entries 42 s and its liveness pass 2 s, set queue 45 s. A first run at
-normal priority beside the same `.ci/run` stopped the pipeline check at
-its 300 s limit.
+average of 13 to 15 beside simulation runs, with the run's priority
+raised): every model passes within its five-minute limit. Verifier time
+per check: protocol 66 s, protocol with stashing 69 s, protocol with
+coarse overflow 57 s, protocol at one pointer with a clear group 48 s,
+pipeline 110 s, its liveness pass 17 s, pipeline with stashing 1 s,
+pipeline with coarse entries 55 s and its liveness pass 2 s, set queue
+31 s.
 
 Measured by `make coarse-info` (default size, 16 groups of 4 agents, seed
 1), information with no target:
@@ -230,54 +222,41 @@ A churned entry keeps the group bits of every holder since its overflow, so
 it costs as many snoops as a fresh one, though its present holders sit in
 one group.
 
-Measured by `.ci/run` on a clean checkout of `aa2f738`: lint, the 491
-lines of `make test` (489 passed, the two `known` lines failed as listed),
-elaboration, the 28 formal steps and the mutants passed. The coverage runs
-were still going after 81 minutes, when this was written. The test step
-took 393.6 minutes of processor time, against 165.6 in the release 1.2 run
-of `ef5740d`, on a machine that also ran the model checks and, for part of
-the time, probe simulations.
+Measured by `.ci/run` on a clean checkout of `ae44f9f`, with an empty
+HOME: every step passed (657 passed, 0 failed), lint, the 494 lines of
+`make test` (492 passed, the two `known` lines failed as listed),
+elaboration, the mutants, the coverage build, runs and report, and the 28
+formal steps. It took 51 minutes 44 seconds of wall time on 8 cores and
+228 minutes of processor time, of which the test step took 144.7, at a
+one-minute load average of 5.7 to 26.9, since simulations outside the run
+shared the machine.
 
 ## Known issues
 
-None of these is a missing feature. The first item holds a fault that
-stops the far-atomic engine in four-state simulation and two errors not yet
-traced, all reached only by probes outside the committed tests. No other
-item is a data corruption or a hang.
+None of these is a missing feature, a data corruption or a hang.
 
-- A failed atomic fill's error reply marks a home buffer line busy for one
-  cycle, using the line number that its tracker last bound
-  (`rtl/mkh_amo_issue.v`, the `slot_busy` term of the issue stage, which
-  does not leave out error replies). A tracker that never bound a line
-  since reset holds an unknown number there. In four-state simulation the
-  unknown busy mask then reaches a job of another line, the far-atomic
-  engine's outputs turn unknown and its requests stop completing. In
-  hardware the mark falls on some line and, as far as it was traced, only
-  holds back a job of that line for a cycle. No committed test reaches it,
-  because the random atomic agents never send an atomic to a line whose
-  reads fail. Probes that let them (and one that also fails fill reads at
-  random) fired `a_write_idle`, `a_outputs_known` and the completion
-  watchdog at the minimum and default sets. Gating the term with the issue
-  flag, as the last-issue term already is, removed those failures in a
-  trial. The same probes then reported two errors that were not traced:
-  the reference model's check that a failed atomic was not already shown
-  performed by a later request, and a WriteStash Comp that left with an
-  invalidation unanswered.
 - Failed atomic fills are checked by directed tests only (`top_amo_errors`,
-  `top_amo_error_pair`, `top_amo_fill_error_snoops`). The random atomic
-  agents skip lines whose reads fail, because the reference model can have
-  taken such an atomic as performed, and the memory model fails reads by
-  line, not by read.
+  `top_amo_error_pair`, `top_amo_fill_error_snoops`,
+  `top_amo_error_reply_slot`). The random atomic agents skip lines whose
+  reads fail, because the reference model can have taken such an atomic as
+  performed, and the memory model fails reads by line, not by read. Probes
+  that let them use such lines (testbench changes, not committed) reported
+  two check errors: the reference model's check that a failed atomic was
+  not already shown performed by a later request, and a WriteStash Comp
+  counted with an invalidation unanswered. The trace so far points at the
+  testbench's checks, which did not allow a reply queued before the line's
+  next transaction to reach the port after its messages, as the interface
+  does, and not at the RTL. It was not finished when this was written.
 - At the minimum set, with one pointer, `top_amo_fill_error_snoops` cannot
   build a pointer S entry, so its AtomicCas phase runs on a line held in E
   by one reader. The fill then reads memory only after the owner's answer,
   and that phase does not open the window in which a failed read comes
   back before the last snoop answer. Its other two phases do, at every set.
-- Full-size synthesis meets the clock by +56.2 ps (`make synth`), with the
-  worst path in the far-atomic engine's line table, and its layout estimate
-  by +4.6 ps. Paths of the far-atomic engine have come out between -21.0
-  and +164 ps in runs of versions of the RTL that differed only in other
-  units, so an unrelated change can still cost tens of picoseconds. The
+- Full-size synthesis meets the clock by +76.6 ps (`make synth`), with the
+  worst path in the far-atomic engine, and its layout estimate by +16.6 ps.
+  Paths of the far-atomic engine have come out between -21.0 and +164 ps
+  in runs of versions of the RTL that differed only in other units, so an
+  unrelated change can still cost tens of picoseconds. The
   commit lane adder is not near the edge: `make synth-unit
   UNIT=mkh_amo_exec` gives it +782.0 ps.
 - The far-atomic job unit is pipelined, but a stream of atomic misses is
@@ -399,16 +378,16 @@ item is a data corruption or a hang.
   write is taken, after the free pass has made the way invalid, so for that
   time the way counts as busy. No test measures what this costs a miss of
   the same set.
-- `.ci/run` misses its aim of half an hour. It took 34 minutes 24 seconds
-  of wall time on 8 cores for commit `e0da7cf`, and 231 minutes of
-  processor time. The run of `aa2f738` had not finished after 77 minutes,
-  and its test step took 393.6 processor-minutes, against 165.6 before;
-  the cause of the rise was not found (one pair of `top_random` runs under
-  load gave 64.7 against 52.6 s with and without the new testbench and
-  checkers). The longest lines are the two count saturation tests at the
-  maximum set (286 and 277 s of processor time in the earlier run, 539 and
-  527 s in the later) and the directory induction of `make formal`. On a machine of 2 cores the run
-  would need some two hours at this processor time. The maximum-set lines
+- `.ci/run` misses its aim of half an hour. It took 51 minutes 44 seconds
+  of wall time on 8 cores for commit `ae44f9f`, beside other simulations,
+  and 228 minutes of processor time (34 minutes 24 seconds and 231 minutes
+  for `e0da7cf`). The test step of `aa2f738` took 393.6 processor-minutes,
+  against 144.7 in the run of `ae44f9f` and 165.6 in that of `ef5740d`,
+  and the cause of that rise was not found. The longest lines are the two
+  count saturation tests at the maximum set (265.0 and 213.5 s of
+  processor time) and the directory induction of `make formal`. On a
+  machine of 2 cores the run would need some two hours at this processor
+  time. The maximum-set lines
   take about half of the test step's processor time, and they, then the
   coverage runs, would have to move out of the per-landing run to fit 2
   cores within its limit. None has been moved.
