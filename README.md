@@ -247,6 +247,30 @@ None of these is a missing feature, a data corruption or a hang.
   testbench's checks, which did not allow a reply queued before the line's
   next transaction to reach the port after its messages, as the interface
   does, and not at the RTL. It was not finished when this was written.
+- A reading of every RTL file for registers without reset that a control
+  path reads found none read unguarded apart from one compare in the memory
+  port (`entry_pred_reg`), which can only clear a wait bit that is already
+  clear and which the equivalence checker proved harmless. Some guards hold
+  by a rule kept elsewhere, and none of these was mended: the issue pick
+  takes a tracker's home buffer line on its request alone, with
+  `a_issue_bound` checking that the tracker is bound; a home-owned victim
+  can mark an empty home buffer line leaving if its line was released in
+  the same cycle; flush and scrub ops carry tracker 0; a coarse job's
+  group bits load a cycle after its count; a victim tracker's memory write
+  request has no busy term; and a WriteData flit that names a victim
+  tracker, which no legal agent sends, sets byte masks of that tracker's
+  data buffer row until reset. A comparison of the port traces of 103
+  test lines from several random start states (not committed) found no
+  difference, but a `random-state` line of `dv/regress.list` draws its
+  start state from the stimulus seed and cannot vary it alone.
+- Every new process in the testbench moves the random stream of every
+  random test, so a seed of `dv/regress.list` draws new traffic after such
+  a change (`top_amo_random` at the minimum set, seed 1, then reached a
+  late WriteBack Comp that the snoop-set check had not allowed). The
+  snoop-set check never clears a tracker's request key, so an uncommitted
+  write of the same tracker and line could claim the tracker's next
+  invalidation job, and no cover point counts a reply that reaches the port
+  after the snoops of its line's next transaction.
 - At the minimum set, with one pointer, `top_amo_fill_error_snoops` cannot
   build a pointer S entry, so its AtomicCas phase runs on a line held in E
   by one reader. The fill then reads memory only after the owner's answer,
