@@ -243,10 +243,22 @@ None of these is a missing feature, a data corruption or a hang.
   that let them use such lines (testbench changes, not committed) reported
   two check errors: the reference model's check that a failed atomic was
   not already shown performed by a later request, and a WriteStash Comp
-  counted with an invalidation unanswered. The trace so far points at the
-  testbench's checks, which did not allow a reply queued before the line's
-  next transaction to reach the port after its messages, as the interface
-  does, and not at the RTL. It was not finished when this was written.
+  counted with an invalidation unanswered. Both were traced to the
+  testbench, not the RTL. The atomic settle step takes a later reply of the
+  line as proof that an earlier atomic was performed, though a failed
+  fill's error reply can reach the port after it. The WriteStash check
+  counts every open snoop of its tracker, on any line, though the Comp of a
+  WriteStash served without snoops can leave after the tracker's next
+  request has sent its snoops. The same probes found the testbench
+  rejecting an OK read of a failing line that the home buffer served
+  without a memory read, and the directory model leaving a failed fill's
+  entry home owned. Mends of these checks exist on the probe branch
+  `fillerr-probe` only, are not in the committed testbench, and leave one
+  failed-fill case of the directory check open.
+- The interface's Messages section names only a ReadOnce CompData as a
+  reply that can leave after messages of its tracker's next transaction,
+  but any queued reply can (a WriteStash's or WritePartial's Comp
+  included), as Serialization says of the line's next transaction.
 - A reading of every RTL file for registers without reset that a control
   path reads found none read unguarded apart from one compare in the memory
   port (`entry_pred_reg`), which can only clear a wait bit that is already
