@@ -178,6 +178,16 @@ task automatic slot_recall(string label, longint line);
                    reqs[key].rstate, reqs[key].rstatus, reqs[key].rforwarded));
 endtask
 
+// A ReadUnique of caching agent 1 takes a home-owned line back in M.
+task automatic slot_recall_unique(string label, longint line);
+  int key;
+  key = issue(1, REQ_READ_UNIQUE, line);
+  wait_done(key, 5000);
+  if (!reqs[key].got_data || reqs[key].rforwarded || reqs[key].rstate != LST_M || reqs[key].rstatus != STS_OK)
+    fail($sformatf("%s: got state %0d, status %0d, forwarded %0d, expected M from the home", label,
+                   reqs[key].rstate, reqs[key].rstatus, reqs[key].rforwarded));
+endtask
+
 // KNOBS
 // Plentiful credits, no mesh delay, ARREADY always high and the operand sent in the
 // cycle its DBIDResp arrives.
@@ -304,7 +314,7 @@ task automatic slot_second_round(int gap, int fill_latency, int error_latency, i
   slot_atomic_t filling, failing;
   longint line1, line2, line3;
   int bound[$];
-  int io, agent, key, distance;
+  int io, agent, distance;
   bit met;
   string label;
   string bound_text;
@@ -330,12 +340,8 @@ task automatic slot_second_round(int gap, int fill_latency, int error_latency, i
     slot_check_result($sformatf("%s, atomic %0d on L1", label, i), step[i]);
     if (!(reqs[step[i].key].rhtxn inside {bound})) bound.push_back(reqs[step[i].key].rhtxn);
   end
-  key = issue(1, REQ_READ_UNIQUE, line1);
-  wait_done(key, 5000);
+  slot_recall_unique({label, ", ReadUnique of L1"}, line1);
   slot_settle();
-  if (!reqs[key].got_data || reqs[key].rforwarded || reqs[key].rstate != LST_M || reqs[key].rstatus != STS_OK)
-    fail($sformatf("%s: ReadUnique of L1 got state %0d, status %0d, forwarded %0d, expected M from the home", label,
-                   reqs[key].rstate, reqs[key].rstatus, reqs[key].rforwarded));
 
   // the pair
   memory.read_latency = fill_latency;
@@ -360,11 +366,7 @@ task automatic slot_second_round(int gap, int fill_latency, int error_latency, i
   slot_wait(label, hit);
   slot_check_result({label, ", hit on L3"}, hit[0]);
   slot_settle();
-  key = issue(1, REQ_READ_UNIQUE, line3);
-  wait_done(key, 5000);
-  if (!reqs[key].got_data || reqs[key].rforwarded || reqs[key].rstate != LST_M || reqs[key].rstatus != STS_OK)
-    fail($sformatf("%s: ReadUnique of L3 got state %0d, status %0d, forwarded %0d, expected M from the home", label,
-                   reqs[key].rstate, reqs[key].rstatus, reqs[key].rforwarded));
+  slot_recall_unique({label, ", ReadUnique of L3"}, line3);
   slot_settle();
   slot_watch = 1'b0;
 
